@@ -1,0 +1,56 @@
+# ============================================================================
+# Makefile : build, lint and test targets for Lynton-BPD
+# ============================================================================
+
+SHELL  := /bin/bash
+BUILDS := small large
+PYTHON ?= python3
+
+.PHONY: all lint test elab test-unit test-model test-top accuracy throughput \
+        latency mutants synth clean
+
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each build
+# ----------------------------------------------------------------------------
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/lbp_$$b.f --top-module lbp_top; \
+	  echo "lint slang $$b"; \
+	  slang -q --error-limit 50 -f rtl/lbp_$$b.f --top lbp_top; \
+	done
+
+# ----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design of each build
+# ----------------------------------------------------------------------------
+elab:
+	@set -e; mkdir -p build/elab; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  BUILD=$$b yosys -q -l build/elab/$$b.log -c syn/elab.tcl; \
+	done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	@bash dv/scripts/run_tests.sh
+
+test-unit:
+	@bash dv/scripts/run_tests.sh unit
+
+test-model:
+	@bash dv/scripts/run_tests.sh model
+
+test-top:
+	@bash dv/scripts/run_tests.sh top
+
+accuracy:
+	PYTHONPATH=. $(PYTHON) -m dv.model.accuracy --instances 20000
+
+mutants:
+	@bash dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,674 @@
+=====================================
+Lynton-BPD Interface Specification
+=====================================
+
+1. Function
+===========
+
+Lynton-BPD decodes the syndrome of a quantum LDPC memory with normalized
+min-sum belief propagation. Detector rounds arrive on an AXI4-Stream input,
+one round at a time. The block cuts them into sliding windows, decodes each
+window against a parity-check matrix loaded at run time as a code table,
+and returns one result record per window on an AXI4-Stream output. A record
+carries the logical-observable flips of the corrections committed in that
+window. Every window can run up to 16 ensemble legs that differ in their
+memory strengths, and the lightest satisfying solution among the legs run
+is reported.
+
+The block has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``. Two builds exist. Their sizes are set by the following table.
+
+=================================  ==========  ==========
+Parameter                          Large       Small
+=================================  ==========  ==========
+Variables (error mechanisms)       4,096       1,024
+Checks (detectors per window)      1,024       256
+Edges                              24,576      6,144
+Row weight, column weight          32, 12      32, 12
+Observables                        64          64
+Lanes                              32          8
+Edge slots per cycle               256         64
+Banks per plane                    32          8
+Sweep steps (64 variables each)    64          16
+Segment addresses (iteration)      256         256
+Segment addresses (total)          512         512
+=================================  ==========  ==========
+
+Row and column weight limits are the specification's, and a table that
+exceeds them is decoded as written but is outside the figures given in the
+README.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``lbp_top`` are listed in the following table. Every port is
+synchronous to ``clk`` except ``rst_n``.
+
+====================  =====  ======  ================================================
+Port                  Dir    Width   Function
+====================  =====  ======  ================================================
+clk                   in     1       Core clock (450 MHz target)
+rst_n                 in     1       Asynchronous reset, active low
+s_syn_tvalid          in     1       Syndrome stream valid
+s_syn_tready          out    1       Syndrome stream ready
+s_syn_tdata           in     64      Detector bits, bit 0 first
+s_syn_tuser           in     1       First beat of a job
+s_syn_tlast           in     1       Last beat of a round
+m_res_tvalid          out    1       Result stream valid
+m_res_tready          in     1       Result stream ready
+m_res_tdata           out    64      Result record beat
+m_res_tlast           out    1       Last beat of a record
+s_axil_awvalid        in     1       AXI4-Lite write address valid
+s_axil_awready        out    1       AXI4-Lite write address ready
+s_axil_awaddr         in     12      Byte address
+s_axil_wvalid         in     1       Write data valid
+s_axil_wready         out    1       Write data ready
+s_axil_wdata          in     32      Write data
+s_axil_wstrb          in     4       Write strobes
+s_axil_bvalid         out    1       Write response valid
+s_axil_bready         in     1       Write response ready
+s_axil_bresp          out    2       Write response (always OKAY)
+s_axil_arvalid        in     1       Read address valid
+s_axil_arready        out    1       Read address ready
+s_axil_araddr         in     12      Byte address
+s_axil_rvalid         out    1       Read data valid
+s_axil_rready         in     1       Read data ready
+s_axil_rdata          out    32      Read data
+s_axil_rresp          out    2       Read response (always OKAY)
+m_axi_arvalid         out    1       Table read address valid
+m_axi_arready         in     1       Table read address ready
+m_axi_araddr          out    32      Byte address, 8-byte aligned
+m_axi_arlen           out    8       Burst length minus one
+m_axi_arsize          out    3       Always 3 (8 bytes)
+m_axi_arburst         out    2       Always INCR (1)
+m_axi_arid            out    4       Always 0
+m_axi_rvalid          in     1       Read data valid
+m_axi_rready          out    1       Read data ready
+m_axi_rdata           in     64      Read data
+m_axi_rresp           in     2       Read response
+m_axi_rlast           in     1       Last beat of a burst
+m_axi_rid             in     4       Read ID (ignored, must be 0)
+irq                   out    1       Level interrupt, active high
+====================  =====  ======  ================================================
+
+2.2 Syndrome stream
+-------------------
+
+A round of R_d detectors is sent as ceil(R_d / 64) beats. Detector j of the
+round is bit j mod 64 of beat j / 64. Bits above R_d in the last beat of a
+round are ignored. TLAST is set on the last beat of every round and on no
+other beat. TUSER is set on the first beat of every job and on no other
+beat. A job of N_w windows consumes (N_w - 1) x C + W rounds, where W and C
+come from the active context (section 5.2). Rounds for a job can be sent
+before the job is pushed. They wait in a 64-beat ring and TREADY stays high
+while the ring has room.
+
+A framing error is raised when TLAST is missing on the last beat of a round
+or present on another beat, when TUSER is set on a beat other than the
+first beat of a job, or when the first beat of a job lacks TUSER. The job
+ends with an error record (section 7.3). The ingest then discards beats up
+to, but not including, the next beat with TUSER set, which is taken as the
+first beat of the next job. A TUSER beat that arrives while a job still
+expects rounds ends that job with a framing error and is kept as the start
+of the next job.
+
+2.3 Result stream
+-----------------
+
+Each window produces one record of 3 beats, followed by VARS / 64 dump beats
+when the job asks for the solution dump. TLAST marks the last beat of the
+record. Records leave in window order and job order. TVALID, once high,
+stays high with stable TDATA and TLAST until TREADY. Backpressure stalls the
+engine and never drops or reorders a record.
+
+2.4 AXI4-Lite slave
+-------------------
+
+The register port takes one write and one read at a time. A write completes
+when both AW and W have been accepted, in either order. Partial strobes
+update only the enabled bytes. Unmapped addresses read as zero and ignore
+writes. Both responses are always OKAY.
+
+2.5 AXI4 read master
+--------------------
+
+The loader reads a table image of LOAD_WORDS 64-bit words from LOAD_ADDR.
+It issues INCR bursts of ARSIZE 3 with at most 256 beats, never crossing a
+4 KB boundary, with at most 4 bursts outstanding and ARID 0. Data must
+return in order. Any RRESP other than OKAY fails the load, and the loader
+still accepts every outstanding beat before it reports the failure.
+
+2.6 Reset
+---------
+
+``rst_n`` is asserted asynchronously and released synchronously through a
+two-flop synchronizer inside the block. While the block is in reset, and in
+the two cycles of the synchronizer after ``rst_n`` rises, s_syn_tready,
+s_axil_awready, s_axil_wready, s_axil_arready and m_axi_rready are low, and
+m_res_tvalid, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid and irq are low.
+No port accepts or offers a transfer in that time. The first cycle after the
+synchronizer releases accepts transfers normally.
+
+Reset returns every register to its reset value, empties the job queue, the
+syndrome ring and the result path, invalidates both contexts and abandons a
+load in flight. A burst in flight on the read master is not completed. The
+memory system must be reset with the block. RAM contents are not cleared,
+and nothing reads a RAM word that has not been written since reset.
+
+3. Number formats
+=================
+
+All LLR values have an LSB of 0.25 and are two's complement. The formats are
+listed in the following table.
+
+==========================  ========  ===========================================
+Quantity                    Bits      Rule
+==========================  ========  ===========================================
+Prior lambda                8         -127 to 127; -128 is refused by the loader
+Message R, Q8               8         Saturated to -127 to 127
+Q = P - R                   13        Exact
+Posterior P                 12        Saturated to -2047 to 2047
+Flooding sum D              13        Exact (column weight 12 bounds it)
+Normalization A             5         Factor A / 16, 0 to 31
+Offset B                    4         0 to 15 LSBs
+Memory strength g           8         Q1.7, -128 to 127 (g / 128)
+Solution weight             20        Signed sum of lambda over set bits
+==========================  ========  ===========================================
+
+sat8(x) clamps x to -127..127 and sat12(x) clamps x to -2047..2047.
+rnd(x / 2^k) is division rounded half away from zero: for x >= 0 it is
+(x + 2^(k-1)) >> k, and for x < 0 it is -((-x + 2^(k-1)) >> k). These two
+are the only rounding points.
+
+The hard decision of a variable is 1 when its posterior is negative and 0
+otherwise.
+
+4. Decoding
+===========
+
+4.1 Check-node update
+---------------------
+
+For a row c with syndrome bit s_c and incoming Q8 values q_1 .. q_n in
+edge order (segment by segment, slot 0 to 7 within a segment, invalid slots
+skipped):
+
+* The sign of q is 1 when q < 0. The row parity is s_c XOR the signs of all
+  q_i.
+* min1 and min2 start at 127 and the min1 index at none. Each |q_i| in edge
+  order replaces min1 (moving the old min1 to min2) when it is strictly
+  smaller than min1, and otherwise replaces min2 when it is strictly
+  smaller than min2. Equal minima therefore keep the earlier edge as min1
+  and make min2 equal to min1. A weight-1 row sends the normalized value of
+  127.
+* norm(m) = min(127, max(0, rnd(A x m / 16) - B)).
+* R'_i has magnitude norm(min2) for the min1 edge and norm(min1) for every
+  other edge. Its sign is the row parity XOR the sign of q_i. A zero
+  magnitude gives 0.
+
+4.2 Flooding iteration
+----------------------
+
+Each edge keeps a message R, which is 0 in the first iteration of every leg.
+In a flooding iteration every row c reads the posterior P_v of each of its
+variables, forms Q = P_v - R_cv and q = sat8(Q), and sends R'_cv by
+section 4.1. The iteration adds R'_cv - R_cv of every edge into D_v and then
+stores R'_cv as the new R_cv. When every row has been processed, each
+variable takes P_v = sat12(P_v + D_v) and D_v = 0, unless the iteration has
+converged.
+
+During the iteration each row's parity is also taken over the hard
+decisions of P as read (before the update), XORed with s_c. When every row
+of the iteration section has parity 0 the iteration has converged. Its
+update is skipped and the hard decisions of P are the leg's solution.
+
+4.3 Layered iteration
+---------------------
+
+The iteration section is divided into layers by the LAYER_LAST descriptor
+bit. Layers are processed in table order. Every row of a layer reads the
+posteriors as they stand after all earlier layers, never seeing a write of
+its own layer. When the layer ends, every variable it touched takes
+P_v = sat12(P_v + S_v), where S_v is the exact sum of R'_cv - R_cv over the
+layer's edges of v. Within a layer, rows
+may share variables. Each variable's snapshot is its hard decision at the
+start of the iteration, and a row's parity for convergence is taken over
+snapshots. When every row of an iteration has snapshot parity 0, the
+snapshots are the leg's solution and the leg stops.
+
+The layered order is specified here and is not yet built. Selecting it in
+DEC_MODE runs the flooding order (section 11).
+
+4.4 Legs
+--------
+
+A window runs legs l = 0, 1, ... up to LEGS. Leg l runs iterations until it
+converges or until it has run CAP[l] iterations (a cap of 0 counts as 1).
+The leg's candidate is:
+
+* on convergence, the converged decision (section 4.2), with an unsatisfied
+  count of 0;
+* at the cap, the hard decisions of P after the last iteration's update,
+  with the unsatisfied count of that decision over every row of the
+  iteration section, counted exactly after the last update has been
+  written.
+
+The candidate weight is the sum of lambda_v over every variable whose
+candidate bit is 1 (the original prior, not the effective prior). A
+candidate with an unsatisfied count of 0 is a satisfying solution.
+
+Leg 0 starts with P_v = lambda_v. When l + 1 < LEGS, leg l + 1 starts with
+the effective prior P_v = sat12(lambda_v + rnd(g_v x (M_v - lambda_v) / 128)),
+where M_v is P_v at the end of leg l (after its last update, or unchanged on
+convergence) and g_v is the memory strength drawn for v (section 4.6).
+Messages restart from 0 in every leg.
+
+4.5 Selection
+-------------
+
+Candidates are ranked by (unsatisfied count, weight), smaller first. A
+candidate becomes the best only when it ranks strictly better than the best
+so far, so the earlier candidate is kept on a tie. The first leg's
+candidate always becomes the best. Legs stop after the leg that brings the
+number of satisfying solutions to SOL_TARGET, or after leg LEGS - 1. The
+window is converged when the best has an unsatisfied count of 0 and failed
+otherwise. A failed window reports its best candidate.
+
+4.6 Memory strengths
+--------------------
+
+Memory strengths come from 64 LFSR lanes, one for each sweep position k
+(section 5.4). Each lane is a 32-bit Galois LFSR with the polynomial
+x^32 + x^22 + x^2 + x + 1. One step computes out = state[0], then
+state = (state >> 1) XOR (out ? 0x80200003 : 0).
+
+At the start of every window, lane k is seeded with
+state_k = SEED XOR (window_index << 16) XOR (k << 8) XOR 0x0000_00A5, using
+the job seed and the window's index within the job; a state of zero is
+replaced by 1.
+
+A draw advances the lane 8 steps and forms u = sum of out_i << i over the
+steps i = 0..7 (the first output is bit 0). The strength is
+g = G_MIN + ((u x (G_MAX - G_MIN + 1)) >> 8), with G_MIN and G_MAX signed
+and G_MAX >= G_MIN (if G_MAX < G_MIN, g = G_MIN). Draws are made only at the
+end of a leg that is followed by another possible leg (l + 1 < LEGS), one
+draw per lane per sweep step in step order, so leg l + 1 of window w always
+sees the same strengths.
+
+5. Code table
+=============
+
+5.1 Physical numbering
+----------------------
+
+The block knows variables only by their physical ID. A variable lives in
+plane p (0..7), bank b (0..BANKS-1) and entry e (0..15), and its ID is
+p x BANKS x 16 + b x 16 + e. The host compiler assigns every column of the
+window's parity-check matrix one ID. Priors, observable masks and the
+solution dump use physical IDs. A check is named by its window detector
+index d = r x R_d + j, for detector j of round r of the window.
+
+5.2 Image
+---------
+
+A table image is a sequence of 64-bit words in little-endian byte order. Its
+sections are listed in the following table, in image order.
+
+=====================  ===========================================  ===================
+Section                Words                                        Content
+=====================  ===========================================  ===================
+Header                 8                                            Section 5.3
+Segments               (L_it + L_cm) x (1 + 2 x LANES)              Section 5.4
+Priors                 STEPS x 8                                    Section 5.5
+Observables            STEPS x 65                                   Section 5.6
+Trailer                1                                            CRC-32
+=====================  ===========================================  ===================
+
+STEPS is VARS / 64. The trailer holds in bits 31:0 the CRC-32 of every
+earlier word, taken over the image bytes in order (the IEEE 802.3 CRC with
+reflected input and output, polynomial 0x04C11DB7, initial value 0xFFFFFFFF
+and final XOR 0xFFFFFFFF, the same as zlib's crc32). Bits 63:32 of the
+trailer are zero.
+
+5.3 Header
+----------
+
+The header words are listed in the following table. Reserved bits are
+written as zero and are ignored.
+
+=====  =======  ===========  ===============================================
+Word   Bits     Field        Rule
+=====  =======  ===========  ===============================================
+0      31:0     MAGIC        0x5450424C
+0      39:32    VERSION      1
+0      47:40    LANES        Equal to the build's lane count
+1      10:0     R_D          Detectors per round, 1 .. CHECKS
+1      23:16    W            Rounds per window, at least 1
+1      31:24    C            Commit rounds, 1 .. W
+2      8:0      L_IT         Iteration section length, 1 .. 256
+2      24:16    L_CM         Commit section length, 0 .. 512 - L_IT
+3      31:0     WORDS        Image length including the trailer
+=====  =======  ===========  ===============================================
+
+The loader also requires W x R_D <= CHECKS, W x ceil(R_D / 64) <= 32 (the
+ring keeps a whole window while the next one arrives), and WORDS equal to
+both LOAD_WORDS and the length computed from the header. A header that
+breaks a rule fails the load with a header error and no further word is
+parsed, although every requested beat is still read.
+
+5.4 Segments
+------------
+
+The segment section holds, for every segment address a from 0 to
+L_IT + L_CM - 1, one descriptor word followed by two words (low, high) of
+the 128-bit segment word of each lane k in order. Addresses 0 .. L_IT - 1
+form the iteration section, and the rest form the commit section.
+
+The descriptor word holds GROUP_FIRST (bit 0), GROUP_LAST (bit 1) and
+LAYER_LAST (bit 2). A row group is a run of consecutive addresses from one
+GROUP_FIRST to the next GROUP_LAST, 1 to 32 addresses long, and holds one
+row per lane. All rows of a group start and end together, and shorter rows
+are padded with empty segments. Every section starts with GROUP_FIRST and
+ends with GROUP_LAST. LAYER_LAST is set on the last address of each layer
+and on the last address of the iteration section.
+
+The 128-bit segment word has the fields in the following table.
+
+===========  =========  ====================================================
+Bits         Field      Meaning
+===========  =========  ====================================================
+12i+3:12i    ENTRY_i    Entry of the variable in slot i (i = 0..7)
+12i+8:12i+4  BANK_i     Bank of the variable in slot i
+12i+11       VALID_i    Slot i holds an edge
+105:96       CHECK      Check index (iteration), fold target (commit)
+111          ROW_VALID  The lane holds a row in this group
+===========  =========  ====================================================
+
+Slot i of every segment holds a variable of plane i. A row therefore needs
+at least as many segments as its most crowded plane. Within one segment
+address, no two valid slots of the same plane (same slot i) in different
+lanes may name the same bank. The block checks this rule on every issued
+address and ends the job with a bank-conflict error when it is broken.
+ROW_VALID and CHECK must be equal in every segment of a row, and a lane
+without a row has ROW_VALID clear and no valid slot. Rows of one group must
+not share a variable.
+
+A commit-section row is a fold row. It lists the commit variables of one
+check of the window's buffer region, and CHECK names that check's detector
+index in the next window (d - C x R_d).
+
+5.5 Priors
+----------
+
+Priors are listed by sweep step s (0 .. STEPS - 1), 8 words a step, 8 priors
+a word. Byte i of word j of step s is the prior of sweep position
+k = 8j + i. Position k of step s is the variable in plane k / 8,
+bank (s / 16) x 8 + (k mod 8) and entry s mod 16. A prior of -128 fails the
+load with a prior error.
+
+5.6 Observables
+---------------
+
+For every sweep step s, 64 words hold the 64-bit observable masks of
+positions k = 0..63 in order, and a 65th word holds the commit flags, bit k
+for position k. Observable o is flipped by variable v when bit o of v's mask
+is set. A variable with its commit flag set belongs to the window's commit
+region.
+
+6. Window flow
+==============
+
+6.1 Windows and folds
+---------------------
+
+Window w of a job covers rounds w x C .. w x C + W - 1 of the job. Its
+syndrome bit d = r x R_d + j is detector j of job round w x C + r, XORed
+with the fold bit d of window w - 1 when w > 0. Window 0 has no fold.
+
+After window w is decoded, its best solution e is committed. For a window
+that is not the last of its job, the fold vector is the parity of e over
+every fold row, XORed into bit CHECK of the fold vector (several rows can
+target one bit), and the observable flips are the XOR of the masks of every
+variable with e_v = 1 and its commit flag set. The last window of a job
+has no fold and uses every variable with e_v = 1, whatever its commit flag,
+so its buffer region is committed too.
+
+6.2 Sequencing
+--------------
+
+A job starts when the job queue is not empty, no job is running and the
+active context is valid. Its descriptor is popped and the decoder settings
+(section 8.3) are latched. For each window the block assembles the
+syndrome, initializes P from the priors, runs legs, selects, commits and
+emits the record. The next window's syndrome is assembled while the current
+one decodes. The job ends with the record of its last window or with an
+error record.
+
+6.3 Context swap
+----------------
+
+A swap request (CTRL.SWAP) with a valid shadow context is honored at the
+next window boundary, after the current window's record has been produced
+and before the next window reads the context. When a job is running and
+the shadow's R_D, W or C differ from the active context's, the swap waits
+for the end of the job. After the swap the new context is active and the
+old one becomes the shadow, marked invalid. A swap request while the shadow
+is invalid or a swap is already pending is rejected with a SWAP_REJECTED
+error. A swap completes with the SWAP_DONE interrupt. A swap with no job
+running takes effect within a few cycles.
+
+7. Result record
+================
+
+7.1 Beats
+---------
+
+Beat 0 of a record holds the fields in the following table.
+
+=======  ==========  ======================================================
+Bits     Field       Meaning
+=======  ==========  ======================================================
+15:0     JOB_ID      Job ID from the descriptor
+31:16    WINDOW      Window index within the job
+32       CONVERGED   The reported solution satisfies every check
+33       FAILED      No leg found a satisfying solution
+34       ERROR       The job ended with an error in this window
+35       LAST        Last record of the job
+36       DUMP        Solution dump beats follow
+44:40    LEGS        Legs run (0 on an error record)
+59:48    ITERATIONS  Iterations run over all legs (0 on an error record)
+=======  ==========  ======================================================
+
+Beat 1 holds the 64 observable flips, bit o for observable o.
+
+Beat 2 holds the fields in the following table.
+
+=======  ==========  ======================================================
+Bits     Field       Meaning
+=======  ==========  ======================================================
+19:0     WEIGHT      Weight of the reported solution (signed)
+42:32    UNSAT       Unsatisfied checks of the reported solution
+47:43    SOLUTIONS   Satisfying legs found
+51:48    CODE        Error code (section 7.3), 0 when ERROR is clear
+=======  ==========  ======================================================
+
+All other bits are zero. When the job's DUMP flag is set and the record is
+not an error record, beats 3 .. 2 + VARS / 64 follow. Dump beat j holds the
+solution bits of physical IDs 64j .. 64j + 63, bit i for ID 64j + i.
+
+7.2 Counting
+------------
+
+ITERATIONS counts flooding iterations run by every leg, including a
+converged one. The evaluation pass is not counted. LEGS counts legs run.
+SOLUTIONS counts legs whose candidate was satisfying.
+
+7.3 Errors in a job
+-------------------
+
+The errors that end a job are listed in the following table.
+
+=====  ==============  ======================================================
+CODE   Error           Raised when
+=====  ==============  ======================================================
+1      Bank conflict   An issued segment address breaks the bank rule
+2      Watchdog        An interlock hold lasts longer than 64 cycles
+3      Framing         Section 2.2
+=====  ==============  ======================================================
+
+On a bank conflict or watchdog error, the segments already issued finish,
+no later segment is issued, and the record of the window being decoded is
+an error record. On a framing error, windows whose syndrome was complete
+before the error are decoded and reported normally, and the window whose
+rounds were arriving gets the error record instead. An error record has
+ERROR, LAST and CODE set, JOB_ID and WINDOW filled in, and every other field
+zero, and it never has dump beats. The job ends, the matching ERR_STATUS
+bit is set and JOB_ERROR is raised. Remaining rounds of the job are
+discarded as in section 2.2. The next job starts from a clean state.
+
+8. Registers
+============
+
+8.1 Map
+-------
+
+The registers are 32 bits wide and listed in the following table. Access
+types are RO (read only), RW, W1C (write 1 to clear) and WO (write only,
+reads as zero).
+
+========  ============  ======  ======================================================
+Offset    Name          Access  Fields
+========  ============  ======  ======================================================
+0x000     ID            RO      0x4C425044
+0x004     BUILD         RO      [7:0] LANES, [15:8] VARS / 64, [23:16] CHECKS / 64,
+                                [31:24] revision 1
+0x008     CTRL          WO      [0] LOAD, [1] SWAP, [2] PUSH
+0x00C     STATUS        RO      [0] JOB_ACTIVE, [1] LOAD_BUSY, [2] SHADOW_VALID,
+                                [3] ACTIVE_VALID, [4] SWAP_PENDING, [7:5] QUEUE_COUNT
+0x010     IRQ_STATUS    W1C     [0] JOB_DONE, [1] JOB_ERROR, [2] LOAD_DONE,
+                                [3] LOAD_ERROR, [4] SWAP_DONE
+0x014     IRQ_ENABLE    RW      Same bits as IRQ_STATUS, reset 0
+0x018     ERR_STATUS    W1C     [0] CONFLICT, [1] WATCHDOG, [2] FRAMING,
+                                [3] QUEUE_FULL, [4] BAD_DESCRIPTOR, [5] HEADER,
+                                [6] PRIOR, [7] CRC, [8] RRESP, [9] SWAP_REJECTED,
+                                [10] LOAD_REJECTED
+0x01C     ERR_FIRST     RO      [3:0] bit index plus one of the first error
+0x020     LOAD_ADDR     RW      [31:3] image byte address, [2:0] read as zero
+0x024     LOAD_WORDS    RW      [19:0] image length in words
+0x030     DEC_NORM      RW      [4:0] A (reset 12), [11:8] B (reset 0)
+0x034     DEC_MODE      RW      [0] ORDER (0 layered, 1 flooding, reset 1),
+                                [11:8] LEGS - 1 (reset 0), [20:16] SOL_TARGET (reset 1)
+0x038     DEC_GAMMA     RW      [7:0] G_MIN, [15:8] G_MAX (signed, reset 0)
+0x040     DEC_CAP0      RW      [8i+7:8i] CAP[i], i = 0..3 (reset 16 each)
+0x044     DEC_CAP1      RW      CAP[4..7]
+0x048     DEC_CAP2      RW      CAP[8..11]
+0x04C     DEC_CAP3      RW      CAP[12..15]
+0x050     JOB_ID        RW      [15:0] job ID of the staged descriptor
+0x054     JOB_WINDOWS   RW      [15:0] window count N_w
+0x058     JOB_SEED      RW      [31:0] LFSR seed
+0x05C     JOB_FLAGS     RW      [0] DUMP
+0x080     STAT_JOB      RO      [15:0] job ID of the last ended job
+0x084     STAT_WINDOWS  RO      Records emitted
+0x088     STAT_ITERS    RO      Iterations over all windows
+0x08C     STAT_LEGS     RO      Legs over all windows
+0x090     STAT_SAT      RO      Converged windows
+0x094     STAT_FAIL     RO      Failed windows
+0x098     STAT_LATENCY  RO      Largest window latency in cycles
+0x09C     STAT_HOLDS    RO      Interlock hold cycles
+0x0A0     STAT_IN_STALL RO      Cycles with s_syn_tvalid high and s_syn_tready low
+0x0A4     STAT_OUT_STALL RO     Cycles with m_res_tvalid high and m_res_tready low
+0x0B0     BACKLOG       RO      [6:0] beats waiting in the syndrome ring (live)
+========  ============  ======  ======================================================
+
+Registers reset to zero unless the table says otherwise. SOL_TARGET values
+of 0 count as 1 and values above 16 count as 16.
+
+8.2 Interrupt and errors
+------------------------
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. A cause
+sets its IRQ_STATUS bit in the cycle it occurs. A W1C write that meets a
+new event of the same bit in the same cycle leaves the bit set. ERR_STATUS
+bits are sticky and cleared only by writing 1. ERR_FIRST holds the code of
+the first error raised while ERR_STATUS was all zero, and returns to zero
+in the cycle a write leaves ERR_STATUS all zero. Two errors raised in the
+same cycle while ERR_STATUS is zero record the lower bit index.
+
+8.3 Decoder settings
+--------------------
+
+DEC_NORM, DEC_MODE, DEC_GAMMA and DEC_CAP0..3 are copied when a job starts
+and hold for the whole job. A write during a job takes effect at the next
+job start.
+
+8.4 Job descriptor and queue
+----------------------------
+
+JOB_ID, JOB_WINDOWS, JOB_SEED and JOB_FLAGS stage a descriptor. Writing 1
+to CTRL.PUSH copies it into a 4-entry queue. A push is rejected, leaving the
+queue unchanged, when the queue is full (QUEUE_FULL error) or when
+JOB_WINDOWS is zero or no active context is valid (BAD_DESCRIPTOR error).
+Staging registers can be rewritten at any time, and a push takes their
+values in the cycle of the write.
+
+8.5 Loads
+---------
+
+Writing 1 to CTRL.LOAD starts a load of the shadow context from LOAD_ADDR
+and LOAD_WORDS. A load request while a load is running or a swap is
+pending is rejected with LOAD_REJECTED. The shadow is marked invalid when
+the load starts, and valid only when every word has been parsed, every
+check passed and the CRC matched. A load ends with LOAD_DONE or LOAD_ERROR
+and, on an error, the matching ERR_STATUS bit. The active context keeps
+decoding throughout.
+
+8.6 Simultaneous requests
+-------------------------
+
+The outcomes where two requests meet are listed in the following table.
+
+=========================================  ==============================================
+Case                                       Outcome
+=========================================  ==============================================
+PUSH and a job start in one cycle          The start pops first, so a full queue takes
+                                           the push
+PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH
+SWAP while a load runs                     The swap is rejected (the shadow is invalid)
+LOAD while a swap is pending               The load is rejected
+W1C write and a new event on one bit       The bit stays set
+Register write while a job runs            Staging and settings registers take the value;
+                                           the running job keeps its copy
+Statistics read while a job ends           The read returns the old or the new value of
+                                           each register, never a mix within a register
+Syndrome beats for a job not yet pushed    Held in the ring; TREADY drops when it is full
+Result backpressure at a window boundary   The next window's first leg capture waits until
+                                           the record, dump included, has left
+Framing error while a window decodes       The decoding window finishes normally
+=========================================  ==============================================
+
+9. Statistics
+=============
+
+Statistics count over the job and are copied into the STAT registers when
+a job ends (normally or with an error). The window latency is the number of
+cycles from the acceptance of a window's last syndrome beat to the
+acceptance of the last beat of its record. BACKLOG is live.
+
+10. Limits and assumptions
+==========================
+
+The host must keep the table consistent with section 5.4. A bank conflict
+is detected. Rows of one group that share a variable, CHECK values outside
+the window, or section markers that do not match the header lengths are not
+detected and give undefined records, but never hang the block beyond the
+watchdog.
+
+11. Status
+==========
+
+The flooding order, one or more legs, selection, commit, the loader and
+the host interface are built. The layered order (section 4.3) is not built
+yet. Until it is, ORDER = 0 decodes in flooding order.

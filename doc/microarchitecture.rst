@@ -1,0 +1,183 @@
+==================================
+Lynton-BPD Microarchitecture
+==================================
+
+1. Overview
+===========
+
+The decoding engine is a lockstep SIMD array. Every cycle the layer
+scheduler issues one segment address, and every lane reads the segment word
+of its own row at that address. A segment holds up to 8 edges, slot i
+holding a variable of plane i. The small build has 8 lanes and the large
+build 32. All build sizes come from ``lbp_build.vh``, one copy per build,
+selected by the build's file list. Shared fields come from ``lbp_defs.vh``.
+
+The units are listed in the following table.
+
+====================  ===============  ==========================================================
+Unit                  Module           Job
+====================  ===============  ==========================================================
+Host interface        lbp_host         AXI4-Lite registers, job queue, settings, interrupts,
+                                       errors, statistics, load and swap requests
+Loader                lbp_loader       AXI4 read master, image parsing, limit checks, CRC-32
+Context store         lbp_ctx_store    Active and shadow contexts, swap, read ports
+Ingest                lbp_ingest       Syndrome stream, round ring, window assembly, fold merge
+Layer scheduler       lbp_sched        Pass sequencing, segment issue, stage control, OUT drain
+Edge memory           lbp_edge_mem     Bank routing both ways, conflict check, message store
+Posterior unit        lbp_vpu          Posterior banks, crossbars, Q, P' and D, sweeps, bits
+Check-node array      lbp_cnp_array    min1, min2, index and parity per lane, R' in read order
+Syndrome checker      lbp_synd_check   Syndrome lookup, row parity, unsatisfied count, fold
+Leg controller        lbp_leg_ctrl     Window and leg sequencing, caps, sweeps, LFSR lanes
+Solution selector     lbp_sol_select   Candidate weight, ranking, best select, solution count
+Commit unit           lbp_commit       Fold pass, observable sweep, record, dump, result stream
+====================  ===============  ==========================================================
+
+Shared blocks sit in ``rtl/common``: the two-port and single-port RAM
+wrappers, the reset synchronizer, a FIFO and a register slice.
+
+2. Issue pipeline
+=================
+
+2.1 Stages
+----------
+
+The stages are listed in the following table, with cycle numbers for a
+segment issued at TF in cycle 0 and never held.
+
+=====  ======  =====================================================================
+Stage  Cycle   Work
+=====  ======  =====================================================================
+TF     0       Segment table and descriptor read (``sch_ctx_rd_tf``, ``sch_addr_tf``)
+DEC    1       Segment words valid (``ctx_seg_dec``), bank routing, conflict check,
+               syndrome-bit lookup
+PC     2       Routing registered, conflict pulse, pending pre-check
+HZ     3       Hold decision, posterior bank read, message store read
+RX     4       Read crossbar, R from the store, bits for parity, Q = P - R
+CN1    5       Q8 saturation, first min-tree levels
+CN2    6       Last tree level, merge into the lane's row state
+FN     row     Cycle after CN2 of the group's last segment: normalization, parity
+OUT    >= FN+1 R', P' or D delta for one segment, in read order
+WX     OUT+1   Write crossbar
+WB     OUT+2   Posterior bank write (D in flooding), message store write
+=====  ======  =====================================================================
+
+2.2 Control from the scheduler
+------------------------------
+
+The scheduler is the only owner of pipeline position. For each stage X it
+drives ``sch_valid_X`` and ``sch_ctl_X``, the control word of the segment in
+that stage, with the fields of ``lbp_defs.vh``: mode (ITER, EVAL, OUTPUT),
+FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END and FLOODING. The
+group bits of ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``,
+and every later control word is registered. ``sch_addr_hz`` and
+``sch_addr_wb`` carry the segment address.
+
+Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
+CN2, FN, OUT, WX and WB are raised for ITER segments only. Bit-mode
+segments (EVAL and OUTPUT) end at RX, where the checker takes their bits.
+
+``sch_stall`` freezes TF, DEC, PC and HZ. The group at HZ then makes no
+read and RX receives a bubble. Registers in those stages hold while it is
+high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
+``sch_stall`` low. In the flooding order ``sch_stall`` is always low.
+
+``sch_valid_fn`` is high in the cycle after CN2 of an ITER group's last
+segment. ``sch_valid_out`` pops the oldest segment from every OUT queue. The
+scheduler pops a segment only once its group has passed FN and every older
+segment has left, at most one a cycle, so write groups equal read groups
+and each bank sees at most one write a cycle. It never lets more than 64
+segments be between HZ and WB, so every unit's OUT queue is 64 entries.
+
+A pass starts on ``leg_pass_req`` (mode ITER or EVAL over the iteration
+section) or ``cmt_pass_req`` (mode OUTPUT over the commit section).
+``sch_pass_start`` is high in the cycle the first address is at TF.
+``sch_pass_done`` pulses once the pass has finished: for ITER one cycle
+after the last WB, and for bit modes three cycles after the last RX. A
+bank conflict (``emem_conflict``) or a watchdog stops the issue, lets the
+issued segments finish, and ends the pass with ``sch_pass_abort`` and
+``sch_abort_code``.
+
+2.3 Data between units
+----------------------
+
+Per-slot vectors are flat. Slot p of lane k sits at index k x 8 + p, and a
+per-plane, per-bank vector puts plane p, bank b at index p x BANKS + b.
+Signals and their stages are listed in the following table.
+
+=============================  ======  =========================================================
+Signal                         Stage   Meaning
+=============================  ======  =========================================================
+ctx_seg_dec, ctx_desc_dec      DEC     Segment words of every lane and the group descriptor,
+                                       held while no read is issued
+emem_conflict                  PC      The group at PC breaks the bank rule
+emem_bank_rd_en/entry_pc       PC      Banks read by the group at PC, with entries
+emem_bank_rd_en/entry_hz       HZ      Banks read by the group at HZ, with entries
+vpu_hazard_hz                  HZ      Registered plane terms of the interlock (layered only)
+emem_slot_valid_rx, _bank_rx   RX      Slot valid and bank of every slot
+emem_r_rx                      RX      Stored R of every slot, zero when FIRST_IT
+vpu_bit_rx                     RX      Snapshot (ITER), candidate (EVAL) or best (OUTPUT) bit
+chk_syn_bit_rx                 RX      Syndrome bit of each lane's row
+vpu_q8_cn1                     CN1     sat8(Q) of every slot
+cnp_r_out                      OUT     R' of every slot of the popped segment
+emem_bank_wr_en/lane/entry_wx  WX      Write routing of the segment in WX
+=============================  ======  =========================================================
+
+``chk_unsat`` and ``chk_fold`` are final when ``sch_pass_done`` pulses and
+hold until the next pass of the same kind starts.
+
+3. Sweeps
+=========
+
+The leg controller drives one sweep step a cycle on ``leg_sweep_*_sw0``:
+valid, operation, step, mix and last. The context store reads the prior
+word of the step in that cycle and returns it as ``ctx_prior_sw1`` one cycle
+later, when the leg controller also presents the step's memory strengths on
+``leg_gamma_sw1``. The posterior unit returns the candidate bits of the
+step's 64 positions on ``vpu_cand_sw1`` in the same cycle. Every write of a
+step has been made four cycles after SW0. The operations are listed in the
+following table.
+
+=========  ===================  ============================================================
+Op         Steps                Work
+=========  ===================  ============================================================
+INIT       STEPS, sweep order   P = lambda; clear D, pending, tags and snapshots
+UPDATE     16, entry e          Every bank: P = sat12(P + D), D = 0 (flooding)
+CAPTURE    1                    Candidate bits (the non-best array) take the solution
+LEG_END    STEPS, sweep order   Weight; clear D; with mix, P = effective prior
+=========  ===================  ============================================================
+
+The posterior unit keeps two arrays of solution bits and a select bit that
+names the best one. ``sel_flip`` toggles the select bit. The commit unit
+reads the best array on ``cmt_best_rd`` either in sweep order (observable
+sweep) or in physical ID order (dump), and the data returns one cycle later
+on ``vpu_best_rd_data``.
+
+4. Window and job flow
+======================
+
+The host starts a job with ``host_job_start`` and the settings it latched.
+The ingest latches the geometry and window count, and raises
+``ing_win_ready`` when a window's syndrome is complete and, for a window
+after the first, its fold has been applied. The leg controller takes it
+with ``leg_win_take`` (ready falls the next cycle), runs INIT, legs and
+selection, and reports ``leg_win_done`` with the window's summary. The
+commit unit runs the OUTPUT pass over the commit section (not for the last
+window, and not when L_CM is zero) and the observable sweep, then pulses
+``cmt_win_release``. The ingest frees the window buffer and, with
+``cmt_fold_apply``, XORs ``chk_fold`` into the next window. The leg
+controller may start the next window's INIT after the release. The record
+leaves on the result stream, and ``cmt_win_done`` pulses when its last beat
+is accepted. ``cmt_job_done`` ends the job after the last record.
+
+A window that arrives with ``ing_win_error`` is reported at once by an
+error record. A pass that ends with ``sch_pass_abort`` makes the leg
+controller report the window as an error. After an error the job ends, and
+the ingest discards rounds up to the next job's first beat.
+
+The leg controller and the commit unit raise ``leg_ctx_busy`` and
+``cmt_ctx_busy`` in every cycle in which they, or a pass or sweep they
+started, may read the active context, from the cycle of the first read.
+The context store swaps only in a cycle where ``host_swap_req`` is high and
+both are low, and the leg controller never starts a window while
+``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
+because the dump reads the array that the next capture would overwrite.

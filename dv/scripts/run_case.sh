@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_case.sh : generate one top-level case and run it
+# ============================================================================
+# Usage: run_case.sh <case_name> [small|large] [seed_name]
+
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+name=$1
+build=${2:-small}
+seed=${3:-baseline}
+dir=build/cases/$name
+
+rm -rf "$dir"
+mkdir -p "$dir"
+PYTHONPATH=. python3 -m dv.model.cases "$name" "$dir"
+bash dv/scripts/run_top.sh "$dir" "$build" "$seed"

@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : run unit, model and top-level tests, print a summary
+# ============================================================================
+# Usage: run_tests.sh [unit|model|top|all]
+# Tests named in dv/tests/known_failing.txt are run and reported, but their
+# failure does not fail the run. Every other failure does.
+
+set -u
+cd "$(dirname "$0")/../.."
+kind=${1:-all}
+out=build/results
+rm -rf "$out"
+mkdir -p "$out/jobs"
+count=0
+
+# One job script per test: first line names it, the rest runs it
+add_job() {
+  count=$((count + 1))
+  printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$(printf '%03d' $count).sh"
+}
+
+if [[ $kind == all || $kind == unit ]]; then
+  # Seeds of one test run in turn because they share one build folder
+  for dir in dv/unit/*/; do
+    test=$(basename "$dir")
+    seeds=baseline
+    [[ -f $dir/seeds.txt ]] && seeds=$(grep -v '^#' "$dir/seeds.txt" | xargs)
+    for list_file in "$dir"files*.f; do
+      variant=$(basename "$list_file" .f)
+      variant=${variant#files}
+      variant=${variant#_}
+      add_job "unit/$test${variant:+_$variant}" \
+        "for s in $seeds; do bash dv/scripts/run_unit.sh $test \$s $variant || exit 1; done"
+    done
+  done
+fi
+
+if [[ $kind == all || $kind == model ]]; then
+  add_job "model/selftest" "PYTHONPATH=. python3 -m dv.model.selftest"
+fi
+
+if [[ $kind == all || $kind == top ]]; then
+  # Top-level builds are shared, so build them once before the runs
+  builds=$(grep -v '^#' dv/tests/top_cases.txt | awk 'NF {print ($2 ? $2 : "small")}' | sort -u)
+  for b in $builds; do
+    bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
+      || echo "top-level build $b failed, log $out/build_top_$b.log"
+  done
+  while read -r name build seed; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    add_job "top/$name" "bash dv/scripts/run_case.sh $name ${build:-small} ${seed:-baseline}"
+  done < dv/tests/top_cases.txt
+fi
+
+if [[ $count -eq 0 ]]; then
+  echo "runner error: no test listed"
+  exit 1
+fi
+
+run_job() {
+  local file=$1 name log
+  name=$(head -1 "$file" | cut -c3-)
+  log=build/results/$(echo "$name" | tr '/' '_').log
+  if bash "$file" > "$log" 2>&1; then
+    echo "PASS $name" >> build/results/status.txt
+  else
+    echo "FAIL $name" >> build/results/status.txt
+  fi
+}
+export -f run_job
+: > "$out/status.txt"
+ls "$out"/jobs/*.sh | xargs -P "$(nproc)" -I{} bash -c 'run_job {}'
+
+known=$(grep -v '^#' dv/tests/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
+passed=0; failed=0; known_failed=0; total=0
+while read -r status name; do
+  total=$((total + 1))
+  if [[ $status == PASS ]]; then
+    passed=$((passed + 1))
+  elif grep -qx "$name" <<< "$known"; then
+    known_failed=$((known_failed + 1))
+    echo "known issue, failing: $name"
+  else
+    failed=$((failed + 1))
+    echo "FAILED: $name (log build/results/$(echo "$name" | tr '/' '_').log)"
+  fi
+done < <(sort -k2 "$out/status.txt")
+
+if [[ $total -ne $count ]]; then
+  echo "runner error: $count tests listed, $total reported"
+  failed=$((failed + count - total))
+fi
+echo "known failing (listed in dv/tests/known_failing.txt): $known_failed"
+echo "$passed passed, $((failed + known_failed)) failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,5 @@
+// ============================================================================
+// waivers.vlt : Verilator lint waivers with reasons
+// ============================================================================
+
+`verilator_config

@@ -1,0 +1,84 @@
+# Lynton-BPD
+
+Lynton-BPD is a real-time belief-propagation syndrome decoder for quantum
+LDPC codes. Detector rounds arrive on AXI4-Stream, the block decodes
+sliding windows with 8-bit normalized min-sum over a code table loaded at
+run time, and it returns one record of logical-observable flips per window.
+The RTL is Verilog-2005 and the testbench SystemVerilog.
+
+```
+               AXI4-Lite                 AXI4 read
+                   |                         |
+              +----+-----+             +-----+-----+      +-------------+
+    irq <-----| lbp_host |-- load ---->| lbp_loader|----->|lbp_ctx_store|
+              +----+-----+             +-----------+      | active and  |
+                   | job, settings                        | shadow      |
+                   v                                      +------+------+
+  syndrome   +------------+  window  +--------------+  segments  |
+  stream --->| lbp_ingest |--------->| lbp_leg_ctrl |<-----------+
+             +------------+          |  lbp_sched   |
+                   ^ fold            +------+-------+
+                   |                        | issue
+                   |     +-------------+----+-------+---------------+
+                   |     |lbp_edge_mem | lbp_vpu    | lbp_cnp_array |
+                   |     +-------------+------------+---------------+
+                   |            | bits                  |
+                   |     +--------------+    +----------------+
+                   |     |lbp_synd_check|    | lbp_sol_select |
+                   |     +------+-------+    +-------+--------+
+                   |            |                    |
+                   |          +-v--------------------v-+
+                   +----------|       lbp_commit       |---> result stream
+                              +------------------------+
+```
+
+## Features
+
+- Two builds from one source: large (4,096 variables, 1,024 checks,
+  32 lanes, 256 edges a cycle) and small (1,024 variables, 256 checks,
+  8 lanes, 64 edges a cycle), selected by `rtl/lbp_large.f` or
+  `rtl/lbp_small.f`.
+- Syndrome ingest of rounds of any width up to the window size, with a
+  64-beat ring, sliding windows with commit and buffer regions, and the
+  fold of committed corrections into the next window.
+- Normalized min-sum with 8-bit messages, 12-bit posteriors and
+  round-half-away-from-zero arithmetic as the specification fixes it.
+- Flooding iterations, up to 16 legs a window with per-leg caps, memory
+  strengths from per-window LFSR lanes, and selection of the lightest
+  satisfying solution.
+- Observable flips from a per-variable observable mask, and an optional
+  solution dump.
+- Code tables loaded over AXI4 into a shadow context with CRC-32 and limit
+  checks, swapped at a window boundary.
+- AXI4-Lite registers, a 4-entry job queue, level interrupt, sticky error
+  status and per-job statistics.
+
+The specification is `doc/interface.rst`, the unit structure
+`doc/microarchitecture.rst`, the review findings `doc/design_review.rst`
+and the test plan `doc/verification.rst`. Software uses
+`sw/include/lbp_regs.h`.
+
+## Building and testing
+
+The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3
+with NumPy, SciPy and galois.
+
+```
+make lint     # Verilator -Wall and slang on both builds
+make elab     # Yosys elaboration checks on both builds
+make test     # unit, model and top-level tests
+```
+
+The test command used by continuous integration is `bash .ci/run`, which
+installs the Python packages and runs `make lint elab test`.
+
+## Measured results
+
+No target figure has been measured yet.
+
+## Known issues
+
+- The layered order is specified but not built. ORDER = 0 decodes in
+  flooding order.
+- The throughput, latency and accuracy targets are not measured yet.
+- The coverage, formal and place-and-route flows are not set up yet.
