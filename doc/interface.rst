@@ -145,12 +145,13 @@ still accepts every outstanding beat before it reports the failure.
 ---------
 
 ``rst_n`` is asserted asynchronously and released synchronously through a
-two-flop synchronizer inside the block. While the block is in reset, and in
-the two cycles of the synchronizer after ``rst_n`` rises, s_syn_tready,
-s_axil_awready, s_axil_wready, s_axil_arready and m_axi_rready are low, and
-m_res_tvalid, s_axil_bvalid, s_axil_rvalid, m_axi_arvalid and irq are low.
-No port accepts or offers a transfer in that time. The first cycle after the
-synchronizer releases accepts transfers normally.
+two-flop synchronizer inside the block. While ``rst_n`` is low and for at
+most four cycles after it rises, s_syn_tready, s_axil_awready,
+s_axil_wready, s_axil_arready and m_axi_rready are low, and m_res_tvalid,
+s_axil_bvalid, s_axil_rvalid, m_axi_arvalid and irq are low. No port accepts
+or offers a transfer in that time. A transfer offered in the first cycle
+after ``rst_n`` rises is held by the master and accepted once the ready
+rises.
 
 Reset returns every register to its reset value, empties the job queue, the
 syndrome ring and the result path, invalidates both contexts and abandons a

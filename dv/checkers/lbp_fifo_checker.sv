@@ -1,0 +1,66 @@
+// ============================================================================
+// lbp_fifo_checker.sv : bound assertions for lbp_fifo
+// ============================================================================
+
+module lbp_fifo_checker #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   in_valid,
+    input logic                   in_ready,
+    input logic [      WIDTH-1:0] in_data,
+    input logic                   out_valid,
+    input logic                   out_ready,
+    input logic [      WIDTH-1:0] out_data,
+    input logic [$clog2(DEPTH):0] count
+);
+
+  logic push;
+  logic pop;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Parameters
+  initial begin
+    a_depth_pow2 : assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+    else $error("lbp_fifo DEPTH must be a power of two, at least 2");
+  end
+
+  // Reset
+  a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid && count == 0);
+
+  // No unknown handshake bits
+  a_known : assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({in_valid, in_ready, out_valid, out_ready}));
+
+  // Input side, held by the source
+  a_in_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid);
+  a_in_stable : assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> $stable(in_data));
+
+  // Output side, held by the FIFO
+  a_out_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid);
+  a_out_stable : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> $stable(out_data));
+  a_out_known : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> !$isunknown(out_data));
+
+  // Occupancy
+  a_count_range : assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
+  a_no_pop_empty : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid == (count != 0));
+  a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
+      1 |=> int'(count) == int'($past(count)) + int'($past(push)) - int'($past(pop)));
+
+  // A push into a full FIFO is legal only together with a pop
+  a_full_push_pops : assert property (@(posedge clk) disable iff (!rst_n)
+      push && int'(count) == DEPTH |-> pop);
+  a_ready_rule : assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> in_ready == (int'(count) < DEPTH || out_ready));
+
+endmodule

@@ -1,0 +1,58 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_unit.sh : build and run one unit testbench
+# ============================================================================
+#
+# Usage: dv/scripts/run_unit.sh <test> [seed_name] [variant]
+# The variant selects dv/unit/<test>/files_<variant>.f and builds into
+# build/unit/<test>_<variant>/ (common_ram uses "macros").
+
+set -euo pipefail
+
+if [[ $# -lt 1 || $# -gt 3 ]]; then
+  echo "usage: $0 <test> [seed_name] [variant]" >&2
+  exit 2
+fi
+
+test_name=$1
+seed_name=${2:-baseline}
+variant=${3:-}
+
+cd "$(dirname "${BASH_SOURCE[0]}")/../.."
+
+file_list=dv/unit/$test_name/files.f
+build_dir=build/unit/$test_name
+if [[ -n $variant ]]; then
+  file_list=dv/unit/$test_name/files_$variant.f
+  build_dir=build/unit/${test_name}_$variant
+fi
+
+if [[ ! -f $file_list ]]; then
+  echo "TEST FAILED: $file_list not found"
+  exit 1
+fi
+
+mkdir -p "$build_dir"
+log=$build_dir/$seed_name.log
+
+# Build
+if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+    --top-module "tb_$test_name" -Mdir "$build_dir/obj" \
+    -f "$file_list" > "$build_dir/build.log" 2>&1; then
+  cat "$build_dir/build.log"
+  echo "TEST FAILED: build of $test_name"
+  exit 1
+fi
+
+# Run
+"$build_dir/obj/Vtb_$test_name" "+seed_name=$seed_name" > "$log" 2>&1 || true
+
+if grep -q '^TEST PASSED' "$log" &&
+    ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log"; then
+  echo "PASS $test_name${variant:+ ($variant)} seed $seed_name"
+  exit 0
+fi
+
+grep -E 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log" | head -20 || true
+echo "FAIL $test_name${variant:+ ($variant)} seed $seed_name, log $log"
+exit 1
