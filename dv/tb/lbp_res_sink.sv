@@ -1,0 +1,35 @@
+// ============================================================================
+// lbp_res_sink.sv : AXI4-Stream result sink with backpressure
+// ============================================================================
+
+`include "lbp_seed.svh"
+
+module lbp_res_sink (
+    input  logic clk,
+    input  logic rst_n,
+    output logic tready
+);
+
+  import lbp_tb_pkg::*;
+
+  localparam int unsigned SEED_SALT = 32'h7265_7300;
+
+  int stall_percent = 0;
+
+  function automatic void set_stall(input int percent);
+    stall_percent = percent;
+  endfunction
+
+  // TREADY is low in a cycle with probability stall_percent, whether or not a
+  // beat is offered, so backpressure also meets the first beat of a record.
+  initial begin : p_drive
+    process::self().srandom(lbp_seed_from_name(lbp_seed_name()) ^ SEED_SALT);
+    tready = 1'b0;
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) tready <= 1'b0;
+      else tready <= $urandom_range(99) >= stall_percent;
+    end
+  end
+
+endmodule

@@ -1,0 +1,574 @@
+// ============================================================================
+// tb_top.sv : top-level testbench running one case script
+// ============================================================================
+
+`include "lbp_seed.svh"
+
+module tb_top;
+
+  import lbp_tb_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  // Time unit is 1 ps, so the clock runs at the 450 MHz target
+  localparam int          HALF_PERIOD           = 1111;
+  localparam int          RESET_OFFSET          = HALF_PERIOD / 2;
+  localparam int          POWER_ON_RESET_CYCLES = 8;
+  localparam int          DRAIN_CYCLES          = 1000;
+  localparam int          MAX_STALL_PERCENT     = 95;
+  localparam int unsigned SEED_SALT             = 32'h7363_7200;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // --------------------------------------------------------------------------
+  logic        clk;
+  logic [63:0] cycle;
+
+  // rst_n drives asynchronous resets and is also sampled by the checkers
+  /* verilator lint_off SYNCASYNCNET */
+  logic        rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+
+  // The cycle count moves on the falling edge, so every process sampling it
+  // at a rising edge sees the same value.
+  initial begin : p_clock
+    clk   = 1'b0;
+    cycle = '0;
+    forever begin
+      #HALF_PERIOD clk = 1'b1;
+      #HALF_PERIOD clk = 1'b0;
+      cycle = cycle + 1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  logic        s_syn_tvalid;
+  logic        s_syn_tready;
+  logic [63:0] s_syn_tdata;
+  logic        s_syn_tuser;
+  logic        s_syn_tlast;
+  logic        m_res_tvalid;
+  logic        m_res_tready;
+  logic [63:0] m_res_tdata;
+  logic        m_res_tlast;
+  logic        s_axil_awvalid;
+  logic        s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic        s_axil_wvalid;
+  logic        s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic        s_axil_bvalid;
+  logic        s_axil_bready;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_arvalid;
+  logic        s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic        s_axil_rvalid;
+  logic        s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic        m_axi_arvalid;
+  logic        m_axi_arready;
+  logic [31:0] m_axi_araddr;
+  logic [ 7:0] m_axi_arlen;
+  logic [ 2:0] m_axi_arsize;
+  logic [ 1:0] m_axi_arburst;
+  logic [ 3:0] m_axi_arid;
+  logic        m_axi_rvalid;
+  logic        m_axi_rready;
+  logic [63:0] m_axi_rdata;
+  logic [ 1:0] m_axi_rresp;
+  logic        m_axi_rlast;
+  logic [ 3:0] m_axi_rid;
+  logic        irq;
+
+  // --------------------------------------------------------------------------
+  // Block under test
+  // --------------------------------------------------------------------------
+  lbp_top u_top (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_syn_tvalid  (s_syn_tvalid),
+      .s_syn_tready  (s_syn_tready),
+      .s_syn_tdata   (s_syn_tdata),
+      .s_syn_tuser   (s_syn_tuser),
+      .s_syn_tlast   (s_syn_tlast),
+      .m_res_tvalid  (m_res_tvalid),
+      .m_res_tready  (m_res_tready),
+      .m_res_tdata   (m_res_tdata),
+      .m_res_tlast   (m_res_tlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rid     (m_axi_rid),
+      .irq           (irq)
+  );
+
+  bind lbp_top lbp_port_checker u_port_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_syn_tvalid  (s_syn_tvalid),
+      .s_syn_tready  (s_syn_tready),
+      .s_syn_tdata   (s_syn_tdata),
+      .s_syn_tuser   (s_syn_tuser),
+      .s_syn_tlast   (s_syn_tlast),
+      .m_res_tvalid  (m_res_tvalid),
+      .m_res_tready  (m_res_tready),
+      .m_res_tdata   (m_res_tdata),
+      .m_res_tlast   (m_res_tlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rid     (m_axi_rid),
+      .irq           (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bus-functional models, scoreboard and watchdog
+  // --------------------------------------------------------------------------
+  lbp_axil_master u_axil (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  lbp_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arid   (m_axi_arid),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rid    (m_axi_rid)
+  );
+
+  lbp_syn_source #(
+      .HALF_PERIOD(HALF_PERIOD)
+  ) u_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(s_syn_tvalid),
+      .tready(s_syn_tready),
+      .tdata (s_syn_tdata),
+      .tuser (s_syn_tuser),
+      .tlast (s_syn_tlast)
+  );
+
+  lbp_res_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tready(m_res_tready)
+  );
+
+  lbp_scoreboard u_scoreboard (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cycle     (cycle),
+      .syn_accept(s_syn_tvalid && s_syn_tready),
+      .res_accept(m_res_tvalid && m_res_tready),
+      .res_data  (m_res_tdata),
+      .res_last  (m_res_tlast)
+  );
+
+  lbp_watchdog u_watchdog (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // --------------------------------------------------------------------------
+  // Case files
+  // --------------------------------------------------------------------------
+  string case_dir;
+
+  function automatic string case_path(input string name);
+    if (name.len() != 0 && name[0] == "/") return name;
+    return {case_dir, "/", name};
+  endfunction
+
+  function automatic int open_case_file(input string name);
+    int descriptor = $fopen(case_path(name), "r");
+    if (descriptor == 0) fail($sformatf("cannot open %s", case_path(name)));
+    return descriptor;
+  endfunction
+
+  function automatic void file_error(input string name, input int line_number,
+                                     input string line);
+    fail($sformatf("%s line %0d: cannot parse '%s'", name, line_number, trim_end(line)));
+  endfunction
+
+  // Syndrome beats: TUSER TLAST DATA
+  function automatic void load_stream(input string name);
+    int          descriptor = open_case_file(name);
+    string       line;
+    int          line_number = 0;
+    int          beats = 0;
+    word_list_t  words;
+    logic        user;
+    logic        last;
+    logic [63:0] data;
+
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      if (words.size() != 3 || !parse_flag(words[0], user) || !parse_flag(words[1], last) ||
+          !parse_word(words[2], data)) begin
+        file_error(name, line_number, line);
+        break;
+      end
+      u_source.push(user, last, data);
+      beats++;
+    end
+    $fclose(descriptor);
+    $display("[%0d] stream %s: %0d beats queued", cycle, name, beats);
+  endfunction
+
+  // Expected records: TLAST DATA, records in order
+  function automatic void load_expect(input string name);
+    int          descriptor = open_case_file(name);
+    string       line;
+    int          line_number = 0;
+    int          first_line = 0;
+    int          records = 0;
+    word_list_t  words;
+    logic        last;
+    logic [63:0] data;
+    record_t     record;
+
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !parse_flag(words[0], last) || !parse_word(words[1], data)) begin
+        file_error(name, line_number, line);
+        break;
+      end
+      if (record.size() == 0) first_line = line_number;
+      record.push_back({last, data});
+      if (last) begin
+        u_scoreboard.add_expected(record, $sformatf("%s line %0d", name, first_line));
+        record.delete();
+        records++;
+      end
+    end
+    $fclose(descriptor);
+    if (record.size() != 0) begin
+      fail($sformatf("%s ends inside a record (line %0d has no TLAST)", name, first_line));
+    end
+    $display("[%0d] expect %s: %0d records", cycle, name, records);
+  endfunction
+
+  // Image: one 64-bit word a line, placed at consecutive addresses
+  function automatic void load_image(input string name, input logic [31:0] address);
+    int          descriptor = open_case_file(name);
+    string       line;
+    int          line_number = 0;
+    int          count = 0;
+    word_list_t  words;
+    logic [63:0] data;
+
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      if (words.size() != 1 || !parse_word(words[0], data)) begin
+        file_error(name, line_number, line);
+        break;
+      end
+      u_mem.place(address + 32'(8 * count), data);
+      count++;
+    end
+    $fclose(descriptor);
+    $display("[%0d] mem %s: %0d words at %08h", cycle, name, count, address);
+  endfunction
+
+  // Window ends for latency: one decimal beat index a line
+  function automatic void load_latency();
+    int         descriptor = $fopen(case_path("latency.txt"), "r");
+    string      line;
+    int         line_number = 0;
+    word_list_t words;
+    longint     beat;
+
+    if (descriptor == 0) return;
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      if (words.size() != 1 || !parse_decimal(words[0], beat)) begin
+        file_error("latency.txt", line_number, line);
+        break;
+      end
+      u_scoreboard.add_window_end(beat);
+    end
+    $fclose(descriptor);
+    $display("latency.txt: %0d windows", u_scoreboard.latency_windows);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // rst_n falls and rises between clock edges. It is asynchronous at the
+  // port, and the block synchronizes its release.
+  task automatic apply_reset(input int cycles);
+    @(posedge clk);
+    #(RESET_OFFSET) rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #(RESET_OFFSET) rst_n = 1'b1;
+    u_axil.next_at_once();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Script commands
+  // --------------------------------------------------------------------------
+  function automatic bit arguments_ok(input word_list_t words, input int count);
+    return words.size() == count + 1;
+  endfunction
+
+  task automatic command_read(input logic [11:0] address, input logic [31:0] expected,
+                              input logic [31:0] mask);
+    logic [31:0] data;
+    u_axil.read(address, data);
+    if ((data & mask) != (expected & mask)) begin
+      fail($sformatf("read %03h: data %08h, expected %08h under mask %08h", address, data,
+                     expected, mask));
+    end
+  endtask
+
+  task automatic command_poll(input logic [11:0] address, input logic [31:0] expected,
+                              input logic [31:0] mask, input longint limit);
+    logic [31:0] data = '0;
+    for (longint count = 1; count <= limit; count++) begin
+      u_axil.read(address, data);
+      if ((data & mask) == (expected & mask)) begin
+        $display("[%0d] poll %03h: matched after %0d reads", cycle, address, count);
+        return;
+      end
+    end
+    fail($sformatf("poll %03h: data %08h after %0d reads, expected %08h under mask %08h",
+                   address, data, limit, expected, mask));
+  endtask
+
+  task automatic run_line(input word_list_t words, input string line);
+    logic [63:0] value[3];
+    longint      count;
+    bit          ok;
+    string       command = words[0];
+
+    if (command == "write") begin
+      ok = (arguments_ok(words, 2) || arguments_ok(words, 3)) &&
+          parse_hex_width(words[1], 12, value[0]) && parse_hex_width(words[2], 32, value[1]);
+      value[2] = 64'hf;
+      if (ok && words.size() == 4) ok = parse_hex_width(words[3], 4, value[2]);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_axil.write(value[0][11:0], value[1][31:0], value[2][3:0]);
+
+    end else if (command == "read") begin
+      ok = arguments_ok(words, 3) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 32, value[2]);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_read(value[0][11:0], value[1][31:0], value[2][31:0]);
+
+    end else if (command == "poll") begin
+      ok = arguments_ok(words, 4) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 32, value[2]) &&
+          parse_decimal(words[4], count) && count > 0;
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_poll(value[0][11:0], value[1][31:0], value[2][31:0], count);
+
+    end else if (command == "mem") begin
+      ok = arguments_ok(words, 2) && parse_hex_width(words[2], 32, value[0]) &&
+          value[0][2:0] == 3'd0;
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else load_image(words[1], value[0][31:0]);
+
+    end else if (command == "memerr") begin
+      ok = arguments_ok(words, 1) && parse_hex_width(words[1], 32, value[0]) &&
+          value[0][2:0] == 3'd0;
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_mem.mark_error(value[0][31:0]);
+
+    end else if (command == "stream") begin
+      if (!arguments_ok(words, 1)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else load_stream(words[1]);
+
+    end else if (command == "expect") begin
+      if (!arguments_ok(words, 1)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else load_expect(words[1]);
+
+    end else if (command == "wait_records") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else while (longint'(u_scoreboard.records_received) < count) @(posedge clk);
+
+    end else if (command == "wait_stream") begin
+      if (!arguments_ok(words, 0)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else while (u_source.pending() != 0) @(posedge clk);
+
+    end else if (command == "idle") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else repeat (int'(count)) @(posedge clk);
+
+    end else if (command == "reset") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count) && count > 0;
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else apply_reset(int'(count));
+
+    end else if (command == "irq") begin
+      ok = arguments_ok(words, 1) && parse_hex_width(words[1], 1, value[0]);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else if (irq != value[0][0]) fail($sformatf("irq is %0d, expected %0d", irq, value[0][0]));
+
+    end else if (command == "stall_src" || command == "stall_sink") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count) &&
+          count <= longint'(MAX_STALL_PERCENT);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else if (command == "stall_src") u_source.set_stall(int'(count));
+      else u_sink.set_stall(int'(count));
+
+    end else begin
+      fail($sformatf("script: unknown command '%s'", trim_end(line)));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  initial begin : p_script
+    automatic string      seed_name = lbp_seed_name();
+    automatic int         descriptor;
+    automatic string      line;
+    automatic int         line_number = 0;
+    automatic word_list_t words;
+
+    process::self().srandom(lbp_seed_from_name(seed_name) ^ SEED_SALT);
+    $display("seed name %s, seed %08h", seed_name, lbp_seed_from_name(seed_name));
+    if (!$value$plusargs("case=%s", case_dir)) fail("no +case=<dir> given");
+    $display("case %s", case_dir);
+    descriptor = open_case_file("script.txt");
+    load_latency();
+
+    // Power-on reset, with a falling edge so that asynchronous resets act
+    // before the first clock edge
+    #(RESET_OFFSET) rst_n = 1'b0;
+    repeat (POWER_ON_RESET_CYCLES) @(posedge clk);
+    #(RESET_OFFSET) rst_n = 1'b1;
+
+    // Commands in order
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      activity = $sformatf("script.txt line %0d '%s'", line_number, trim_end(line));
+      $display("[%0d] %s", cycle, activity);
+      run_line(words, line);
+    end
+    $fclose(descriptor);
+
+    // Records still expected, then a quiet drain to catch extra records
+    activity = "waiting for expected records after the script";
+    while (u_scoreboard.expected_pending() != 0) @(posedge clk);
+    activity = "drain after the script";
+    repeat (DRAIN_CYCLES) @(posedge clk);
+    if (u_source.pending() != 0) begin
+      $display("[%0d] note: %0d syndrome beats still queued at the end", cycle,
+               u_source.pending());
+    end
+    u_scoreboard.final_check();
+    if (!test_failed) $display("TEST PASSED");
+    $finish;
+  end
+
+  // Counts at the end of every run, passed or failed
+  final begin
+    $display("summary at cycle %0d: %0d records received, %0d expected records pending,",
+             cycle, u_scoreboard.records_received, u_scoreboard.expected_pending());
+    $display("  %0d syndrome beats accepted, %0d queued, %0d register writes, %0d reads,",
+             u_source.accepted, u_source.pending(), u_axil.writes, u_axil.reads);
+    $display("  %0d memory bursts and %0d beats served", u_mem.bursts_served, u_mem.beats_served);
+  end
+
+endmodule
