@@ -1,0 +1,155 @@
+# ============================================================================
+# accuracy.py : fixed-point against float64 logical failure counts
+# ============================================================================
+
+import argparse
+import multiprocessing
+import os
+import sys
+import time
+
+import numpy as np
+
+from dv.model import codes, compiler, noise
+from dv.model import lbp_model as lbp
+from dv.model.lbp_float import FloatArithmetic
+from dv.model.lbp_model import FixedArithmetic, Settings, decode_window, memory_strengths, parse_image
+
+RATIO = 1.15
+ALLOWANCE = 3
+REQUIRED_INSTANCES = 20000
+DEFAULT_RATES = (0.01, 0.015, 0.02)
+
+_SETUP = {}
+
+
+# ============================================================================
+# Setup shared with the workers
+# ============================================================================
+
+
+def setup(code_name, w, c, windows, settings, seed_name):
+    build = lbp.SMALL
+    code = codes.named_code(code_name, seed_name + "/code")
+    reference = noise.build_window(code.hz, code.lz, w, c, 0.004, 0.004)
+    compiled = compiler.compile_window(build, reference, seed_name + "/table")
+    _SETUP.update(build=build, code=code, compiled=compiled, w=w, c=c, windows=windows, settings=settings,
+                  seed_name=seed_name)
+
+
+def tables_for(rate):
+    """Context and float priors of the window at one error rate."""
+    key = ("table", rate)
+    if key not in _SETUP:
+        build, code, compiled = _SETUP["build"], _SETUP["code"], _SETUP["compiled"]
+        window = noise.build_window(code.hz, code.lz, _SETUP["w"], _SETUP["c"], rate, rate)
+        context = parse_image(build, compiled.words).context
+        context.priors[compiled.column_ids] = window.prior
+        llr = np.zeros(build.vars)
+        llr[compiled.column_ids] = window.llr
+        obs_bits = ((context.obs_masks[:, None] >> np.arange(64, dtype=np.uint64)) & np.uint64(1)).astype(np.int64)
+        _SETUP[key] = (window, context, llr, obs_bits)
+    return _SETUP[key]
+
+
+# ============================================================================
+# One chunk of instances
+# ============================================================================
+
+
+def run_chunk(task):
+    rate, chunk, count = task
+    build = _SETUP["build"]
+    code = _SETUP["code"]
+    windows = _SETUP["windows"]
+    settings = _SETUP["settings"].latched()
+    window, context, llr, obs_bits = tables_for(rate)
+    rng = codes.rng_for("%s/rate%g/chunk%d" % (_SETUP["seed_name"], rate, chunk))
+    samples = [noise.sample_job(code.hz, code.lz, window, windows, rate, rate, rng) for _ in range(count)]
+    rounds = np.stack([sample.rounds for sample in samples])
+    truth = np.array([[(sample.observable >> bit) & 1 for bit in range(64)] for sample in samples])
+    seeds = [int(rng.integers(0, 1 << 32)) for _ in range(count)]
+    rows = context.iteration
+
+    failures = {}
+    for name, arithmetic, prior in (("fixed", FixedArithmetic(settings), context.priors),
+                                    ("float", FloatArithmetic(settings), llr)):
+        fold = np.zeros((count, 1024), dtype=np.uint8)
+        flips = np.zeros((count, 64), dtype=np.int64)
+        for w in range(windows):
+            raw = rounds[:, w * window.c:w * window.c + window.w].reshape(count, -1)
+            syndrome = fold.copy()
+            syndrome[:, :raw.shape[1]] ^= raw
+            strengths = np.stack([memory_strengths(build, settings, seed, w) for seed in seeds])
+            result = decode_window(rows, syndrome[:, rows.check], prior, settings, strengths, arithmetic)
+            decision = result.decision
+            last = w == windows - 1
+            selected = decision if last else decision & context.commit[None, :]
+            flips ^= (selected.astype(np.int64) @ obs_bits) & 1
+            fold = np.zeros((count, 1024), dtype=np.uint8)
+            if not last and context.fold.count:
+                bits = decision[:, context.fold.edges] & context.fold.mask
+                parity = (bits.sum(axis=2) & 1).astype(np.uint8)
+                for index, check in enumerate(context.fold.check):
+                    fold[:, check] ^= parity[:, index]
+        failures[name] = int(np.sum(np.any(flips != truth, axis=1)))
+    return rate, count, failures["fixed"], failures["float"]
+
+
+# ============================================================================
+# Command line
+# ============================================================================
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Logical failures of the fixed-point model against float64")
+    parser.add_argument("--instances", type=int, default=REQUIRED_INSTANCES, help="jobs per error rate")
+    parser.add_argument("--small", action="store_true", help="300 jobs per rate, for CI")
+    parser.add_argument("--rates", type=float, nargs="+", default=list(DEFAULT_RATES))
+    parser.add_argument("--code", default="bb72")
+    parser.add_argument("--w", type=int, default=6)
+    parser.add_argument("--c", type=int, default=3)
+    parser.add_argument("--windows", type=int, default=3, help="windows per job")
+    parser.add_argument("--legs", type=int, default=1)
+    parser.add_argument("--cap", type=int, default=16)
+    parser.add_argument("--chunk", type=int, default=250)
+    parser.add_argument("--workers", type=int, default=os.cpu_count())
+    parser.add_argument("--seed", default="accuracy")
+    args = parser.parse_args(argv)
+
+    instances = 300 if args.small else args.instances
+    settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0)
+    start = time.time()
+    setup(args.code, args.w, args.c, args.windows, settings, args.seed)
+    print("code %s, window W=%d C=%d, %d windows a job, %d jobs a rate, LEGS=%d CAP=%d, A=%d B=%d"
+          % (args.code, args.w, args.c, args.windows, instances, args.legs, args.cap, settings.norm_a,
+             settings.norm_b))
+
+    tasks = []
+    for rate in args.rates:
+        for chunk, first in enumerate(range(0, instances, args.chunk)):
+            tasks.append((rate, chunk, min(args.chunk, instances - first)))
+    totals = {rate: [0, 0, 0] for rate in args.rates}
+    with multiprocessing.get_context("fork").Pool(args.workers) as pool:
+        for rate, count, fixed, real in pool.imap_unordered(run_chunk, tasks):
+            totals[rate][0] += count
+            totals[rate][1] += fixed
+            totals[rate][2] += real
+
+    verdict = True
+    print("%-8s %9s %9s %9s %9s  %s" % ("p=q", "jobs", "fixed", "float", "limit", "result"))
+    for rate in args.rates:
+        count, fixed, real = totals[rate]
+        limit = RATIO * real + ALLOWANCE
+        ok = fixed <= limit
+        verdict &= ok
+        print("%-8g %9d %9d %9d %9.2f  %s" % (rate, count, fixed, real, limit, "pass" if ok else "FAIL"))
+    if instances < REQUIRED_INSTANCES:
+        print("note: %d jobs a rate is below the %d of the accuracy target, so this run is not the target's "
+              "measurement" % (instances, REQUIRED_INSTANCES))
+    print("accuracy %s in %.0f s" % ("PASSED" if verdict else "FAILED", time.time() - start))
+    return 0 if verdict else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

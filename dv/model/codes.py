@@ -1,0 +1,218 @@
+# ============================================================================
+# codes.py : CSS and classical code generators
+# ============================================================================
+
+import hashlib
+from dataclasses import dataclass
+
+import galois
+import numpy as np
+
+GF2 = galois.GF(2)
+MAX_OBSERVABLES = 64
+
+
+def seed_value(name):
+    """Integer seed from a readable seed name."""
+    return int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little")
+
+
+def rng_for(name):
+    return np.random.default_rng(seed_value(name))
+
+
+@dataclass
+class Code:
+    """A code decoded against X errors: checks hz, observables lz."""
+    name: str
+    hx: np.ndarray
+    hz: np.ndarray
+    lz: np.ndarray
+    plane_hint: object = None
+
+    @property
+    def n(self):
+        return self.hz.shape[1]
+
+    @property
+    def checks(self):
+        return self.hz.shape[0]
+
+
+# ============================================================================
+# GF(2) helpers
+# ============================================================================
+
+
+def rank(matrix):
+    if matrix.size == 0:
+        return 0
+    return int(np.linalg.matrix_rank(GF2(np.asarray(matrix, dtype=np.uint8) & 1)))
+
+
+def css_logicals(hx, hz):
+    """Basis of ker(hx) modulo the row space of hz (Z logicals)."""
+    n = hz.shape[1]
+    if hx.shape[0]:
+        kernel = np.asarray(GF2(hx.astype(np.uint8)).null_space(), dtype=np.uint8)
+    else:
+        kernel = np.eye(n, dtype=np.uint8)
+    basis = np.asarray(GF2(hz.astype(np.uint8)).row_space(), dtype=np.uint8)
+    current = basis
+    level = rank(current)
+    logicals = []
+    for vector in kernel:
+        trial = np.vstack([current, vector[None, :]])
+        trial_rank = rank(trial)
+        if trial_rank > level:
+            current, level = trial, trial_rank
+            logicals.append(vector)
+    return np.array(logicals, dtype=np.uint8).reshape(-1, n)
+
+
+def classical_observables(h, count=MAX_OBSERVABLES):
+    """Unit vectors on non-pivot columns complete the row space of h."""
+    reduced = np.asarray(GF2(h.astype(np.uint8)).row_reduce(), dtype=np.uint8)
+    pivots = set()
+    for row in reduced:
+        nonzero = np.nonzero(row)[0]
+        if nonzero.size:
+            pivots.add(int(nonzero[0]))
+    free = [column for column in range(h.shape[1]) if column not in pivots][:count]
+    observables = np.zeros((len(free), h.shape[1]), dtype=np.uint8)
+    observables[np.arange(len(free)), free] = 1
+    return observables
+
+
+# ============================================================================
+# Classical building blocks
+# ============================================================================
+
+
+def random_regular(rows, columns, column_weight, rng, row_weight=None, tries=200):
+    """Random matrix with fixed column weight and rows as even as possible, no repeated edge."""
+    for _ in range(tries):
+        h = np.zeros((rows, columns), dtype=np.uint8)
+        limit = row_weight if row_weight is not None else -(-columns * column_weight // rows)
+        fill = np.zeros(rows, dtype=np.int64)
+        ok = True
+        for column in rng.permutation(columns):
+            room = np.nonzero(fill < limit)[0]
+            if room.size < column_weight:
+                ok = False
+                break
+            order = room[np.lexsort((rng.random(room.size), fill[room]))]
+            chosen = order[:column_weight]
+            h[chosen, column] = 1
+            fill[chosen] += 1
+        if ok and not np.any(h.sum(axis=1) == 0):
+            return h
+    raise RuntimeError("no random regular matrix found")
+
+
+def cyclic_shift(size, power):
+    return np.roll(np.eye(size, dtype=np.uint8), power % size, axis=1)
+
+
+# ============================================================================
+# Code families
+# ============================================================================
+
+
+def hypergraph_product(h1, h2, name="hgp"):
+    m1, n1 = h1.shape
+    m2, n2 = h2.shape
+    hx = np.hstack([np.kron(h1, np.eye(n2, dtype=np.uint8)), np.kron(np.eye(m1, dtype=np.uint8), h2.T)]) & 1
+    hz = np.hstack([np.kron(np.eye(n1, dtype=np.uint8), h2), np.kron(h1.T, np.eye(m2, dtype=np.uint8))]) & 1
+    return Code(name, hx, hz, css_logicals(hx, hz)[:MAX_OBSERVABLES])
+
+
+def random_hypergraph_product(rows, columns, column_weight, seed_name):
+    rng = rng_for(seed_name)
+    h1 = random_regular(rows, columns, column_weight, rng)
+    h2 = random_regular(rows, columns, column_weight, rng)
+    return hypergraph_product(h1, h2, "hgp_%dx%d_%s" % (rows, columns, seed_name))
+
+
+def bivariate_bicycle(l, m, a_terms, b_terms, name="bb"):
+    """Two-block quasi-cyclic code, terms given as ('x', power) or ('y', power)."""
+    x = np.kron(cyclic_shift(l, 1), np.eye(m, dtype=np.uint8))
+    y = np.kron(np.eye(l, dtype=np.uint8), cyclic_shift(m, 1))
+
+    def poly(terms):
+        total = np.zeros((l * m, l * m), dtype=np.int64)
+        for variable, power in terms:
+            base = x if variable == "x" else y
+            total += np.linalg.matrix_power(base.astype(np.int64), power)
+        return (total & 1).astype(np.uint8)
+
+    a = poly(a_terms)
+    b = poly(b_terms)
+    hx = np.hstack([a, b])
+    hz = np.hstack([b.T, a.T])
+    return Code(name, hx, hz, css_logicals(hx, hz)[:MAX_OBSERVABLES])
+
+
+def random_sparse(rows, columns, column_weight, seed_name, row_weight=None):
+    """Classical parity checks decoded alone, observables on free columns."""
+    rng = rng_for(seed_name)
+    h = random_regular(rows, columns, column_weight, rng, row_weight)
+    return Code("sparse_%dx%d_%s" % (rows, columns, seed_name), np.zeros((0, columns), dtype=np.uint8), h,
+                classical_observables(h))
+
+
+def planar_sparse(rows, columns, column_weight, seed_name, planes=8):
+    """Random sparse checks built from one block per plane, each row even over the blocks."""
+    rng = rng_for(seed_name)
+    block = columns // planes
+    row_weight = column_weight * block // rows
+    h = np.hstack([random_regular(rows, block, column_weight, rng, row_weight) for _ in range(planes)])
+    code = Code("planar_%dx%d_%s" % (rows, columns, seed_name), np.zeros((0, columns), dtype=np.uint8), h,
+                classical_observables(h))
+    code.plane_hint = np.arange(columns) // block
+    return code
+
+
+def explicit_code(h, name, observables=None):
+    h = np.asarray(h, dtype=np.uint8)
+    lz = classical_observables(h) if observables is None else np.asarray(observables, dtype=np.uint8)
+    return Code(name, np.zeros((0, h.shape[1]), dtype=np.uint8), h, lz)
+
+
+# ============================================================================
+# Named codes
+# ============================================================================
+
+BB72_A = [("x", 3), ("y", 1), ("y", 2)]
+BB72_B = [("y", 3), ("x", 1), ("x", 2)]
+
+
+def named_code(name, seed_name="code"):
+    """Codes used by the cases, the accuracy run and the compile reports."""
+    if name == "bb72":
+        return bivariate_bicycle(6, 6, BB72_A, BB72_B, "bb72")
+    if name == "bb144":
+        return bivariate_bicycle(12, 6, BB72_A, BB72_B, "bb144")
+    if name == "hgp52":
+        return random_hypergraph_product(4, 6, 2, seed_name)
+    if name == "sparse_64x128":
+        return random_sparse(64, 128, 3, seed_name)
+    if name == "sparse_128x256":
+        return random_sparse(128, 256, 3, seed_name)
+    if name == "sparse_1024x4096":
+        return random_sparse(1024, 4096, 6, seed_name, row_weight=24)
+    if name == "planar_1024x4096":
+        return planar_sparse(1024, 4096, 6, seed_name)
+    if name == "sparse_192x512_w32":
+        return random_sparse(192, 512, 12, seed_name, row_weight=32)
+    if name == "sparse_768x2048_w32":
+        return random_sparse(768, 2048, 12, seed_name, row_weight=32)
+    raise ValueError("unknown code %s" % name)
+
+
+def check_css(code):
+    """Commutation and logical count of a code."""
+    if code.hx.shape[0]:
+        assert not np.any((code.hx.astype(np.int64) @ code.hz.T.astype(np.int64)) & 1)
+        assert not np.any((code.hx.astype(np.int64) @ code.lz.T.astype(np.int64)) & 1)
+    return code.n - rank(code.hx) - rank(code.hz)

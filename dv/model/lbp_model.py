@@ -1,0 +1,835 @@
+# ============================================================================
+# lbp_model.py : bit-exact transaction model of the decoder
+# ============================================================================
+
+import zlib
+from dataclasses import dataclass, field
+
+import numpy as np
+import scipy.sparse as sparse
+
+# ============================================================================
+# Builds and constants
+# ============================================================================
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    lanes: int
+    banks: int
+    vars: int
+    checks: int
+    edges: int
+    planes: int = 8
+    entries: int = 16
+    iter_addresses: int = 256
+    total_addresses: int = 512
+
+    @property
+    def steps(self):
+        return self.vars // 64
+
+    @property
+    def plane_size(self):
+        return self.banks * self.entries
+
+    @property
+    def segment_words(self):
+        return 1 + 2 * self.lanes
+
+    def build_register(self):
+        return self.lanes | (self.vars // 64) << 8 | (self.checks // 64) << 16 | REVISION << 24
+
+
+SMALL = Build("small", lanes=8, banks=8, vars=1024, checks=256, edges=6144)
+LARGE = Build("large", lanes=32, banks=32, vars=4096, checks=1024, edges=24576)
+BUILDS = {"small": SMALL, "large": LARGE}
+
+MSG_MAX = 127
+POST_MAX = 2047
+REVISION = 1
+ID_VALUE = 0x4C425044
+TABLE_MAGIC = 0x5450424C
+TABLE_VERSION = 1
+HEADER_WORDS = 8
+WINDOW_BEATS = 32
+LFSR_TAPS = 0x80200003
+MAX_LEGS = 16
+
+# Register offsets
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_ERR_STATUS = 0x018
+REG_ERR_FIRST = 0x01C
+REG_LOAD_ADDR = 0x020
+REG_LOAD_WORDS = 0x024
+REG_DEC_NORM = 0x030
+REG_DEC_MODE = 0x034
+REG_DEC_GAMMA = 0x038
+REG_DEC_CAP0 = 0x040
+REG_JOB_ID = 0x050
+REG_JOB_WINDOWS = 0x054
+REG_JOB_SEED = 0x058
+REG_JOB_FLAGS = 0x05C
+REG_STAT_JOB = 0x080
+REG_STAT_WINDOWS = 0x084
+REG_STAT_ITERS = 0x088
+REG_STAT_LEGS = 0x08C
+REG_STAT_SAT = 0x090
+REG_STAT_FAIL = 0x094
+REG_BACKLOG = 0x0B0
+
+CTRL_LOAD = 1
+CTRL_SWAP = 2
+CTRL_PUSH = 4
+
+STATUS_JOB_ACTIVE = 1 << 0
+STATUS_LOAD_BUSY = 1 << 1
+STATUS_SHADOW_VALID = 1 << 2
+STATUS_ACTIVE_VALID = 1 << 3
+STATUS_SWAP_PENDING = 1 << 4
+STATUS_QUEUE_MASK = 7 << 5
+
+IRQ_JOB_DONE = 1 << 0
+IRQ_JOB_ERROR = 1 << 1
+IRQ_LOAD_DONE = 1 << 2
+IRQ_LOAD_ERROR = 1 << 3
+IRQ_SWAP_DONE = 1 << 4
+
+# Sticky error bits (ERR_FIRST reports the bit index plus one)
+ERR_CONFLICT = 0
+ERR_WATCHDOG = 1
+ERR_FRAMING = 2
+ERR_QUEUE_FULL = 3
+ERR_BAD_DESCRIPTOR = 4
+ERR_HEADER = 5
+ERR_PRIOR = 6
+ERR_CRC = 7
+ERR_RRESP = 8
+ERR_SWAP_REJECTED = 9
+ERR_LOAD_REJECTED = 10
+
+# Job error codes in record beat 2
+CODE_CONFLICT = 1
+CODE_WATCHDOG = 2
+CODE_FRAMING = 3
+
+# Group descriptor bits
+DESC_FIRST = 1
+DESC_LAST = 2
+DESC_LAYER = 4
+
+ORDER_LAYERED = 0
+ORDER_FLOODING = 1
+
+# ============================================================================
+# Number formats
+# ============================================================================
+
+
+def sat(values, limit):
+    return np.clip(values, -limit, limit)
+
+
+def rnd_shift(values, shift):
+    """rnd(x / 2^shift), half away from zero, on integer arrays."""
+    values = np.asarray(values, dtype=np.int64)
+    half = 1 << (shift - 1)
+    return np.where(values >= 0, (values + half) >> shift, -((-values + half) >> shift))
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def crc32_words(words):
+    data = b"".join(int(word).to_bytes(8, "little") for word in words)
+    return zlib.crc32(data) & 0xFFFFFFFF
+
+
+# ============================================================================
+# Physical numbering and sweep order
+# ============================================================================
+
+
+def physical_id(build, plane, bank, entry):
+    return plane * build.plane_size + bank * build.entries + entry
+
+
+def sweep_position_ids(build):
+    """Physical ID of sweep position k of step s, as an array [s, k]."""
+    step = np.arange(build.steps)[:, None]
+    position = np.arange(64)[None, :]
+    plane = position // 8
+    bank = (step // 16) * 8 + position % 8
+    entry = step % 16
+    return physical_id(build, plane, bank, entry)
+
+
+# ============================================================================
+# Decoder settings
+# ============================================================================
+
+
+@dataclass
+class Settings:
+    norm_a: int = 12
+    norm_b: int = 0
+    order: int = ORDER_FLOODING
+    legs: int = 1
+    sol_target: int = 1
+    g_min: int = 0
+    g_max: int = 0
+    caps: list = field(default_factory=lambda: [16] * MAX_LEGS)
+
+    def register_values(self):
+        caps = list(self.caps) + [16] * (MAX_LEGS - len(self.caps))
+        values = {
+            REG_DEC_NORM: (self.norm_a & 0x1F) | (self.norm_b & 0xF) << 8,
+            REG_DEC_MODE: (self.order & 1) | ((self.legs - 1) & 0xF) << 8 | (self.sol_target & 0x1F) << 16,
+            REG_DEC_GAMMA: (self.g_min & 0xFF) | (self.g_max & 0xFF) << 8,
+        }
+        for word in range(4):
+            value = 0
+            for lane in range(4):
+                value |= (caps[word * 4 + lane] & 0xFF) << (8 * lane)
+            values[REG_DEC_CAP0 + 4 * word] = value
+        return values
+
+    @classmethod
+    def from_registers(cls, values):
+        norm = values.get(REG_DEC_NORM, 12)
+        mode = values.get(REG_DEC_MODE, 1 | 1 << 16)
+        gamma = values.get(REG_DEC_GAMMA, 0)
+        caps = []
+        for word in range(4):
+            value = values.get(REG_DEC_CAP0 + 4 * word, 0x10101010)
+            caps += [(value >> (8 * lane)) & 0xFF for lane in range(4)]
+        return cls(norm_a=norm & 0x1F, norm_b=(norm >> 8) & 0xF, order=mode & 1,
+                   legs=((mode >> 8) & 0xF) + 1, sol_target=(mode >> 16) & 0x1F,
+                   g_min=signed(gamma & 0xFF, 8), g_max=signed((gamma >> 8) & 0xFF, 8), caps=caps)
+
+    def latched(self):
+        """The values the block uses after its register rules."""
+        registers = self.register_values()
+        copy = Settings.from_registers(registers)
+        copy.sol_target = min(max(copy.sol_target, 1), 16)
+        copy.caps = [max(cap, 1) for cap in copy.caps]
+        return copy
+
+
+@dataclass
+class Job:
+    job_id: int
+    windows: int
+    seed: int
+    dump: bool
+    settings: Settings
+    context: "Context"
+
+
+# ============================================================================
+# Table image parsing
+# ============================================================================
+
+
+@dataclass
+class RowSet:
+    """Rows of one section in table order, padded to the longest row."""
+    edges: np.ndarray
+    mask: np.ndarray
+    check: np.ndarray
+    weight: np.ndarray
+    conflict: bool
+    incidence: object = None
+
+    @property
+    def count(self):
+        return self.edges.shape[0]
+
+
+@dataclass
+class Context:
+    build: Build
+    r_d: int
+    w: int
+    c: int
+    l_it: int
+    l_cm: int
+    words: list
+    descriptors: np.ndarray
+    priors: np.ndarray
+    obs_masks: np.ndarray
+    commit: np.ndarray
+    iteration: RowSet
+    fold: RowSet
+
+    @property
+    def beats_per_round(self):
+        return (self.r_d + 63) // 64
+
+
+def image_length(build, l_it, l_cm):
+    return HEADER_WORDS + (l_it + l_cm) * build.segment_words + build.steps * 8 + build.steps * 65 + 1
+
+
+def _section_rows(build, descriptors, segments, first, last):
+    """Collect rows from segment addresses first..last-1 (segments[a][k] = 128-bit word)."""
+    rows = []
+    conflict = False
+    group = []
+    for address in range(first, last):
+        words = segments[address]
+        for plane in range(build.planes):
+            banks = [(words[k] >> (12 * plane + 4)) & (build.banks - 1) for k in range(build.lanes)
+                     if (words[k] >> (12 * plane + 11)) & 1]
+            if len(banks) != len(set(banks)):
+                conflict = True
+        group.append(address)
+        if descriptors[address] & DESC_LAST or address == last - 1:
+            for lane in range(build.lanes):
+                head = segments[group[0]][lane]
+                if not (head >> 111) & 1:
+                    continue
+                edges = []
+                for member in group:
+                    word = segments[member][lane]
+                    for plane in range(build.planes):
+                        slot = (word >> (12 * plane)) & 0xFFF
+                        if slot >> 11:
+                            edges.append(physical_id(build, plane, (slot >> 4) & (build.banks - 1), slot & 0xF))
+                rows.append(((head >> 96) & 0x3FF, edges))
+            group = []
+    width = max([len(edges) for _, edges in rows] + [1])
+    count = len(rows)
+    edge_array = np.zeros((count, width), dtype=np.int64)
+    mask = np.zeros((count, width), dtype=bool)
+    for index, (_, edges) in enumerate(rows):
+        edge_array[index, :len(edges)] = edges
+        mask[index, :len(edges)] = True
+    check = np.array([check for check, _ in rows], dtype=np.int64)
+    flat = np.nonzero(mask.reshape(-1))[0]
+    incidence = sparse.csr_matrix((np.ones(flat.size, dtype=np.int64), (edge_array.reshape(-1)[flat], flat)),
+                                  shape=(build.vars, count * width))
+    return RowSet(edge_array, mask, check, mask.sum(axis=1), conflict, incidence)
+
+
+@dataclass
+class LoadResult:
+    context: object
+    errors: list
+
+    @property
+    def ok(self):
+        return self.context is not None
+
+
+def parse_image(build, words, load_words=None, rresp_words=()):
+    """Load an image as the loader does; returns the context or the ERR_STATUS bits raised."""
+    load_words = len(words) if load_words is None else load_words
+    words = [int(word) for word in words[:load_words]] + [0] * max(0, load_words - len(words))
+    if any(index < load_words for index in rresp_words):
+        return LoadResult(None, [ERR_RRESP])
+    if load_words < HEADER_WORDS:
+        return LoadResult(None, [ERR_HEADER])
+
+    # Header
+    word0, word1, word2, word3 = words[:4]
+    r_d = word1 & 0x7FF
+    w = (word1 >> 16) & 0xFF
+    c = (word1 >> 24) & 0xFF
+    l_it = word2 & 0x1FF
+    l_cm = (word2 >> 16) & 0x1FF
+    total = word3 & 0xFFFFFFFF
+    header_ok = (word0 & 0xFFFFFFFF == TABLE_MAGIC and (word0 >> 32) & 0xFF == TABLE_VERSION
+                 and (word0 >> 40) & 0xFF == build.lanes and 1 <= r_d <= build.checks and w >= 1
+                 and 1 <= c <= w and 1 <= l_it <= build.iter_addresses
+                 and l_cm <= build.total_addresses - l_it and w * r_d <= build.checks
+                 and w * ((r_d + 63) // 64) <= WINDOW_BEATS)
+    if header_ok:
+        expected = image_length(build, l_it, l_cm)
+        header_ok = total == load_words == expected
+    if not header_ok:
+        return LoadResult(None, [ERR_HEADER])
+
+    # Segments
+    errors = []
+    position = HEADER_WORDS
+    descriptors = np.zeros(l_it + l_cm, dtype=np.int64)
+    segments = []
+    for address in range(l_it + l_cm):
+        descriptors[address] = words[position] & 7
+        lane_words = []
+        for lane in range(build.lanes):
+            low = words[position + 1 + 2 * lane]
+            high = words[position + 2 + 2 * lane]
+            lane_words.append(low | high << 64)
+        segments.append(lane_words)
+        position += build.segment_words
+
+    # Priors
+    priors = np.zeros(build.vars, dtype=np.int64)
+    ids = sweep_position_ids(build)
+    for step in range(build.steps):
+        for j in range(8):
+            word = words[position]
+            position += 1
+            for i in range(8):
+                priors[ids[step, 8 * j + i]] = signed((word >> (8 * i)) & 0xFF, 8)
+    if np.any(priors == -128):
+        errors.append(ERR_PRIOR)
+
+    # Observables
+    obs_masks = np.zeros(build.vars, dtype=np.uint64)
+    commit = np.zeros(build.vars, dtype=bool)
+    for step in range(build.steps):
+        for k in range(64):
+            obs_masks[ids[step, k]] = np.uint64(words[position])
+            position += 1
+        flags = words[position]
+        position += 1
+        for k in range(64):
+            commit[ids[step, k]] = bool((flags >> k) & 1)
+
+    # Trailer
+    if crc32_words(words[:position]) != words[position] & 0xFFFFFFFF:
+        errors.append(ERR_CRC)
+    if errors:
+        return LoadResult(None, errors)
+
+    iteration = _section_rows(build, descriptors, segments, 0, l_it)
+    fold = _section_rows(build, descriptors, segments, l_it, l_it + l_cm)
+    context = Context(build, r_d, w, c, l_it, l_cm, words, descriptors, priors, obs_masks, commit,
+                      iteration, fold)
+    return LoadResult(context, [])
+
+
+# ============================================================================
+# Arithmetic of the fixed-point datapath
+# ============================================================================
+
+
+class FixedArithmetic:
+    magnitude_start = MSG_MAX
+    dtype = np.int64
+
+    def __init__(self, settings):
+        self.norm_a = settings.norm_a
+        self.norm_b = settings.norm_b
+
+    def message_input(self, posterior, message):
+        return sat(posterior - message, MSG_MAX)
+
+    def normalize(self, minimum):
+        scaled = rnd_shift(self.norm_a * minimum, 4) - self.norm_b
+        return np.minimum(MSG_MAX, np.maximum(0, scaled))
+
+    def empty_minimum(self, minimum):
+        return minimum
+
+    def add_posterior(self, posterior, delta):
+        return sat(posterior + delta, POST_MAX)
+
+    def mix(self, prior, memory, strength):
+        return sat(prior + rnd_shift(strength * (memory - prior), 7), POST_MAX)
+
+    def start(self, prior):
+        return prior.astype(np.int64)
+
+
+# ============================================================================
+# Schedules
+# ============================================================================
+
+
+def row_parity(rows, syndrome, decision):
+    """Parity of every row over a decision (b, VARS) with its syndrome bit (b, rows)."""
+    bits = decision[:, rows.edges] & rows.mask
+    return (syndrome.astype(np.int64) + bits.sum(axis=2)) & 1
+
+
+def check_node(rows, syndrome, q, arithmetic, counters=None):
+    """Section 4.1 for every row at once; q has shape (b, rows, width)."""
+    negative = (q < 0) & rows.mask
+    magnitude = np.where(rows.mask, np.abs(q), arithmetic.magnitude_start)
+    parity = (syndrome.astype(np.int64) + negative.sum(axis=2)) & 1
+    first = np.argmin(magnitude, axis=2)
+    min1 = np.take_along_axis(magnitude, first[..., None], axis=2)[..., 0]
+    others = magnitude.copy()
+    np.put_along_axis(others, first[..., None], arithmetic.magnitude_start, axis=2)
+    min2 = arithmetic.empty_minimum(others.min(axis=2))
+    if counters is not None:
+        real = rows.weight[None, :] >= 2
+        counters["equal_minima"] = counters.get("equal_minima", 0) + int(np.sum((min1 == min2) & real))
+    norm1 = arithmetic.normalize(min1)
+    norm2 = arithmetic.normalize(min2)
+    is_first = np.arange(rows.edges.shape[1])[None, None, :] == first[..., None]
+    out_magnitude = np.where(is_first, norm2[..., None], norm1[..., None])
+    out_negative = (parity[..., None] ^ negative.astype(np.int64)).astype(bool)
+    message = np.where(out_negative, -out_magnitude, out_magnitude)
+    return np.where(rows.mask, message, 0)
+
+
+def flooding_iteration(rows, syndrome, posterior, message, arithmetic, counters=None):
+    """Section 4.2: returns (converged, posterior after the iteration, new messages)."""
+    read = posterior[:, rows.edges]
+    parity = row_parity(rows, syndrome, posterior < 0)
+    converged = ~parity.any(axis=1)
+    q = arithmetic.message_input(read, message)
+    new_message = check_node(rows, syndrome, q, arithmetic, counters)
+    delta = (new_message - message).reshape(posterior.shape[0], -1)
+    accumulated = (rows.incidence @ delta.T).T
+    updated = arithmetic.add_posterior(posterior, accumulated)
+    if counters is not None:
+        live = ~converged
+        counters["q_saturated"] = counters.get("q_saturated", 0) + int(
+            np.sum((np.abs(read - message) > MSG_MAX) & rows.mask & live[:, None, None]))
+        counters["p_saturated"] = counters.get("p_saturated", 0) + int(
+            np.sum((np.abs(posterior + accumulated) > POST_MAX) & live[:, None]))
+    return converged, updated, new_message
+
+
+SCHEDULES = {
+    ORDER_FLOODING: flooding_iteration,
+    # The layered order is not built, so ORDER = 0 decodes in flooding order
+    ORDER_LAYERED: flooding_iteration,
+}
+
+
+# ============================================================================
+# Legs and selection
+# ============================================================================
+
+
+def run_leg(rows, syndrome, posterior, cap, arithmetic, schedule, counters=None):
+    batch = posterior.shape[0]
+    message = np.zeros((batch,) + rows.edges.shape, dtype=arithmetic.dtype)
+    iterations = np.zeros(batch, dtype=np.int64)
+    converged = np.zeros(batch, dtype=bool)
+    live = np.arange(batch)
+    for iteration in range(1, max(cap, 1) + 1):
+        if live.size == 0:
+            break
+        done, updated, new_message = schedule(rows, syndrome[live], posterior[live], message[live],
+                                              arithmetic, counters)
+        iterations[live] = iteration
+        converged[live] = done
+        going = live[~done]
+        posterior[going] = updated[~done]
+        message[going] = new_message[~done]
+        live = going
+    decision = posterior < 0
+    unsat = np.where(converged, 0, row_parity(rows, syndrome, decision).sum(axis=1))
+    return decision, unsat, iterations, converged
+
+
+def lfsr_draws(seed, window, draws):
+    """u values of every lane for draws 0..draws-1, shape (draws, 64)."""
+    lanes = np.arange(64, dtype=np.uint64)
+    state = (np.uint64(seed & 0xFFFFFFFF) ^ np.uint64((window << 16) & 0xFFFFFFFF)
+             ^ (lanes << np.uint64(8)) ^ np.uint64(0xA5)) & np.uint64(0xFFFFFFFF)
+    state[state == 0] = 1
+    taps = np.uint64(LFSR_TAPS)
+    values = np.zeros((draws, 64), dtype=np.int64)
+    for draw in range(draws):
+        u = np.zeros(64, dtype=np.uint64)
+        for step in range(8):
+            out = state & np.uint64(1)
+            state = (state >> np.uint64(1)) ^ (out * taps)
+            u |= out << np.uint64(step)
+        values[draw] = u.astype(np.int64)
+    return values
+
+
+def memory_strengths(build, settings, seed, window):
+    """Strength of every physical variable for legs 1..LEGS-1, shape (LEGS-1, VARS)."""
+    legs = settings.legs
+    if legs <= 1:
+        return np.zeros((0, build.vars), dtype=np.int64)
+    u = lfsr_draws(seed, window, (legs - 1) * build.steps).reshape(legs - 1, build.steps, 64)
+    if settings.g_max < settings.g_min:
+        strength = np.full(u.shape, settings.g_min, dtype=np.int64)
+    else:
+        strength = settings.g_min + ((u * (settings.g_max - settings.g_min + 1)) >> 8)
+    ids = sweep_position_ids(build)
+    result = np.zeros((legs - 1, build.vars), dtype=np.int64)
+    result[:, ids.reshape(-1)] = strength.reshape(legs - 1, -1)
+    return result
+
+
+@dataclass
+class WindowResult:
+    decision: np.ndarray
+    unsat: np.ndarray
+    weight: np.ndarray
+    legs: np.ndarray
+    iterations: np.ndarray
+    solutions: np.ndarray
+
+
+def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counters=None):
+    """Legs and selection (sections 4.4, 4.5) for a batch of windows.
+
+    syndrome has shape (b, rows); strengths has shape (b, LEGS-1, VARS).
+    """
+    batch = syndrome.shape[0]
+    schedule = SCHEDULES[settings.order]
+    lam = arithmetic.start(prior)
+    best_decision = np.zeros((batch, prior.size), dtype=bool)
+    best_unsat = np.zeros(batch, dtype=np.int64)
+    best_weight = np.zeros(batch, dtype=lam.dtype)
+    legs = np.zeros(batch, dtype=np.int64)
+    iterations = np.zeros(batch, dtype=np.int64)
+    solutions = np.zeros(batch, dtype=np.int64)
+    memory = np.repeat(lam[None, :], batch, axis=0)
+    running = np.ones(batch, dtype=bool)
+    for leg in range(settings.legs):
+        index = np.nonzero(running)[0]
+        if index.size == 0:
+            break
+        if leg == 0:
+            posterior = memory[index].copy()
+        else:
+            posterior = arithmetic.mix(lam[None, :], memory[index], strengths[index, leg - 1])
+            if counters is not None:
+                counters["mix_saturated"] = counters.get("mix_saturated", 0) + int(
+                    np.sum(np.abs(posterior) >= POST_MAX))
+        decision, unsat, its, _ = run_leg(rows, syndrome[index], posterior, settings.caps[leg],
+                                          arithmetic, schedule, counters)
+        weight = (decision * lam[None, :]).sum(axis=1)
+
+        # Strict rank (unsat, weight), the first leg always wins
+        if leg == 0:
+            better = np.ones(index.size, dtype=bool)
+        else:
+            better = (unsat < best_unsat[index]) | ((unsat == best_unsat[index]) & (weight < best_weight[index]))
+        chosen = index[better]
+        best_decision[chosen] = decision[better]
+        best_unsat[chosen] = unsat[better]
+        best_weight[chosen] = weight[better]
+
+        legs[index] += 1
+        iterations[index] += its
+        solutions[index] += unsat == 0
+        memory[index] = posterior
+        running[index] = (solutions[index] < settings.sol_target) & (leg + 1 < settings.legs)
+    return WindowResult(best_decision, best_unsat, best_weight, legs, iterations, solutions)
+
+
+# ============================================================================
+# Records
+# ============================================================================
+
+
+@dataclass
+class Record:
+    job_id: int
+    window: int
+    last: bool = False
+    error: bool = False
+    code: int = 0
+    converged: bool = False
+    failed: bool = False
+    dump: bool = False
+    legs: int = 0
+    iterations: int = 0
+    flips: int = 0
+    weight: int = 0
+    unsat: int = 0
+    solutions: int = 0
+    solution: object = None
+    syndrome: object = None
+    fold: object = None
+
+    def beats(self):
+        beat0 = (self.job_id & 0xFFFF) | (self.window & 0xFFFF) << 16
+        beat0 |= int(self.converged) << 32 | int(self.failed) << 33 | int(self.error) << 34
+        beat0 |= int(self.last) << 35 | int(self.dump) << 36
+        beat0 |= (self.legs & 0x1F) << 40 | (self.iterations & 0xFFF) << 48
+        beat2 = (self.weight & 0xFFFFF) | (self.unsat & 0x7FF) << 32 | (self.solutions & 0x1F) << 43
+        beat2 |= (self.code & 0xF) << 48
+        words = [beat0, self.flips & 0xFFFFFFFFFFFFFFFF, beat2]
+        if self.dump:
+            bits = np.asarray(self.solution, dtype=np.uint64)
+            for start in range(0, bits.size, 64):
+                chunk = bits[start:start + 64]
+                words.append(int(np.sum(chunk << np.arange(64, dtype=np.uint64))))
+        return [(int(index == len(words) - 1), word) for index, word in enumerate(words)]
+
+
+@dataclass
+class JobOutcome:
+    job: Job
+    records: list
+    rounds: list
+    complete: bool
+    error_code: int = 0
+
+    def statistics(self):
+        normal = [record for record in self.records if not record.error]
+        return {
+            REG_STAT_JOB: self.job.job_id & 0xFFFF,
+            REG_STAT_WINDOWS: len(self.records),
+            REG_STAT_ITERS: sum(record.iterations for record in normal),
+            REG_STAT_LEGS: sum(record.legs for record in normal),
+            REG_STAT_SAT: sum(record.converged for record in normal),
+            REG_STAT_FAIL: sum(record.failed for record in normal),
+        }
+
+
+# ============================================================================
+# Window flow and jobs
+# ============================================================================
+
+
+class Model:
+    def __init__(self, build):
+        self.build = build
+        self.counters = {}
+
+    def window_syndrome(self, context, rounds, window, fold):
+        bits = np.zeros(1024, dtype=np.uint8)
+        for r in range(context.w):
+            start = r * context.r_d
+            bits[start:start + context.r_d] = rounds[window * context.c + r]
+        return bits ^ fold
+
+    def decode(self, context, settings, syndrome_bits, seed, window):
+        rows = context.iteration
+        syndrome = syndrome_bits[rows.check][None, :]
+        strengths = memory_strengths(self.build, settings, seed, window)[None]
+        arithmetic = FixedArithmetic(settings)
+        return decode_window(rows, syndrome, context.priors, settings, strengths, arithmetic, self.counters)
+
+    def commit(self, context, decision, last):
+        """Fold vector and observable flips of a committed solution (section 6.1)."""
+        fold = np.zeros(1024, dtype=np.uint8)
+        if not last:
+            rows = context.fold
+            parity = row_parity(rows, np.zeros((1, rows.count), dtype=np.int64), decision[None])[0]
+            for check, bit in zip(rows.check, parity):
+                fold[check] ^= bit
+            selected = decision & context.commit
+        else:
+            selected = decision
+        flips = 0
+        for mask in context.obs_masks[selected]:
+            flips ^= int(mask)
+        return fold, flips
+
+    def run_job(self, job, beats, position):
+        """Consume one job's beats from position; returns (outcome, next position)."""
+        context = job.context
+        settings = job.settings.latched()
+        per_round = context.beats_per_round
+        needed = (job.windows - 1) * context.c + context.w
+        rounds = []
+        error_round = None
+
+        # Framing (section 2.2)
+        while len(rounds) < needed and error_round is None:
+            bits = np.zeros(per_round * 64, dtype=np.uint8)
+            for beat in range(per_round):
+                if position >= len(beats):
+                    return JobOutcome(job, self._decode_rounds(job, settings, rounds, len(rounds)),
+                                      rounds, False), position
+                tuser, tlast, data = beats[position]
+                first = not rounds and beat == 0
+                if tuser and not first:
+                    error_round = len(rounds)
+                    break
+                position += 1
+                if (first and not tuser) or bool(tlast) != (beat == per_round - 1):
+                    error_round = len(rounds)
+                    break
+                bits[beat * 64:(beat + 1) * 64] = (np.uint64(data) >> np.arange(64, dtype=np.uint64)) & np.uint64(1)
+            if error_round is None:
+                rounds.append(bits[:context.r_d])
+
+        if error_round is None:
+            records = self._decode_rounds(job, settings, rounds, needed)
+            outcome = JobOutcome(job, records, rounds, True)
+        else:
+            complete = [w for w in range(job.windows) if w * context.c + context.w - 1 < error_round]
+            records = self._decode_rounds(job, settings, rounds, needed, limit=len(complete))
+            if not records or not records[-1].error:
+                records.append(Record(job.job_id, len(complete), last=True, error=True, code=CODE_FRAMING))
+            outcome = JobOutcome(job, records, rounds, True, records[-1].code)
+
+        # Rest of a failed job is dropped up to the next job's first beat
+        if outcome.records and outcome.records[-1].error:
+            while position < len(beats) and not beats[position][0]:
+                position += 1
+        return outcome, position
+
+    def _decode_rounds(self, job, settings, rounds, available, limit=None):
+        context = job.context
+        records = []
+        fold = np.zeros(1024, dtype=np.uint8)
+        count = job.windows if limit is None else limit
+        for window in range(count):
+            if window * context.c + context.w > len(rounds):
+                break
+            last = window == job.windows - 1
+            if context.iteration.conflict:
+                records.append(Record(job.job_id, window, last=True, error=True, code=CODE_CONFLICT))
+                break
+            syndrome = self.window_syndrome(context, rounds, window, fold)
+            result = self.decode(context, settings, syndrome, job.seed, window)
+            decision = result.decision[0]
+            if not last and context.fold.count and context.fold.conflict:
+                records.append(Record(job.job_id, window, last=True, error=True, code=CODE_CONFLICT))
+                break
+            fold, flips = self.commit(context, decision, last)
+            converged = bool(result.unsat[0] == 0)
+            records.append(Record(
+                job.job_id, window, last=last, converged=converged, failed=not converged, dump=job.dump,
+                legs=int(result.legs[0]), iterations=int(result.iterations[0]), flips=flips,
+                weight=int(result.weight[0]), unsat=int(result.unsat[0]), solutions=int(result.solutions[0]),
+                solution=decision.astype(np.uint8), syndrome=syndrome, fold=fold))
+        return records
+
+    def run(self, jobs, beats):
+        """Decode jobs in queue order from one beat sequence [(tuser, tlast, data)]."""
+        outcomes = []
+        position = 0
+        for job in jobs:
+            outcome, position = self.run_job(job, beats, position)
+            outcomes.append(outcome)
+            if not outcome.complete:
+                break
+        return outcomes
+
+
+# ============================================================================
+# Stream helpers
+# ============================================================================
+
+
+def round_beats(bits, r_d, first, junk=None):
+    """Beats of one round; junk fills the ignored bits above R_d when given."""
+    per_round = (r_d + 63) // 64
+    padded = np.zeros(per_round * 64, dtype=np.uint64)
+    padded[:r_d] = np.asarray(bits[:r_d], dtype=np.uint64)
+    beats = []
+    for beat in range(per_round):
+        chunk = padded[beat * 64:(beat + 1) * 64]
+        data = int(np.sum(chunk << np.arange(64, dtype=np.uint64)))
+        if junk is not None and beat == per_round - 1 and r_d % 64:
+            data |= int(junk) & ~((1 << (r_d % 64)) - 1) & 0xFFFFFFFFFFFFFFFF
+        beats.append((int(first and beat == 0), int(beat == per_round - 1), data))
+    return beats
+
+
+def job_beats(rounds, r_d, junk_rng=None):
+    beats = []
+    for index, bits in enumerate(rounds):
+        junk = None if junk_rng is None else int(junk_rng.integers(0, 1 << 63)) << 1 | int(junk_rng.integers(0, 2))
+        beats += round_beats(bits, r_d, index == 0, junk)
+    return beats

@@ -1,0 +1,494 @@
+# ============================================================================
+# selftest.py : fast self-checks of the Python models
+# ============================================================================
+
+import sys
+import time
+import traceback
+from fractions import Fraction
+
+import numpy as np
+
+from dv.model import codes, compiler, gf2check, noise
+from dv.model import lbp_model as lbp
+from dv.model.lbp_float import FloatArithmetic
+from dv.model.lbp_model import (SMALL, FixedArithmetic, Job, Model, Settings, check_node, decode_window,
+                                job_beats, parse_image)
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def check(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+# ============================================================================
+# Shared fixtures
+# ============================================================================
+
+_CACHE = {}
+
+
+def bb72_window(w=6, c=3, p=0.004):
+    key = ("bb72", w, c, p)
+    if key not in _CACHE:
+        code = codes.named_code("bb72")
+        window = noise.build_window(code.hz, code.lz, w, c, p, p)
+        compiled = compiler.compile_window(SMALL, window, "selftest_bb72", attempts=1, plane_budget=5000)
+        context = parse_image(SMALL, compiled.words).context
+        _CACHE[key] = (code, window, compiled, context)
+    return _CACHE[key]
+
+
+def hgp_window():
+    if "hgp" not in _CACHE:
+        code = codes.named_code("hgp52", "selftest_hgp")
+        window = noise.build_window(code.hz, code.lz, 1, 1, 0.03, 0.03, measurement=False)
+        compiled = compiler.compile_window(SMALL, window, "selftest_hgp", attempts=1, plane_budget=5000)
+        context = parse_image(SMALL, compiled.words).context
+        _CACHE["hgp"] = (code, window, compiled, context)
+    return _CACHE["hgp"]
+
+
+# ============================================================================
+# Scalar references written from the text of the specification
+# ============================================================================
+
+
+def ref_sat(value, limit):
+    return max(-limit, min(limit, value))
+
+
+def ref_rnd(value, shift):
+    exact = Fraction(value, 1 << shift)
+    magnitude = abs(exact)
+    whole = int(magnitude)
+    if magnitude - whole >= Fraction(1, 2):
+        whole += 1
+    return whole if exact >= 0 else -whole
+
+
+def ref_norm(minimum, a, b):
+    return min(127, max(0, ref_rnd(a * minimum, 4) - b))
+
+
+def ref_check_node(q_values, syndrome, a, b):
+    """Section 4.1 by the scanning rule."""
+    parity = syndrome
+    for q in q_values:
+        parity ^= int(q < 0)
+    min1, min2, index = 127, 127, None
+    for position, q in enumerate(q_values):
+        magnitude = abs(q)
+        if magnitude < min1:
+            min2, min1, index = min1, magnitude, position
+        elif magnitude < min2:
+            min2 = magnitude
+    out = []
+    for position, q in enumerate(q_values):
+        magnitude = ref_norm(min2 if position == index else min1, a, b)
+        negative = parity ^ int(q < 0)
+        out.append(-magnitude if negative and magnitude else magnitude)
+    return out
+
+
+def ref_lfsr(seed, window, draws):
+    lanes = []
+    for lane in range(64):
+        state = (seed ^ (window << 16) ^ (lane << 8) ^ 0xA5) & 0xFFFFFFFF
+        state = state or 1
+        values = []
+        for _ in range(draws):
+            u = 0
+            for step in range(8):
+                out = state & 1
+                state = (state >> 1) ^ (0x80200003 if out else 0)
+                u |= out << step
+            values.append(u)
+        lanes.append(values)
+    return lanes
+
+
+def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build):
+    """Legs, flooding and selection on Python integers (sections 4.2 to 4.6)."""
+    variables = len(prior)
+    lanes = ref_lfsr(seed, window, max(settings.legs - 1, 0) * build.steps)
+    ids = lbp.sweep_position_ids(build)
+    strength = [[0] * variables for _ in range(settings.legs)]
+    for leg in range(settings.legs - 1):
+        for step in range(build.steps):
+            for k in range(64):
+                u = lanes[k][leg * build.steps + step]
+                g = settings.g_min if settings.g_max < settings.g_min else \
+                    settings.g_min + ((u * (settings.g_max - settings.g_min + 1)) >> 8)
+                strength[leg + 1][ids[step, k]] = g
+    best = None
+    solutions = legs = iterations = 0
+    memory = list(prior)
+    for leg in range(settings.legs):
+        if leg == 0:
+            posterior = list(prior)
+        else:
+            posterior = [ref_sat(prior[v] + ref_rnd(strength[leg][v] * (memory[v] - prior[v]), 7), 2047)
+                         for v in range(variables)]
+        message = [[0] * len(row) for row in rows]
+        converged = False
+        cap = max(settings.caps[leg], 1)
+        for iteration in range(1, cap + 1):
+            iterations += 1
+            parities = [syndrome_of_row[r] ^ (sum(int(posterior[v] < 0) for v in row) & 1)
+                        for r, row in enumerate(rows)]
+            if not any(parities):
+                converged = True
+                break
+            delta = [0] * variables
+            for r, row in enumerate(rows):
+                q = [ref_sat(posterior[v] - message[r][i], 127) for i, v in enumerate(row)]
+                new = ref_check_node(q, syndrome_of_row[r], settings.norm_a, settings.norm_b)
+                for i, v in enumerate(row):
+                    delta[v] += new[i] - message[r][i]
+                message[r] = new
+            posterior = [ref_sat(posterior[v] + delta[v], 2047) for v in range(variables)]
+        decision = [int(value < 0) for value in posterior]
+        unsat = 0 if converged else sum(syndrome_of_row[r] ^ (sum(decision[v] for v in row) & 1)
+                                        for r, row in enumerate(rows))
+        weight = sum(prior[v] for v in range(variables) if decision[v])
+        if best is None or (unsat, weight) < (best[0], best[1]):
+            best = (unsat, weight, decision)
+        legs += 1
+        solutions += unsat == 0
+        memory = posterior
+        if solutions >= settings.sol_target:
+            break
+    return best, legs, iterations, solutions
+
+
+def rows_of(context):
+    rows = context.iteration
+    return [rows.edges[r][rows.mask[r]].tolist() for r in range(rows.count)]
+
+
+# ============================================================================
+# Number formats and building blocks
+# ============================================================================
+
+
+@test
+def crc_against_bitwise_reference():
+    rng = np.random.default_rng(1)
+    words = [int(x) for x in rng.integers(0, 1 << 63, size=50, dtype=np.int64)]
+    crc = 0xFFFFFFFF
+    for word in words:
+        for byte in int(word).to_bytes(8, "little"):
+            crc ^= byte
+            for _ in range(8):
+                crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    check(crc ^ 0xFFFFFFFF == lbp.crc32_words(words), "CRC-32 differs from the bitwise reference")
+
+
+@test
+def rounding_half_away_from_zero():
+    values = np.arange(-5000, 5001)
+    for shift in (4, 7):
+        model = lbp.rnd_shift(values, shift)
+        reference = [ref_rnd(int(v), shift) for v in values]
+        check(list(model) == reference, "rnd differs for shift %d" % shift)
+
+
+@test
+def check_node_against_brute_force():
+    rng = np.random.default_rng(2)
+    settings = Settings()
+    for trial in range(300):
+        weight = int(rng.integers(1, 33))
+        pool = rng.integers(-127, 128, size=3) if trial % 3 == 0 else None
+        q = [int(v) for v in (rng.choice(pool, weight) if pool is not None else rng.integers(-127, 128, weight))]
+        syndrome = int(rng.integers(0, 2))
+        settings.norm_a = int(rng.integers(0, 32))
+        settings.norm_b = int(rng.integers(0, 16))
+        rows = lbp.RowSet(np.arange(weight)[None, :], np.ones((1, weight), dtype=bool), np.zeros(1, dtype=np.int64),
+                          np.array([weight]), False)
+        model = check_node(rows, np.array([[syndrome]]), np.array([[q]]), FixedArithmetic(settings))[0, 0]
+        for i in range(weight):
+            others = [abs(v) for j, v in enumerate(q) if j != i]
+            minimum = min([127] + others)
+            magnitude = ref_norm(minimum, settings.norm_a, settings.norm_b)
+            negative = syndrome ^ (sum(int(v < 0) for j, v in enumerate(q) if j != i) & 1)
+            expected = -magnitude if negative and magnitude else magnitude
+            check(int(model[i]) == expected, "edge %d of %s: model %d, brute force %d" % (i, q, model[i], expected))
+        check(list(model) == ref_check_node(q, syndrome, settings.norm_a, settings.norm_b), "scan rule differs")
+
+
+@test
+def lfsr_and_strength_mapping():
+    for seed, window in ((0, 0), (0xDEADBEEF, 3), (0x000000A5, 0)):
+        model = lbp.lfsr_draws(seed, window, 20)
+        reference = np.array(ref_lfsr(seed, window, 20)).T
+        check(np.array_equal(model, reference), "LFSR draws differ for seed %x" % seed)
+    settings = Settings(legs=3, g_min=-40, g_max=90)
+    strengths = lbp.memory_strengths(SMALL, settings, 77, 2)
+    check(strengths.min() >= -40 and strengths.max() <= 90, "strength outside G_MIN..G_MAX")
+    settings.g_max = -50
+    check(np.all(lbp.memory_strengths(SMALL, settings, 77, 2) == -40), "G_MAX < G_MIN does not give G_MIN")
+
+
+@test
+def settings_registers_and_latching():
+    settings = Settings(norm_a=31, norm_b=15, legs=16, sol_target=0, g_min=-128, g_max=127, caps=[0] + [255] * 15)
+    back = Settings.from_registers(settings.register_values())
+    check((back.norm_a, back.norm_b, back.legs, back.g_min, back.g_max) == (31, 15, 16, -128, 127),
+          "register round trip")
+    latched = settings.latched()
+    check(latched.sol_target == 1 and latched.caps[0] == 1, "SOL_TARGET 0 or CAP 0 not taken as 1")
+    check(Settings(sol_target=20).latched().sol_target == 16, "SOL_TARGET above 16 not taken as 16")
+
+
+@test
+def codes_commute_and_count_logicals():
+    check(codes.check_css(codes.named_code("bb72")) == 12, "BB [[72,12,6]] does not encode 12 qubits")
+    check(codes.check_css(codes.named_code("bb144")) == 12, "BB [[144,12,12]] does not encode 12 qubits")
+    hgp = codes.named_code("hgp52", "selftest_hgp")
+    check(codes.check_css(hgp) == hgp.lz.shape[0], "hypergraph product logical count")
+    sparse = codes.named_code("sparse_64x128", "selftest_sparse")
+    check(codes.rank(np.vstack([sparse.hz, sparse.lz])) == codes.rank(sparse.hz) + sparse.lz.shape[0],
+          "classical observables are not independent of the checks")
+
+
+# ============================================================================
+# Decoding against the scalar reference
+# ============================================================================
+
+
+@test
+def flooding_legs_selection_against_scalar():
+    code, window, compiled, context = hgp_window()
+    rows = rows_of(context)
+    rng = np.random.default_rng(3)
+    cases = [Settings(), Settings(norm_a=13, norm_b=1, legs=3, caps=[2, 3, 4] + [16] * 13, g_min=-30, g_max=100),
+             Settings(norm_a=20, norm_b=3, legs=4, sol_target=2, caps=[1, 2, 2, 5] + [16] * 13, g_min=0, g_max=127)]
+    for index, settings in enumerate(cases):
+        for trial in range(6):
+            errors = (rng.random(window.columns) < 0.08).astype(np.int64)
+            raw = (window.h.toarray().astype(np.int64) @ errors) & 1
+            syndrome = np.zeros(1024, dtype=np.uint8)
+            syndrome[:raw.size] = raw
+            seed = int(rng.integers(0, 1 << 32))
+            result = Model(SMALL).decode(context, settings.latched(), syndrome, seed, trial)
+            row_syndrome = [int(syndrome[c]) for c in context.iteration.check]
+            best, legs, iterations, solutions = ref_decode(rows, row_syndrome, context.priors.tolist(),
+                                                           settings.latched(), seed, trial, SMALL)
+            check(int(result.unsat[0]) == best[0] and int(result.weight[0]) == best[1],
+                  "settings %d trial %d: best (%d, %d) against (%d, %d)"
+                  % (index, trial, result.unsat[0], result.weight[0], best[0], best[1]))
+            check(result.decision[0].astype(int).tolist() == best[2], "decision differs")
+            check((int(result.legs[0]), int(result.iterations[0]), int(result.solutions[0]))
+                  == (legs, iterations, solutions), "legs, iterations or solutions differ")
+
+
+@test
+def batch_equals_single_decodes():
+    code, window, compiled, context = bb72_window()
+    settings = Settings(legs=2, caps=[4, 6] + [16] * 14, g_min=-20, g_max=80).latched()
+    rng = np.random.default_rng(4)
+    rows = context.iteration
+    syndromes = []
+    for _ in range(12):
+        sample = noise.sample_job(code.hz, code.lz, window, 1, 0.01, 0.01, rng)
+        bits = np.zeros(1024, dtype=np.uint8)
+        bits[:window.rows] = sample.rounds.reshape(-1)
+        syndromes.append(bits[rows.check])
+    syndromes = np.array(syndromes)
+    strengths = np.stack([lbp.memory_strengths(SMALL, settings, 9, 0)] * len(syndromes))
+    batch = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
+    for index in range(len(syndromes)):
+        one = decode_window(rows, syndromes[index:index + 1], context.priors, settings, strengths[:1],
+                            FixedArithmetic(settings))
+        check(np.array_equal(one.decision[0], batch.decision[index]) and one.iterations[0] == batch.iterations[index],
+              "batch entry %d differs from its single decode" % index)
+
+
+# ============================================================================
+# Transaction model
+# ============================================================================
+
+
+@test
+def zero_syndrome_converges():
+    code, window, compiled, context = bb72_window()
+    rounds = np.zeros((noise.job_rounds(window, 3), window.r_d), dtype=np.uint8)
+    job = Job(5, 3, 1, True, Settings(), context)
+    outcome = Model(SMALL).run([job], job_beats(rounds, window.r_d))[0]
+    check(len(outcome.records) == 3, "three records expected")
+    for record in outcome.records:
+        check(record.converged and record.iterations == 1 and record.flips == 0 and record.weight == 0
+              and not any(record.solution), "zero syndrome is not a one-iteration empty solution")
+    check(outcome.records[-1].last and not outcome.records[0].last, "LAST flag placement")
+
+
+@test
+def single_errors_corrected():
+    code, window, compiled, context = bb72_window()
+    model = Model(SMALL)
+    for kind, count, job_round in (("data", window.n, 1), ("data", window.n, 4), ("measurement", window.r_d, 2),
+                                   ("data", window.n, 10)):
+        for index in range(count):
+            sample = noise.single_error(code.hz, code.lz, window, 3, kind, job_round, index)
+            job = Job(1, 3, 1, False, Settings(), context)
+            outcome = model.run([job], job_beats(sample.rounds, window.r_d))[0]
+            flips = 0
+            for record in outcome.records:
+                flips ^= record.flips
+                check(record.converged, "%s error %d at round %d: window not converged" % (kind, index, job_round))
+            check(flips == sample.observable, "%s error %d at round %d not corrected" % (kind, index, job_round))
+
+
+@test
+def image_round_trip():
+    code, window, compiled, context = bb72_window()
+    dense = window.h.toarray()
+    inverse = compiled.inverse()
+    rows = context.iteration
+    seen = set()
+    for r in range(rows.count):
+        columns = sorted(inverse[rows.edges[r][rows.mask[r]]].tolist())
+        check(columns == np.nonzero(dense[rows.check[r]])[0].tolist(), "row %d differs" % rows.check[r])
+        seen.add(int(rows.check[r]))
+    check(seen == set(range(window.rows)), "some check has no row")
+    ids = compiled.column_ids
+    check(np.array_equal(context.priors[ids], window.prior), "priors misplaced")
+    check(np.array_equal(context.obs_masks[ids], window.obs_masks()), "observable masks misplaced")
+    check(np.array_equal(context.commit[ids], window.commit), "commit flags misplaced")
+    check(not rows.conflict and not context.fold.conflict, "compiled table breaks the bank rule")
+    folds = {(tuple(sorted(inverse[context.fold.edges[r][context.fold.mask[r]]].tolist())), int(context.fold.check[r]))
+             for r in range(context.fold.count)}
+    check(folds == {(tuple(cols), target) for cols, target in window.fold_rows}, "fold rows differ")
+    bad = compiler.compile_window(SMALL, window, "selftest_bb72", inject_conflict=True, attempts=1, plane_budget=5000)
+    check(parse_image(SMALL, bad.words).context.iteration.conflict, "injected conflict not detected")
+
+
+@test
+def loader_errors():
+    code, window, compiled, context = bb72_window()
+    words = compiled.words
+
+    def errors(image, load_words=None, bad=()):
+        return parse_image(SMALL, image, load_words, bad).errors
+
+    check(errors(words) == [], "good image fails")
+    for index, change in ((0, 1), (0, 1 << 32), (0, 1 << 41), (1, 0x7FF), (1, 0x1F << 16)):
+        image = list(words)
+        image[index] ^= change
+        check(errors(image) == [lbp.ERR_HEADER], "header change %d/%x not refused" % (index, change))
+    check(errors(words, len(words) - 1) == [lbp.ERR_HEADER], "LOAD_WORDS mismatch not refused")
+    image = list(words)
+    start = 8 + (compiled.l_it + compiled.l_cm) * SMALL.segment_words
+    image[start] = (image[start] & ~0xFF00) | 0x8000
+    image[-1] = lbp.crc32_words(image[:-1])
+    check(errors(image) == [lbp.ERR_PRIOR], "prior -128 not refused")
+    image = list(words)
+    image[20] ^= 1 << 40
+    check(errors(image) == [lbp.ERR_CRC], "CRC mismatch not refused")
+    check(errors(words, None, (100,)) == [lbp.ERR_RRESP], "RRESP error not reported")
+
+
+@test
+def framing_errors():
+    code = codes.named_code("sparse_128x256", "framing_code")
+    window = noise.build_window(code.hz, code.lz, 2, 1, 0.004, 0.004)
+    compiled = compiler.compile_window(SMALL, window, "selftest_framing", attempts=1, plane_budget=5000)
+    context = parse_image(SMALL, compiled.words).context
+    rng = np.random.default_rng(6)
+    first = noise.sample_job(code.hz, code.lz, window, 3, 0.004, 0.004, rng)
+    second = noise.sample_job(code.hz, code.lz, window, 2, 0.004, 0.004, rng)
+    jobs = [Job(1, 3, 1, False, Settings(), context), Job(2, 2, 2, False, Settings(), context)]
+    clean = job_beats(second.rounds, window.r_d)
+    alone = Model(SMALL).run([jobs[1]], clean)[0].records
+    expected = {"lost_tlast": [False, True], "extra_tlast": [True], "early_tuser": [False, False, True]}
+    for fault, pattern in expected.items():
+        broken = job_beats(first.rounds, window.r_d)
+        if fault == "lost_tlast":
+            broken[5] = (broken[5][0], 0, broken[5][2])
+        elif fault == "extra_tlast":
+            broken[2] = (broken[2][0], 1, broken[2][2])
+        else:
+            broken = broken[:6]
+        outcomes = Model(SMALL).run(jobs, broken + clean)
+        check([r.error for r in outcomes[0].records] == pattern, "%s records %s" % (fault, outcomes[0].records))
+        check(outcomes[0].records[-1].code == lbp.CODE_FRAMING and outcomes[0].records[-1].last, "error record")
+        check([r.beats() for r in outcomes[1].records] == [r.beats() for r in alone], "next job differs")
+
+
+# ============================================================================
+# GF(2) checks and the float model
+# ============================================================================
+
+
+@test
+def gf2check_passes_model_and_catches_faults():
+    code, window, compiled, context = bb72_window()
+    algebra = gf2check.WindowAlgebra(window, compiled.column_ids)
+    rng = np.random.default_rng(7)
+    for trial in range(6):
+        sample = noise.sample_job(code.hz, code.lz, window, 3, 0.006, 0.006, rng)
+        job = Job(3, 3, trial, True, Settings(legs=2, caps=[6, 8] + [16] * 14, g_min=0, g_max=64), context)
+        outcome = Model(SMALL).run([job], job_beats(sample.rounds, window.r_d))[0]
+        beats = [beat for record in outcome.records for beat in record.beats()]
+        parsed = gf2check.parse_records(beats, SMALL.vars)
+        failures = gf2check.check_job(algebra, sample.rounds, 3, parsed)
+        check(not failures, "model output fails GF(2): %s" % failures)
+        for field, change in (("flips", lambda r: setattr(r, "flips", r.flips ^ 1)),
+                              ("unsat", lambda r: setattr(r, "unsat", r.unsat + 1)),
+                              ("weight", lambda r: setattr(r, "weight", r.weight + 1)),
+                              ("solution", lambda r: r.solution.__setitem__(compiled.column_ids[0],
+                                                                              1 - r.solution[compiled.column_ids[0]]))):
+            broken = gf2check.parse_records(beats, SMALL.vars)
+            change(broken[1])
+            check(gf2check.check_job(algebra, sample.rounds, 3, broken), "a wrong %s passes GF(2)" % field)
+
+
+@test
+def float_and_fixed_agree_when_easy():
+    code, window, compiled, context = bb72_window(p=0.001)
+    settings = Settings().latched()
+    rng = np.random.default_rng(8)
+    rows = context.iteration
+    syndromes = []
+    for _ in range(60):
+        sample = noise.sample_job(code.hz, code.lz, window, 1, 0.001, 0.001, rng)
+        bits = np.zeros(1024, dtype=np.uint8)
+        bits[:window.rows] = sample.rounds.reshape(-1)
+        syndromes.append(bits[rows.check])
+    syndromes = np.array(syndromes)
+    strengths = np.zeros((len(syndromes), 0, SMALL.vars), dtype=np.int64)
+    llr = np.zeros(SMALL.vars)
+    llr[compiled.column_ids] = window.llr
+    fixed = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
+    real = decode_window(rows, syndromes, llr, settings, strengths, FloatArithmetic(settings))
+    check(np.all(fixed.unsat == 0) and np.all(real.unsat == 0), "an easy window fails")
+    check(np.array_equal(fixed.decision, real.decision), "fixed and float decisions differ on easy windows")
+
+
+def main():
+    passed = failed = 0
+    for function in TESTS:
+        start = time.time()
+        try:
+            function()
+            passed += 1
+            print("PASS %-45s %6.2f s" % (function.__name__, time.time() - start))
+        except Exception:
+            failed += 1
+            print("FAIL %s" % function.__name__)
+            traceback.print_exc(limit=3)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
