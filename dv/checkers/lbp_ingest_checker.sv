@@ -1,0 +1,129 @@
+// ============================================================================
+// lbp_ingest_checker.sv : bound assertions for lbp_ingest
+// ============================================================================
+
+module lbp_ingest_checker #(
+    parameter int CHECKS = 256,
+    parameter int RING_BEATS = 64
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              s_syn_tvalid,
+    input logic              s_syn_tready,
+    input logic [      63:0] s_syn_tdata,
+    input logic              s_syn_tuser,
+    input logic              s_syn_tlast,
+    input logic              host_job_start,
+    input logic              leg_win_take,
+    input logic              cmt_win_release,
+    input logic              cmt_job_done,
+    input logic              ing_win_ready,
+    input logic [      15:0] ing_win_index,
+    input logic              ing_win_last,
+    input logic              ing_win_error,
+    input logic [CHECKS-1:0] ing_syndrome,
+    input logic              ing_win_complete,
+    input logic              ing_in_stall,
+    input logic [       6:0] ing_backlog
+);
+
+  logic              accept;
+  logic              job_active_q;
+  logic              taken_q;
+  logic [CHECKS-1:0] taken_syndrome_q;
+  logic [      15:0] taken_index_q;
+  logic              taken_last_q;
+  logic              taken_error_q;
+
+  assign accept = s_syn_tvalid && s_syn_tready;
+
+  // Take and job bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_q     <= 1'b0;
+      taken_q          <= 1'b0;
+      taken_syndrome_q <= '0;
+      taken_index_q    <= '0;
+      taken_last_q     <= 1'b0;
+      taken_error_q    <= 1'b0;
+    end else begin
+      if (host_job_start) job_active_q <= 1'b1;
+      else if (cmt_job_done) job_active_q <= 1'b0;
+      if (leg_win_take && ing_win_ready) begin
+        taken_q          <= 1'b1;
+        taken_syndrome_q <= ing_syndrome;
+        taken_index_q    <= ing_win_index;
+        taken_last_q     <= ing_win_last;
+        taken_error_q    <= ing_win_error;
+      end else if (cmt_win_release || cmt_job_done || host_job_start) begin
+        taken_q <= 1'b0;
+      end
+    end
+  end
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_syn_tready && !ing_win_ready);
+  a_reset_empty :
+  assert property (@(posedge clk) !rst_n |-> ing_backlog == 0);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_syn_tready, ing_win_ready, ing_win_complete, ing_in_stall, ing_backlog}
+  ));
+  a_known_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_win_ready |-> !$isunknown(
+      {ing_win_index, ing_win_last, ing_win_error}
+  ));
+
+  // Syndrome stream, held by the source
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_syn_tvalid && !s_syn_tready |=> s_syn_tvalid);
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_syn_tvalid && !s_syn_tready |=> $stable(
+      s_syn_tdata
+  ) && $stable(
+      s_syn_tuser
+  ) && $stable(
+      s_syn_tlast
+  ));
+
+  // Ring occupancy
+  a_backlog_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ing_backlog) <= RING_BEATS);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> int'(ing_backlog) < RING_BEATS);
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_syn_tready == (int'(ing_backlog) < RING_BEATS));
+  a_backlog_grows_by_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> int'(ing_backlog) <= int'($past(
+      ing_backlog
+  )) + int'($past(
+      accept
+  )));
+  a_stall_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_in_stall == (s_syn_tvalid && !s_syn_tready));
+
+  // Window handshake
+  a_ready_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_win_ready |-> job_active_q);
+  a_take_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_win_take |-> ing_win_ready);
+  a_take_drops_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_win_take && ing_win_ready |=> !ing_win_ready);
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_q |-> !ing_win_ready);
+  a_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_win_release |-> taken_q);
+
+  // A taken window stays put until its release
+  a_taken_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_q |-> ing_syndrome == taken_syndrome_q && ing_win_index == taken_index_q &&
+      ing_win_last == taken_last_q && ing_win_error == taken_error_q);
+
+endmodule
