@@ -1,0 +1,263 @@
+// ============================================================================
+// lbp_edge_mem_checker.sv : bound assertions for lbp_edge_mem
+// ============================================================================
+
+module lbp_edge_mem_checker (
+    clk,
+    rst_n,
+    sch_stall,
+    sch_valid_pc,
+    sch_valid_hz,
+    sch_ctl_hz,
+    sch_addr_hz,
+    sch_valid_out,
+    sch_valid_wb,
+    sch_addr_wb,
+    cnp_r_out,
+    emem_conflict,
+    emem_bank_rd_en_pc,
+    emem_bank_rd_en_hz,
+    emem_bank_wr_en_wx,
+    emem_r_rx,
+    route_push,
+    route_pop,
+    msg_lane_rd_en,
+    msg_lane_wr_en,
+    msg_r_wb_q,
+    msg_read_rx_q
+);
+
+`include "lbp_build.vh"
+`include "lbp_defs.vh"
+
+  localparam int PBANKS = LBP_PLANES * LBP_BANKS;
+  localparam int MSGS_W = LBP_LANE_SLOTS * LBP_MSG_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic sch_stall;
+  input logic sch_valid_pc;
+  input logic sch_valid_hz;
+  input logic [LBP_CTL_W-1:0] sch_ctl_hz;
+  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
+  input logic sch_valid_out;
+  input logic sch_valid_wb;
+  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
+  input logic [MSGS_W-1:0] cnp_r_out;
+  input logic emem_conflict;
+  input logic [PBANKS-1:0] emem_bank_rd_en_pc;
+  input logic [PBANKS-1:0] emem_bank_rd_en_hz;
+  input logic [PBANKS-1:0] emem_bank_wr_en_wx;
+  input logic [MSGS_W-1:0] emem_r_rx;
+  input logic route_push;
+  input logic route_pop;
+  input logic [LBP_LANES-1:0] msg_lane_rd_en;
+  input logic [LBP_LANES-1:0] msg_lane_wr_en;
+  input logic [MSGS_W-1:0] msg_r_wb_q;
+  input logic msg_read_rx_q;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic bit has_min_message(input logic [MSGS_W-1:0] word);
+    for (int slot = 0; slot < LBP_LANE_SLOTS; slot++) begin
+      if (word[slot*LBP_MSG_W+:LBP_MSG_W] == 8'h80) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic hz_go;
+  logic hz_iter;
+  logic hz_first_it;
+  logic hz_pass_last;
+
+  assign hz_go        = sch_valid_hz && !sch_stall;
+  assign hz_iter      = sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign hz_first_it  = sch_ctl_hz[LBP_CTL_FIRST_IT];
+  assign hz_pass_last = sch_ctl_hz[LBP_CTL_PASS_LAST];
+
+  // ==========================================================================
+  // Messages never reach -128
+  // ==========================================================================
+  a_r_rx_range : assert property (@(posedge clk) disable iff (!rst_n)
+      !has_min_message(emem_r_rx));
+  a_r_out_range : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_out |-> !has_min_message(cnp_r_out));
+  a_r_store_range : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_wb |-> !has_min_message(msg_r_wb_q));
+
+  // ==========================================================================
+  // Message store ports
+  // ==========================================================================
+  // Every lane port reads only for a segment leaving HZ in ITER mode outside
+  // the first iteration, and writes only at WB.
+  a_store_read_cause : assert property (@(posedge clk) disable iff (!rst_n)
+      msg_lane_rd_en == {LBP_LANES{hz_go && hz_iter && !hz_first_it}});
+  a_store_write_cause : assert property (@(posedge clk) disable iff (!rst_n)
+      msg_lane_wr_en == {LBP_LANES{sch_valid_wb}});
+  a_store_read_range : assert property (@(posedge clk) disable iff (!rst_n)
+      hz_go && hz_iter |-> int'(sch_addr_hz) < LBP_ITER_ADDRS);
+  a_store_write_range : assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_wb |-> int'(sch_addr_wb) < LBP_ITER_ADDRS);
+  a_first_it_zero : assert property (@(posedge clk) disable iff (!rst_n)
+      !msg_read_rx_q |-> emem_r_rx == '0);
+
+  // ==========================================================================
+  // Routing qualifiers
+  // ==========================================================================
+  a_conflict_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      emem_conflict |-> sch_valid_pc);
+  a_rd_pc_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_pc |-> emem_bank_rd_en_pc == '0);
+  a_rd_hz_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_hz |-> emem_bank_rd_en_hz == '0);
+  a_push_is_iter_read : assert property (@(posedge clk) disable iff (!rst_n)
+      route_push == (hz_go && hz_iter));
+  a_pop_is_out : assert property (@(posedge clk) disable iff (!rst_n) route_pop == sch_valid_out);
+
+  // ==========================================================================
+  // Edge accounting
+  // ==========================================================================
+  // Segments are written in read order, once each. Reads and writes are
+  // counted per segment address and lane for every pass, and the counts are
+  // compared when the last segment of the pass is written. A pass starts at
+  // address 0 and walks the addresses in order. A pass cut short by an abort
+  // is dropped from the counts once its issued segments have been written.
+  typedef struct packed {
+    logic [LBP_ITER_ADDR_W-1:0] addr;
+    logic                       pass_last;
+    logic                       parity;
+  } read_t;
+
+  read_t                        flight     [$];
+  int                           reads      [2][LBP_ITER_ADDRS][LBP_LANES];
+  int                           writes     [2][LBP_ITER_ADDRS][LBP_LANES];
+  int                           outstanding[LBP_ITER_ADDRS];
+  int                           last_addr;
+  bit                           last_was_pass_last;
+  bit                           pass_parity;
+  bit                           aborted    [2];
+  bit                           err_order;
+  bit                           err_sequence;
+  bit                           err_read_busy;
+  bit                           err_flight;
+  bit                           err_count;
+  bit                           err_orphan;
+  read_t                        head;
+
+  function automatic bit parity_in_flight(input bit parity);
+    foreach (flight[index]) begin
+      if (flight[index].parity == parity) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_counts(input bit parity);
+    foreach (reads[parity][addr, lane]) begin
+      reads[parity][addr][lane]  = 0;
+      writes[parity][addr][lane] = 0;
+    end
+    aborted[parity] = 1'b0;
+  endfunction
+
+  initial begin
+    err_order     = 1'b0;
+    err_sequence  = 1'b0;
+    err_read_busy = 1'b0;
+    err_flight    = 1'b0;
+    err_count     = 1'b0;
+    err_orphan    = 1'b0;
+  end
+
+  // Bookkeeping model, updated in order within the cycle
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight.delete();
+      foreach (reads[parity, addr, lane]) begin
+        reads[parity][addr][lane]  = 0;
+        writes[parity][addr][lane] = 0;
+      end
+      foreach (outstanding[addr]) outstanding[addr] = 0;
+      aborted[0]         = 1'b0;
+      aborted[1]         = 1'b0;
+      last_addr          = -1;
+      last_was_pass_last = 1'b1;
+      pass_parity        = 1'b0;
+      err_order          = 1'b0;
+      err_sequence       = 1'b0;
+      err_read_busy      = 1'b0;
+      err_flight         = 1'b0;
+      err_count          = 1'b0;
+      err_orphan         = 1'b0;
+    end else begin
+      err_order     = 1'b0;
+      err_sequence  = 1'b0;
+      err_read_busy = 1'b0;
+      err_flight    = 1'b0;
+      err_count     = 1'b0;
+      err_orphan    = 1'b0;
+
+      // Write at WB: the oldest segment in flight
+      if (sch_valid_wb) begin
+        if (flight.size() == 0) begin
+          err_orphan = 1'b1;
+        end else begin
+          head = flight.pop_front();
+          if (head.addr != sch_addr_wb[LBP_ITER_ADDR_W-1:0]) err_order = 1'b1;
+          outstanding[head.addr]--;
+          for (int lane = 0; lane < LBP_LANES; lane++) begin
+            if (msg_lane_wr_en[lane]) writes[head.parity][head.addr][lane]++;
+          end
+          if (head.pass_last) begin
+            for (int addr = 0; addr < LBP_ITER_ADDRS; addr++) begin
+              for (int lane = 0; lane < LBP_LANES; lane++) begin
+                if (reads[head.parity][addr][lane] > 1 ||
+                    reads[head.parity][addr][lane] != writes[head.parity][addr][lane] ||
+                    (addr <= int'(head.addr) && reads[head.parity][addr][lane] != 1)) begin
+                  err_count = 1'b1;
+                end
+              end
+            end
+            clear_counts(head.parity);
+          end else if (aborted[head.parity] && !parity_in_flight(head.parity)) begin
+            clear_counts(head.parity);
+          end
+        end
+      end
+
+      // Read at HZ, after any write of this cycle
+      if (hz_go && hz_iter) begin
+        if (sch_addr_hz != 0 && (last_was_pass_last || int'(sch_addr_hz) != last_addr + 1)) begin
+          err_sequence = 1'b1;
+        end
+        if (outstanding[sch_addr_hz[LBP_ITER_ADDR_W-1:0]] != 0) err_read_busy = 1'b1;
+        if (sch_addr_hz == 0 && !last_was_pass_last) begin
+          aborted[pass_parity] = 1'b1;
+          if (!parity_in_flight(pass_parity)) clear_counts(pass_parity);
+          pass_parity = !pass_parity;
+        end
+        outstanding[sch_addr_hz[LBP_ITER_ADDR_W-1:0]]++;
+        for (int lane = 0; lane < LBP_LANES; lane++) begin
+          reads[pass_parity][sch_addr_hz[LBP_ITER_ADDR_W-1:0]][lane]++;
+        end
+        flight.push_back('{addr: sch_addr_hz[LBP_ITER_ADDR_W-1:0], pass_last: hz_pass_last,
+                           parity: pass_parity});
+        last_addr          = int'(sch_addr_hz);
+        last_was_pass_last = hz_pass_last;
+        if (hz_pass_last) pass_parity = !pass_parity;
+      end
+
+      if (flight.size() > LBP_FLIGHT_DEPTH) err_flight = 1'b1;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  a_write_in_read_order : assert property (@(posedge clk) disable iff (!rst_n) !err_order);
+  a_write_has_read : assert property (@(posedge clk) disable iff (!rst_n) !err_orphan);
+  a_read_in_sequence : assert property (@(posedge clk) disable iff (!rst_n) !err_sequence);
+  a_read_after_write : assert property (@(posedge clk) disable iff (!rst_n) !err_read_busy);
+  a_flight_depth : assert property (@(posedge clk) disable iff (!rst_n) !err_flight);
+  a_edges_once_per_pass : assert property (@(posedge clk) disable iff (!rst_n) !err_count);
+
+endmodule

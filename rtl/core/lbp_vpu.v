@@ -1,0 +1,600 @@
+// ============================================================================
+// lbp_vpu.v : variable and posterior unit
+// ============================================================================
+
+module lbp_vpu (
+    clk,
+    rst_n,
+    host_cfg_flooding,
+    sch_stall,
+    sch_valid_pc,
+    sch_valid_hz,
+    sch_ctl_hz,
+    sch_valid_rx,
+    sch_ctl_rx,
+    sch_valid_out,
+    sch_ctl_out,
+    sch_valid_wx,
+    sch_valid_wb,
+    sch_ctl_wb,
+    emem_bank_rd_en_pc,
+    emem_bank_rd_entry_pc,
+    emem_bank_rd_en_hz,
+    emem_bank_rd_entry_hz,
+    emem_slot_valid_rx,
+    emem_slot_bank_rx,
+    emem_r_rx,
+    emem_bank_wr_en_wx,
+    emem_bank_wr_lane_wx,
+    emem_bank_wr_entry_wx,
+    cnp_r_out,
+    vpu_q8_cn1,
+    vpu_bit_rx,
+    vpu_hazard_hz,
+    leg_sweep_valid_sw0,
+    leg_sweep_op_sw0,
+    leg_sweep_step_sw0,
+    leg_sweep_mix_sw0,
+    ctx_prior_sw1,
+    leg_gamma_sw1,
+    vpu_cand_sw1,
+    sel_flip,
+    cmt_best_rd,
+    cmt_best_rd_dump,
+    cmt_best_rd_index,
+    vpu_best_rd_data
+);
+
+  // Shared include files, most of whose fields are not used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lbp_build.vh"
+  `include "lbp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer PBANKS = LBP_PLANES * LBP_BANKS;
+  localparam integer MSGS_W = LBP_LANE_SLOTS * LBP_MSG_W;
+  localparam integer POSITIONS = LBP_SWEEP_VARS;
+  localparam integer TAG_W = 2;
+  localparam integer OPER_W = LBP_Q_W;
+  localparam integer QUEUE_W = LBP_LANE_SLOTS * OPER_W;
+  localparam integer SUM_W = LBP_Q_W + 1;
+
+  localparam [TAG_W-1:0] TAG_CLEAR = 0;
+  localparam [TAG_W-1:0] TAG_FIRST = 1;
+  localparam [TAG_W-1:0] TAG_LAST = 3;
+  localparam [TAG_W-1:0] TAG_ONE = 1;
+
+  localparam signed [LBP_Q_W-1:0] Q_MSG_MAX = LBP_MSG_MAX[LBP_Q_W-1:0];
+  localparam signed [LBP_Q_W-1:0] Q_MSG_MIN = -Q_MSG_MAX;
+  localparam signed [SUM_W-1:0] SUM_POST_MAX = LBP_POST_MAX[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] SUM_POST_MIN = -SUM_POST_MAX;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire host_cfg_flooding;
+  input wire sch_stall;
+  input wire sch_valid_pc;
+  input wire sch_valid_hz;
+  input wire [LBP_CTL_W-1:0] sch_ctl_hz;
+  input wire sch_valid_rx;
+  input wire [LBP_CTL_W-1:0] sch_ctl_rx;
+  input wire sch_valid_out;
+  input wire [LBP_CTL_W-1:0] sch_ctl_out;
+  input wire sch_valid_wx;
+  input wire sch_valid_wb;
+  input wire [LBP_CTL_W-1:0] sch_ctl_wb;
+  input wire [PBANKS-1:0] emem_bank_rd_en_pc;
+  input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
+  input wire [PBANKS-1:0] emem_bank_rd_en_hz;
+  input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  input wire [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
+  input wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
+  input wire [MSGS_W-1:0] emem_r_rx;
+  input wire [PBANKS-1:0] emem_bank_wr_en_wx;
+  input wire [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
+  input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
+  input wire [MSGS_W-1:0] cnp_r_out;
+  output wire [MSGS_W-1:0] vpu_q8_cn1;
+  output wire [LBP_LANE_SLOTS-1:0] vpu_bit_rx;
+  output wire [LBP_PLANES-1:0] vpu_hazard_hz;
+  input wire leg_sweep_valid_sw0;
+  input wire [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
+  input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  input wire leg_sweep_mix_sw0;
+  input wire [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
+  input wire [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
+  output wire [POSITIONS-1:0] vpu_cand_sw1;
+  input wire sel_flip;
+  input wire cmt_best_rd;
+  input wire cmt_best_rd_dump;
+  input wire [5:0] cmt_best_rd_index;
+  output wire [POSITIONS-1:0] vpu_best_rd_data;
+
+  // Only the mode, PASS_LAST and FLOODING bits of the control words matter
+  // here, and the small build reads only the low bits of the beat index.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs;
+  assign unused_inputs = &{1'b0, sch_ctl_hz, sch_ctl_rx, sch_ctl_out, sch_ctl_wb,
+                           cmt_best_rd_index};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Arithmetic helpers
+  // --------------------------------------------------------------------------
+  function [LBP_MSG_W-1:0] sat_msg;
+    input signed [LBP_Q_W-1:0] value;
+    begin
+      if (value > Q_MSG_MAX) begin
+        sat_msg = Q_MSG_MAX[LBP_MSG_W-1:0];
+      end else if (value < Q_MSG_MIN) begin
+        sat_msg = Q_MSG_MIN[LBP_MSG_W-1:0];
+      end else begin
+        sat_msg = value[LBP_MSG_W-1:0];
+      end
+    end
+  endfunction
+
+  function [LBP_POST_W-1:0] sat_post;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > SUM_POST_MAX) begin
+        sat_post = SUM_POST_MAX[LBP_POST_W-1:0];
+      end else if (value < SUM_POST_MIN) begin
+        sat_post = SUM_POST_MIN[LBP_POST_W-1:0];
+      end else begin
+        sat_post = value[LBP_POST_W-1:0];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stage decode
+  // ==========================================================================
+  wire hz_go;
+  wire hz_iter;
+  wire hz_iter_go;
+  wire hz_flooding;
+  wire hz_pass_last;
+  wire rx_iter;
+  wire out_flooding;
+  wire wb_flooding;
+
+  assign hz_go        = sch_valid_hz & ~sch_stall;
+  assign hz_iter      = sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign hz_iter_go   = hz_go & hz_iter;
+  assign hz_flooding  = sch_ctl_hz[LBP_CTL_FLOODING];
+  assign hz_pass_last = sch_ctl_hz[LBP_CTL_PASS_LAST];
+  assign rx_iter      = sch_ctl_rx[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign out_flooding = sch_ctl_out[LBP_CTL_FLOODING];
+  assign wb_flooding  = sch_ctl_wb[LBP_CTL_FLOODING];
+
+  // ==========================================================================
+  // Iteration tag and select bit
+  // ==========================================================================
+  // The tag runs 1, 2, 3, 1, ... with one step per ITER pass. The init sweep
+  // returns it and every variable tag to 0, so a variable that no row reads
+  // never looks current.
+  wire             init_sw1;
+  reg  [TAG_W-1:0] tag_q;
+  reg              pass_open_q;
+  reg              best_sel_q;
+  wire [TAG_W-1:0] tag_next;
+  wire [TAG_W-1:0] tag_now;
+
+  assign tag_next = (tag_q == TAG_LAST) ? TAG_FIRST : tag_q + TAG_ONE;
+  assign tag_now  = pass_open_q ? tag_q : tag_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q       <= TAG_CLEAR;
+      pass_open_q <= 1'b0;
+      best_sel_q  <= 1'b0;
+    end else begin
+      if (init_sw1) begin
+        tag_q       <= TAG_CLEAR;
+        pass_open_q <= 1'b0;
+      end else if (hz_iter_go) begin
+        tag_q       <= tag_now;
+        pass_open_q <= ~hz_pass_last;
+      end
+      if (sel_flip) begin
+        best_sel_q <= ~best_sel_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sweeps
+  // ==========================================================================
+  wire [LBP_VARS*LBP_POST_W-1:0] post_all;
+  wire [           LBP_VARS-1:0] cand_all;
+  wire [           LBP_VARS-1:0] best_all;
+  wire                           upd_en_sw1;
+  wire [        LBP_ENTRY_W-1:0] upd_entry_sw1;
+  wire                           cap_en_sw1;
+  wire [             PBANKS-1:0] sw_en_sw3;
+  wire [        LBP_ENTRY_W-1:0] sw_entry_sw3;
+  wire                           sw_init_sw3;
+  wire                           sw_post_we_sw3;
+  wire [  PBANKS*LBP_POST_W-1:0] sw_post_sw3;
+
+  lbp_vpu_sweep u_sweep (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+      .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
+      .ctx_prior_sw1      (ctx_prior_sw1),
+      .leg_gamma_sw1      (leg_gamma_sw1),
+      .post_all           (post_all),
+      .cand_all           (cand_all),
+      .vpu_cand_sw1       (vpu_cand_sw1),
+      .init_sw1           (init_sw1),
+      .upd_en_sw1         (upd_en_sw1),
+      .upd_entry_sw1      (upd_entry_sw1),
+      .cap_en_sw1         (cap_en_sw1),
+      .sw_en_sw3          (sw_en_sw3),
+      .sw_entry_sw3       (sw_entry_sw3),
+      .sw_init_sw3        (sw_init_sw3),
+      .sw_post_we_sw3     (sw_post_we_sw3),
+      .sw_post_sw3        (sw_post_sw3)
+  );
+
+  // ==========================================================================
+  // Posterior banks
+  // ==========================================================================
+  wire [            PBANKS-1:0] bank_hz_update;
+  wire [            PBANKS-1:0] bank_hz_set_pending;
+  wire [ PBANKS*LBP_POST_W-1:0] bank_hz_post;
+  wire [            PBANKS-1:0] bank_hz_snap;
+  wire [            PBANKS-1:0] bank_hz_cand;
+  wire [            PBANKS-1:0] bank_hz_best;
+  wire [PBANKS*LBP_ENTRY_W-1:0] bank_pc_entry;
+  wire [            PBANKS-1:0] bank_pc_pending;
+  wire [            PBANKS-1:0] bank_wb_en;
+  reg  [            PBANKS-1:0] wb_en_q;
+  reg  [PBANKS*LBP_ENTRY_W-1:0] wb_entry_q;
+  reg  [ PBANKS*LBP_POST_W-1:0] wb_value_q;
+
+  // The pre-check looks at the group that will sit at HZ next cycle: the
+  // PC group normally, the held HZ group during a stall.
+  assign bank_pc_entry = sch_stall ? emem_bank_rd_entry_hz : emem_bank_rd_entry_pc;
+  assign bank_wb_en    = wb_en_q & {PBANKS{sch_valid_wb}};
+
+  genvar plane;
+  genvar bank;
+  genvar lane;
+  genvar slot;
+
+  generate
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_plane
+      for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_bank
+        localparam integer PB = plane * LBP_BANKS + bank;
+        localparam integer VAR_LSB = PB * LBP_ENTRIES;
+
+        assign bank_hz_update[PB] = hz_iter_go & emem_bank_rd_en_hz[PB];
+        assign bank_hz_set_pending[PB] = bank_hz_update[PB] & ~hz_flooding;
+
+        lbp_vpu_bank #(
+            .TAG_W(TAG_W)
+        ) u_bank (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .hz_entry      (emem_bank_rd_entry_hz[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
+            .hz_update     (bank_hz_update[PB]),
+            .hz_set_pending(bank_hz_set_pending[PB]),
+            .hz_tag        (tag_now),
+            .hz_post       (bank_hz_post[PB*LBP_POST_W+:LBP_POST_W]),
+            .hz_snap       (bank_hz_snap[PB]),
+            .hz_cand       (bank_hz_cand[PB]),
+            .hz_best       (bank_hz_best[PB]),
+            .pc_entry      (bank_pc_entry[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
+            .pc_pending    (bank_pc_pending[PB]),
+            .wb_en         (bank_wb_en[PB]),
+            .wb_entry      (wb_entry_q[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
+            .wb_flooding   (wb_flooding),
+            .wb_value      (wb_value_q[PB*LBP_POST_W+:LBP_POST_W]),
+            .upd_en        (upd_en_sw1),
+            .upd_entry     (upd_entry_sw1),
+            .sw_en         (sw_en_sw3[PB]),
+            .sw_entry      (sw_entry_sw3),
+            .sw_init       (sw_init_sw3),
+            .sw_post_we    (sw_post_we_sw3),
+            .sw_post       (sw_post_sw3[PB*LBP_POST_W+:LBP_POST_W]),
+            .cap_en        (cap_en_sw1),
+            .cap_layered   (~host_cfg_flooding),
+            .cap_tag       (tag_q),
+            .best_sel      (best_sel_q),
+            .post_all      (post_all[VAR_LSB*LBP_POST_W+:LBP_ENTRIES*LBP_POST_W]),
+            .cand_all      (cand_all[VAR_LSB+:LBP_ENTRIES]),
+            .best_all      (best_all[VAR_LSB+:LBP_ENTRIES])
+        );
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // HZ: bank read into RX
+  // ==========================================================================
+  // In flooding order P does not move during a pass, so the snapshot bit is
+  // the sign of P as read.
+  reg     [PBANKS*LBP_POST_W-1:0] post_rx_q;
+  reg     [           PBANKS-1:0] bit_rx_q;
+  wire    [           PBANKS-1:0] bit_hz;
+  wire    [           PBANKS-1:0] sign_hz;
+  integer                         read_index;
+
+  generate
+    for (bank = 0; bank < PBANKS; bank = bank + 1) begin : g_bit_hz
+      assign sign_hz[bank] = bank_hz_post[(bank+1)*LBP_POST_W-1];
+    end
+  endgenerate
+
+  assign bit_hz =
+      (sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_EVAL)   ? bank_hz_cand :
+      (sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_OUTPUT) ? bank_hz_best :
+      hz_flooding ? sign_hz : bank_hz_snap;
+
+  always @(posedge clk) begin
+    for (read_index = 0; read_index < PBANKS; read_index = read_index + 1) begin
+      if (hz_go && emem_bank_rd_en_hz[read_index]) begin
+        post_rx_q[read_index*LBP_POST_W+:LBP_POST_W] <=
+            bank_hz_post[read_index*LBP_POST_W+:LBP_POST_W];
+        bit_rx_q[read_index] <= bit_hz[read_index];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RX: read crossbar and Q = P - R, registered into CN1
+  // ==========================================================================
+  wire [        LBP_LANE_SLOTS-1:0] bit_rx;
+  wire [LBP_LANE_SLOTS*LBP_Q_W-1:0] q_rx;
+  reg  [LBP_LANE_SLOTS*LBP_Q_W-1:0] q_cn1_q;
+  reg  [                MSGS_W-1:0] r_cn1_q;
+  reg                               push_cn1_q;
+  reg                               flooding_cn1_q;
+
+  generate
+    for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_rx_lane
+      for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_rx_slot
+        localparam integer SLOT = lane * LBP_SLOTS + plane;
+
+        wire [LBP_BANKS*LBP_POST_W-1:0] plane_post;
+        wire [           LBP_BANKS-1:0] plane_bit;
+        wire [          LBP_BANK_W-1:0] slot_bank;
+        wire [          LBP_POST_W-1:0] post;
+        wire [           LBP_MSG_W-1:0] message;
+
+        assign plane_post = post_rx_q[plane*LBP_BANKS*LBP_POST_W+:LBP_BANKS*LBP_POST_W];
+        assign plane_bit = bit_rx_q[plane*LBP_BANKS+:LBP_BANKS];
+        assign slot_bank = emem_slot_bank_rx[SLOT*LBP_BANK_W+:LBP_BANK_W];
+        assign post = plane_post[slot_bank*LBP_POST_W+:LBP_POST_W];
+        assign message = emem_r_rx[SLOT*LBP_MSG_W+:LBP_MSG_W];
+
+        assign bit_rx[SLOT] = plane_bit[slot_bank] & emem_slot_valid_rx[SLOT];
+        assign q_rx[SLOT*LBP_Q_W+:LBP_Q_W] = {post[LBP_POST_W-1], post} -
+            {{(LBP_Q_W - LBP_MSG_W) {message[LBP_MSG_W-1]}}, message};
+      end
+    end
+  endgenerate
+
+  assign vpu_bit_rx = bit_rx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_cn1_q     <= 1'b0;
+      flooding_cn1_q <= 1'b0;
+    end else begin
+      push_cn1_q     <= sch_valid_rx & rx_iter;
+      flooding_cn1_q <= sch_ctl_rx[LBP_CTL_FLOODING];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_valid_rx && rx_iter) begin
+      q_cn1_q <= q_rx;
+      r_cn1_q <= emem_r_rx;
+    end
+  end
+
+  // ==========================================================================
+  // CN1: Q8 and the OUT queue
+  // ==========================================================================
+  // Flooding needs R at OUT and layered needs Q, so one 13-bit field per
+  // slot carries whichever the segment's order uses.
+  wire [QUEUE_W-1:0] queue_push_data;
+  wire [QUEUE_W-1:0] queue_head_out;
+  wire               queue_head_valid;
+
+  generate
+    for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_cn1_slot
+      wire [LBP_MSG_W-1:0] message;
+
+      assign message = r_cn1_q[slot*LBP_MSG_W+:LBP_MSG_W];
+
+      assign vpu_q8_cn1[slot*LBP_MSG_W+:LBP_MSG_W] = sat_msg(q_cn1_q[slot*LBP_Q_W+:LBP_Q_W]);
+      assign queue_push_data[slot*OPER_W+:OPER_W] = flooding_cn1_q ?
+          {{(OPER_W - LBP_MSG_W) {message[LBP_MSG_W-1]}}, message} :
+          q_cn1_q[slot*LBP_Q_W+:LBP_Q_W];
+    end
+  endgenerate
+
+  lbp_vpu_out_queue #(
+      .WIDTH (QUEUE_W),
+      .DEPTH (LBP_FLIGHT_DEPTH),
+      .ADDR_W(LBP_FLIGHT_W)
+  ) u_out_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push_cn1_q),
+      .push_data (queue_push_data),
+      .pop       (sch_valid_out),
+      .head_valid(queue_head_valid),
+      .head_data (queue_head_out)
+  );
+
+  // ==========================================================================
+  // OUT: D delta (flooding) or P' (layered), registered into WX
+  // ==========================================================================
+  wire [LBP_LANE_SLOTS*LBP_POST_W-1:0] value_out;
+  reg  [LBP_LANE_SLOTS*LBP_POST_W-1:0] value_wx_q;
+
+  generate
+    for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_out_slot
+      wire [ LBP_MSG_W-1:0] message_new;
+      wire [    OPER_W-1:0] operand;
+      wire [LBP_POST_W-1:0] delta;
+      wire [     SUM_W-1:0] post_new;
+
+      assign message_new = cnp_r_out[slot*LBP_MSG_W+:LBP_MSG_W];
+      assign operand = queue_head_out[slot*OPER_W+:OPER_W];
+      assign delta = {{(LBP_POST_W - LBP_MSG_W) {message_new[LBP_MSG_W-1]}}, message_new} -
+          operand[LBP_POST_W-1:0];
+      assign post_new = {operand[OPER_W-1], operand} +
+          {{(SUM_W - LBP_MSG_W) {message_new[LBP_MSG_W-1]}}, message_new};
+
+      assign value_out[slot*LBP_POST_W+:LBP_POST_W] = out_flooding ? delta : sat_post(post_new);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (sch_valid_out && queue_head_valid) begin
+      value_wx_q <= value_out;
+    end
+  end
+
+  // ==========================================================================
+  // WX: write crossbar, registered into WB
+  // ==========================================================================
+  wire [PBANKS*LBP_POST_W-1:0] value_wb;
+
+  generate
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_wx_plane
+      wire [LBP_LANES*LBP_POST_W-1:0] plane_value;
+
+      for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_wx_lane
+        assign plane_value[lane*LBP_POST_W+:LBP_POST_W] =
+            value_wx_q[(lane*LBP_SLOTS+plane)*LBP_POST_W+:LBP_POST_W];
+      end
+
+      for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_wx_bank
+        localparam integer PB = plane * LBP_BANKS + bank;
+
+        wire [LBP_LANE_W-1:0] source_lane;
+
+        assign source_lane = emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W];
+        assign value_wb[PB*LBP_POST_W+:LBP_POST_W] =
+            plane_value[source_lane*LBP_POST_W+:LBP_POST_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_en_q <= {PBANKS{1'b0}};
+    end else begin
+      wb_en_q <= emem_bank_wr_en_wx & {PBANKS{sch_valid_wx}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_valid_wx) begin
+      wb_entry_q <= emem_bank_wr_entry_wx;
+      wb_value_q <= value_wb;
+    end
+  end
+
+  // ==========================================================================
+  // PC: layered interlock terms
+  // ==========================================================================
+  // A variable is busy from its read at HZ until its write at WB. A write
+  // that lands this cycle frees it for next cycle, because HZ then reads the
+  // updated bank. The terms stay zero in flooding order.
+  reg     [LBP_PLANES-1:0] hazard_q;
+  reg     [LBP_PLANES-1:0] hazard_next;
+  wire    [    PBANKS-1:0] check_en;
+  wire    [    PBANKS-1:0] check_busy;
+  integer                  hazard_plane;
+  integer                  hazard_bank;
+
+  assign check_en = sch_stall ? emem_bank_rd_en_hz & {PBANKS{sch_valid_hz}} :
+      emem_bank_rd_en_pc & {PBANKS{sch_valid_pc}};
+
+  generate
+    for (bank = 0; bank < PBANKS; bank = bank + 1) begin : g_busy
+      wire [LBP_ENTRY_W-1:0] entry;
+      wire                   freed;
+      wire                   taken;
+
+      assign entry = bank_pc_entry[bank*LBP_ENTRY_W+:LBP_ENTRY_W];
+      assign freed = bank_wb_en[bank] & (wb_entry_q[bank*LBP_ENTRY_W+:LBP_ENTRY_W] == entry);
+      assign taken = ~sch_stall & bank_hz_set_pending[bank] &
+          (emem_bank_rd_entry_hz[bank*LBP_ENTRY_W+:LBP_ENTRY_W] == entry);
+      assign check_busy[bank] = check_en[bank] & ((bank_pc_pending[bank] & ~freed) | taken);
+    end
+  endgenerate
+
+  always @(*) begin
+    for (hazard_plane = 0; hazard_plane < LBP_PLANES; hazard_plane = hazard_plane + 1) begin
+      hazard_next[hazard_plane] = 1'b0;
+      for (hazard_bank = 0; hazard_bank < LBP_BANKS; hazard_bank = hazard_bank + 1) begin
+        hazard_next[hazard_plane] = hazard_next[hazard_plane] |
+            check_busy[hazard_plane*LBP_BANKS+hazard_bank];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hazard_q <= {LBP_PLANES{1'b0}};
+    end else begin
+      hazard_q <= hazard_next & {LBP_PLANES{~host_cfg_flooding}};
+    end
+  end
+
+  assign vpu_hazard_hz = hazard_q;
+
+  // ==========================================================================
+  // Best-bit read port
+  // ==========================================================================
+  reg  [  POSITIONS-1:0] best_rd_data_q;
+  wire [  POSITIONS-1:0] best_sweep;
+  wire [  POSITIONS-1:0] best_dump;
+  wire [LBP_SWEEP_W-1:0] best_index;
+
+  assign best_index = cmt_best_rd_index[LBP_SWEEP_W-1:0];
+
+  genvar position;
+  genvar step;
+
+  generate
+    for (position = 0; position < POSITIONS; position = position + 1) begin : g_best_pos
+      wire [LBP_SWEEP_STEPS-1:0] sweep_choices;
+      wire [LBP_SWEEP_STEPS-1:0] dump_choices;
+
+      for (step = 0; step < LBP_SWEEP_STEPS; step = step + 1) begin : g_step
+        localparam integer ID = ((position / 8) * LBP_BANKS + (step / 16) * 8 + position % 8) *
+            LBP_ENTRIES + step % 16;
+        assign sweep_choices[step] = best_all[ID];
+        assign dump_choices[step]  = best_all[step*POSITIONS+position];
+      end
+
+      assign best_sweep[position] = sweep_choices[best_index];
+      assign best_dump[position]  = dump_choices[best_index];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (cmt_best_rd) begin
+      best_rd_data_q <= cmt_best_rd_dump ? best_dump : best_sweep;
+    end
+  end
+
+  assign vpu_best_rd_data = best_rd_data_q;
+
+endmodule

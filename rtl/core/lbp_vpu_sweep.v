@@ -1,0 +1,270 @@
+// ============================================================================
+// lbp_vpu_sweep.v : posterior sweep pipeline and effective prior
+// ============================================================================
+
+module lbp_vpu_sweep (
+    clk,
+    rst_n,
+    leg_sweep_valid_sw0,
+    leg_sweep_op_sw0,
+    leg_sweep_step_sw0,
+    leg_sweep_mix_sw0,
+    ctx_prior_sw1,
+    leg_gamma_sw1,
+    post_all,
+    cand_all,
+    vpu_cand_sw1,
+    init_sw1,
+    upd_en_sw1,
+    upd_entry_sw1,
+    cap_en_sw1,
+    sw_en_sw3,
+    sw_entry_sw3,
+    sw_init_sw3,
+    sw_post_we_sw3,
+    sw_post_sw3
+);
+
+  // Shared include files, most of whose fields are not used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lbp_build.vh"
+  `include "lbp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer PBANKS = LBP_PLANES * LBP_BANKS;
+  localparam integer POSITIONS = LBP_SWEEP_VARS;
+  localparam integer LANE_BANKS = 8;
+  localparam integer PROD_W = LBP_GAMMA_W + LBP_Q_W;
+  localparam integer MIX_SHIFT = 7;
+  localparam integer RND_W = PROD_W - MIX_SHIFT;
+  localparam integer EFF_W = RND_W + 1;
+
+  localparam signed [PROD_W-1:0] HALF_UP = 64;
+  localparam signed [PROD_W-1:0] HALF_DOWN = 63;
+  localparam signed [EFF_W-1:0] EFF_POST_MAX = LBP_POST_MAX[EFF_W-1:0];
+  localparam signed [EFF_W-1:0] EFF_POST_MIN = -EFF_POST_MAX;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire leg_sweep_valid_sw0;
+  input wire [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
+  input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  input wire leg_sweep_mix_sw0;
+  input wire [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
+  input wire [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
+  input wire [LBP_VARS*LBP_POST_W-1:0] post_all;
+  input wire [LBP_VARS-1:0] cand_all;
+  output wire [POSITIONS-1:0] vpu_cand_sw1;
+  output wire init_sw1;
+  output wire upd_en_sw1;
+  output wire [LBP_ENTRY_W-1:0] upd_entry_sw1;
+  output wire cap_en_sw1;
+  output wire [PBANKS-1:0] sw_en_sw3;
+  output wire [LBP_ENTRY_W-1:0] sw_entry_sw3;
+  output wire sw_init_sw3;
+  output wire sw_post_we_sw3;
+  output wire [PBANKS*LBP_POST_W-1:0] sw_post_sw3;
+
+  // --------------------------------------------------------------------------
+  // Sweep order
+  // --------------------------------------------------------------------------
+  // Position k of step s is plane k / 8, bank (s / 16) x 8 + k mod 8 and
+  // entry s mod 16.
+  function integer position_id;
+    input integer position;
+    input integer step;
+    begin
+      position_id = ((position >> 3) * LBP_BANKS + (step >> 4) * LANE_BANKS + (position & 7)) *
+          LBP_ENTRIES + (step & 15);
+    end
+  endfunction
+
+  function [LBP_POST_W-1:0] sat_post;
+    input signed [EFF_W-1:0] value;
+    begin
+      if (value > EFF_POST_MAX) begin
+        sat_post = EFF_POST_MAX[LBP_POST_W-1:0];
+      end else if (value < EFF_POST_MIN) begin
+        sat_post = EFF_POST_MIN[LBP_POST_W-1:0];
+      end else begin
+        sat_post = value[LBP_POST_W-1:0];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stage control
+  // ==========================================================================
+  reg                       valid_sw1_q;
+  reg  [LBP_SWEEP_OP_W-1:0] op_sw1_q;
+  reg  [   LBP_SWEEP_W-1:0] step_sw1_q;
+  reg                       mix_sw1_q;
+  reg                       valid_sw2_q;
+  reg                       init_sw2_q;
+  reg                       write_post_sw2_q;
+  reg  [   LBP_SWEEP_W-1:0] step_sw2_q;
+  reg                       valid_sw3_q;
+  reg                       init_sw3_q;
+  reg                       write_post_sw3_q;
+  reg  [   LBP_SWEEP_W-1:0] step_sw3_q;
+  wire                      prior_op_sw1;
+
+  assign prior_op_sw1 = valid_sw1_q &
+      ((op_sw1_q == LBP_SWEEP_INIT) | (op_sw1_q == LBP_SWEEP_LEG_END));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_sw1_q      <= 1'b0;
+      op_sw1_q         <= LBP_SWEEP_NONE;
+      step_sw1_q       <= {LBP_SWEEP_W{1'b0}};
+      mix_sw1_q        <= 1'b0;
+      valid_sw2_q      <= 1'b0;
+      init_sw2_q       <= 1'b0;
+      write_post_sw2_q <= 1'b0;
+      step_sw2_q       <= {LBP_SWEEP_W{1'b0}};
+      valid_sw3_q      <= 1'b0;
+      init_sw3_q       <= 1'b0;
+      write_post_sw3_q <= 1'b0;
+      step_sw3_q       <= {LBP_SWEEP_W{1'b0}};
+    end else begin
+      valid_sw1_q      <= leg_sweep_valid_sw0;
+      op_sw1_q         <= leg_sweep_op_sw0;
+      step_sw1_q       <= leg_sweep_step_sw0;
+      mix_sw1_q        <= leg_sweep_mix_sw0;
+      valid_sw2_q      <= prior_op_sw1;
+      init_sw2_q       <= op_sw1_q == LBP_SWEEP_INIT;
+      write_post_sw2_q <= (op_sw1_q == LBP_SWEEP_INIT) | mix_sw1_q;
+      step_sw2_q       <= step_sw1_q;
+      valid_sw3_q      <= valid_sw2_q;
+      init_sw3_q       <= init_sw2_q;
+      write_post_sw3_q <= write_post_sw2_q;
+      step_sw3_q       <= step_sw2_q;
+    end
+  end
+
+  // Bank-local operations at SW1
+  assign init_sw1      = valid_sw1_q & (op_sw1_q == LBP_SWEEP_INIT);
+  assign upd_en_sw1    = valid_sw1_q & (op_sw1_q == LBP_SWEEP_UPDATE);
+  assign upd_entry_sw1 = step_sw1_q[LBP_ENTRY_W-1:0];
+  assign cap_en_sw1    = valid_sw1_q & (op_sw1_q == LBP_SWEEP_CAPTURE);
+
+  // ==========================================================================
+  // SW1: position reads and M - lambda
+  // ==========================================================================
+  wire [POSITIONS*LBP_Q_W-1:0] diff_sw1;
+
+  genvar position;
+  genvar step;
+
+  generate
+    for (position = 0; position < POSITIONS; position = position + 1) begin : g_read
+      wire [LBP_SWEEP_STEPS*LBP_POST_W-1:0] post_choices;
+      wire [           LBP_SWEEP_STEPS-1:0] cand_choices;
+      wire [                LBP_POST_W-1:0] post_now;
+      wire [                 LBP_MSG_W-1:0] prior;
+
+      for (step = 0; step < LBP_SWEEP_STEPS; step = step + 1) begin : g_step
+        localparam integer ID = position_id(position, step);
+        assign post_choices[step*LBP_POST_W+:LBP_POST_W] = post_all[ID*LBP_POST_W+:LBP_POST_W];
+        assign cand_choices[step] = cand_all[ID];
+      end
+
+      assign post_now = post_choices[step_sw1_q*LBP_POST_W+:LBP_POST_W];
+      assign prior = ctx_prior_sw1[position*LBP_MSG_W+:LBP_MSG_W];
+
+      assign diff_sw1[position*LBP_Q_W+:LBP_Q_W] =
+          {post_now[LBP_POST_W-1], post_now} -
+          {{(LBP_Q_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior};
+      assign vpu_cand_sw1[position] = cand_choices[step_sw1_q];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // SW2 and SW3: effective prior
+  // ==========================================================================
+  reg [POSITIONS*LBP_MSG_W-1:0] prior_sw2_q;
+  reg [POSITIONS*LBP_Q_W-1:0] diff_sw2_q;
+  reg [POSITIONS*LBP_GAMMA_W-1:0] gamma_sw2_q;
+  reg [POSITIONS*LBP_MSG_W-1:0] prior_sw3_q;
+  reg [POSITIONS*PROD_W-1:0] product_sw3_q;
+  wire [POSITIONS*PROD_W-1:0] product_sw2;
+  wire [POSITIONS*LBP_POST_W-1:0] value_sw3;
+
+  always @(posedge clk) begin
+    if (prior_op_sw1) begin
+      prior_sw2_q <= ctx_prior_sw1;
+      diff_sw2_q  <= diff_sw1;
+      gamma_sw2_q <= leg_gamma_sw1;
+    end
+    if (valid_sw2_q) begin
+      prior_sw3_q   <= prior_sw2_q;
+      product_sw3_q <= product_sw2;
+    end
+  end
+
+  generate
+    for (position = 0; position < POSITIONS; position = position + 1) begin : g_mix
+      wire signed [LBP_GAMMA_W-1:0] gamma;
+      wire signed [    LBP_Q_W-1:0] diff;
+      wire signed [     PROD_W-1:0] product;
+      // The low bits fall off the rounding shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [     PROD_W-1:0] biased;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [      RND_W-1:0] rounded;
+      wire signed [      EFF_W-1:0] effective;
+      wire        [  LBP_MSG_W-1:0] prior;
+
+      // SW2 multiply
+      assign gamma = gamma_sw2_q[position*LBP_GAMMA_W+:LBP_GAMMA_W];
+      assign diff = diff_sw2_q[position*LBP_Q_W+:LBP_Q_W];
+      assign product = gamma * diff;
+      assign product_sw2[position*PROD_W+:PROD_W] = product;
+
+      // SW3 round half away from zero, add lambda, saturate
+      assign biased = product_sw3_q[position*PROD_W+:PROD_W] +
+          (product_sw3_q[(position+1)*PROD_W-1] ? HALF_DOWN : HALF_UP);
+      assign rounded = biased[PROD_W-1:MIX_SHIFT];
+      assign prior = prior_sw3_q[position*LBP_MSG_W+:LBP_MSG_W];
+      assign effective = {rounded[RND_W-1], rounded} +
+          {{(EFF_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior};
+
+      assign value_sw3[position*LBP_POST_W+:LBP_POST_W] = init_sw3_q ?
+          {{(LBP_POST_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior} : sat_post(
+          effective
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // SW3: bank writes
+  // ==========================================================================
+  wire [LBP_SWEEP_W:0] step_group_sw3;
+
+  genvar plane;
+  genvar bank;
+
+  assign step_group_sw3 = {1'b0, step_sw3_q} >> LBP_ENTRY_W;
+
+  generate
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_wr_plane
+      for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_wr_bank
+        localparam integer PB = plane * LBP_BANKS + bank;
+        localparam integer POSITION = plane * LANE_BANKS + bank % LANE_BANKS;
+        localparam integer GROUP_INDEX = bank / LANE_BANKS;
+        localparam [LBP_SWEEP_W:0] GROUP = GROUP_INDEX[LBP_SWEEP_W:0];
+
+        assign sw_en_sw3[PB] = valid_sw3_q & (step_group_sw3 == GROUP);
+        assign sw_post_sw3[PB*LBP_POST_W+:LBP_POST_W] = value_sw3[POSITION*LBP_POST_W+:LBP_POST_W];
+      end
+    end
+  endgenerate
+
+  assign sw_entry_sw3   = step_sw3_q[LBP_ENTRY_W-1:0];
+  assign sw_init_sw3    = init_sw3_q;
+  assign sw_post_we_sw3 = write_post_sw3_q;
+
+endmodule
