@@ -13,7 +13,9 @@ rtl/core/lbp_crc32.v
 rtl/core/lbp_ctx_store.v
 rtl/core/lbp_edge_mem.v
 rtl/core/lbp_host.v
+rtl/core/lbp_host_axil.v
 rtl/core/lbp_host_stats.v
+rtl/core/lbp_host_status.v
 rtl/core/lbp_ingest.v
 rtl/core/lbp_ingest_window.v
 rtl/core/lbp_leg_ctrl.v

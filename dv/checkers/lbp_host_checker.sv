@@ -1,0 +1,182 @@
+// ============================================================================
+// lbp_host_checker.sv : bound assertions for lbp_host
+// ============================================================================
+
+module lbp_host_checker #(
+    parameter int LEGS_W = 5,
+    parameter int CAPS_W = 128,
+    parameter int CAP_W  = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              s_axil_awvalid,
+    input logic              s_axil_awready,
+    input logic [      11:0] s_axil_awaddr,
+    input logic              s_axil_wvalid,
+    input logic              s_axil_wready,
+    input logic [      31:0] s_axil_wdata,
+    input logic [       3:0] s_axil_wstrb,
+    input logic              s_axil_bvalid,
+    input logic              s_axil_bready,
+    input logic [       1:0] s_axil_bresp,
+    input logic              s_axil_arvalid,
+    input logic              s_axil_arready,
+    input logic [      11:0] s_axil_araddr,
+    input logic              s_axil_rvalid,
+    input logic              s_axil_rready,
+    input logic [      31:0] s_axil_rdata,
+    input logic [       1:0] s_axil_rresp,
+    input logic              irq,
+    input logic              host_job_start,
+    input logic [      15:0] host_job_id,
+    input logic [      15:0] host_job_windows,
+    input logic [      31:0] host_job_seed,
+    input logic              host_job_dump,
+    input logic [LEGS_W-1:0] host_cfg_legs,
+    input logic [LEGS_W-1:0] host_cfg_sol_target,
+    input logic [CAPS_W-1:0] host_cfg_caps,
+    input logic [       4:0] host_cfg_norm_a,
+    input logic [       3:0] host_cfg_norm_b,
+    input logic              host_cfg_flooding,
+    input logic [       7:0] host_cfg_gamma_min,
+    input logic [       7:0] host_cfg_gamma_max,
+    input logic              host_load_start,
+    input logic              host_swap_req,
+    input logic              ldr_busy,
+    input logic              ldr_done,
+    input logic              ldr_error,
+    input logic              ctx_active_valid,
+    input logic              ctx_geom_match,
+    input logic              ctx_swap_done,
+    input logic              cmt_job_done
+);
+
+  logic aw_taken;
+  logic w_taken;
+  logic ar_taken;
+  logic job_open;
+  logic load_open;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  a_reset_quiet : assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+      !s_axil_rvalid && !irq && !host_job_start && !host_load_start && !host_swap_req);
+
+  a_known : assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                   s_axil_rvalid, irq, host_job_start, host_load_start, host_swap_req}));
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite handshakes
+  // --------------------------------------------------------------------------
+  // Master side, held until accepted
+  a_aw_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  a_w_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}));
+  a_ar_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+
+  // Slave side, held until taken
+  a_b_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
+  a_r_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
+  a_b_okay : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> s_axil_bresp == 2'b00);
+  a_r_okay : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> s_axil_rresp == 2'b00);
+
+  // One write and one read at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_taken <= 1'b0;
+      w_taken  <= 1'b0;
+      ar_taken <= 1'b0;
+    end else begin
+      if (s_axil_bvalid && s_axil_bready) begin
+        aw_taken <= 1'b0;
+        w_taken  <= 1'b0;
+      end else begin
+        if (s_axil_awvalid && s_axil_awready) aw_taken <= 1'b1;
+        if (s_axil_wvalid && s_axil_wready) w_taken <= 1'b1;
+      end
+      if (s_axil_rvalid && s_axil_rready) ar_taken <= 1'b0;
+      else if (s_axil_arvalid && s_axil_arready) ar_taken <= 1'b1;
+    end
+  end
+
+  a_one_aw : assert property (@(posedge clk) disable iff (!rst_n) aw_taken |-> !s_axil_awready);
+  a_one_w : assert property (@(posedge clk) disable iff (!rst_n) w_taken |-> !s_axil_wready);
+  a_one_ar : assert property (@(posedge clk) disable iff (!rst_n) ar_taken |-> !s_axil_arready);
+  a_b_after_both : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> aw_taken && w_taken);
+  a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid |-> ar_taken);
+
+  // --------------------------------------------------------------------------
+  // Jobs
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open <= 1'b0;
+    end else if (host_job_start) begin
+      job_open <= 1'b1;
+    end else if (cmt_job_done) begin
+      job_open <= 1'b0;
+    end
+  end
+
+  a_start_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |=> !host_job_start);
+  a_start_idle : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> !job_open);
+  a_start_context : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> $past(ctx_active_valid));
+  a_start_windows : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> host_job_windows != 16'd0);
+
+  // Settings and descriptor hold for the whole job
+  a_settings_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && !host_job_start |-> $stable({host_cfg_legs, host_cfg_sol_target, host_cfg_caps,
+      host_cfg_norm_a, host_cfg_norm_b, host_cfg_flooding, host_cfg_gamma_min,
+      host_cfg_gamma_max, host_job_id, host_job_windows, host_job_seed, host_job_dump}));
+  a_legs_range : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> host_cfg_legs >= 1 && host_cfg_legs <= 16);
+  a_target_range : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> host_cfg_sol_target >= 1 && host_cfg_sol_target <= 16);
+
+  for (genvar leg = 0; leg < CAPS_W / CAP_W; leg++) begin : g_cap
+    a_cap_nonzero : assert property (@(posedge clk) disable iff (!rst_n)
+        host_job_start |-> host_cfg_caps[leg*CAP_W+:CAP_W] != '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Loads and swaps
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open <= 1'b0;
+    end else if (host_load_start) begin
+      load_open <= 1'b1;
+    end else if (ldr_done || ldr_error) begin
+      load_open <= 1'b0;
+    end
+  end
+
+  a_load_pulse : assert property (@(posedge clk) disable iff (!rst_n)
+      host_load_start |=> !host_load_start);
+  a_load_idle : assert property (@(posedge clk) disable iff (!rst_n)
+      host_load_start |-> !load_open && !ldr_busy);
+  a_load_no_swap : assert property (@(posedge clk) disable iff (!rst_n)
+      host_load_start |-> !host_swap_req);
+
+  // A request is withdrawn only by its completion or a geometry change in a job
+  a_swap_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(host_swap_req) |-> $past(ctx_swap_done) || !ctx_geom_match);
+  a_swap_no_load : assert property (@(posedge clk) disable iff (!rst_n)
+      host_swap_req |-> !load_open);
+
+endmodule

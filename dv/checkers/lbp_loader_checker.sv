@@ -1,0 +1,123 @@
+// ============================================================================
+// lbp_loader_checker.sv : bound assertions for lbp_loader
+// ============================================================================
+
+module lbp_loader_checker #(
+    parameter int LDERR_W = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               m_axi_arvalid,
+    input logic               m_axi_arready,
+    input logic [       31:0] m_axi_araddr,
+    input logic [        7:0] m_axi_arlen,
+    input logic [        2:0] m_axi_arsize,
+    input logic [        1:0] m_axi_arburst,
+    input logic [        3:0] m_axi_arid,
+    input logic               m_axi_rvalid,
+    input logic               m_axi_rready,
+    input logic [        1:0] m_axi_rresp,
+    input logic               m_axi_rlast,
+    input logic [        3:0] m_axi_rid,
+    input logic               host_load_start,
+    input logic               ldr_busy,
+    input logic               ldr_done,
+    input logic               ldr_error,
+    input logic [LDERR_W-1:0] ldr_error_kind,
+    input logic               ldr_shadow_inval,
+    input logic               ldr_shadow_set,
+    input logic               ldr_geom_wr,
+    input logic               ldr_desc_wr,
+    input logic               ldr_seg_wr,
+    input logic               ldr_prior_wr,
+    input logic               ldr_obs_wr,
+    input logic [        6:0] ldr_obs_pos
+);
+
+  localparam int OUTSTANDING_MAX = 4;
+  localparam int PAGE_BYTES = 4096;
+  localparam int BEAT_BYTES = 8;
+
+  int outstanding;
+  logic ar_fire;
+  logic r_last_fire;
+
+  assign ar_fire     = m_axi_arvalid && m_axi_arready;
+  assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(ar_fire) - int'(r_last_fire);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  a_reset_quiet : assert property (@(posedge clk) !rst_n |->
+      !m_axi_arvalid && !m_axi_rready && !ldr_busy && !ldr_done && !ldr_error &&
+      !ldr_shadow_set);
+
+  a_known : assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({m_axi_arvalid, m_axi_rready, ldr_busy, ldr_done, ldr_error, ldr_shadow_inval,
+                   ldr_shadow_set, ldr_geom_wr, ldr_desc_wr, ldr_seg_wr, ldr_prior_wr, ldr_obs_wr}));
+
+  // --------------------------------------------------------------------------
+  // Read address channel
+  // --------------------------------------------------------------------------
+  a_ar_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable({m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arid}));
+  a_ar_fixed : assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01 && m_axi_arid == 4'd0 &&
+      m_axi_araddr[2:0] == 3'd0);
+  a_ar_page : assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  a_ar_busy : assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(m_axi_arvalid) |-> ldr_busy);
+  a_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding <= OUTSTANDING_MAX && outstanding >= 0);
+
+  // Read data comes only for requested bursts, in order with ID 0
+  a_r_requested : assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> outstanding > 0);
+  a_r_id : assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == 4'd0);
+  a_r_resp_known : assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid |-> !$isunknown(m_axi_rresp));
+
+  // --------------------------------------------------------------------------
+  // Load sequence
+  // --------------------------------------------------------------------------
+  a_start_idle : assert property (@(posedge clk) disable iff (!rst_n)
+      host_load_start |-> !ldr_busy);
+  a_start_inval : assert property (@(posedge clk) disable iff (!rst_n)
+      host_load_start |=> ldr_shadow_inval && ldr_busy);
+  a_end_one : assert property (@(posedge clk) disable iff (!rst_n) !(ldr_done && ldr_error));
+  a_set_done : assert property (@(posedge clk) disable iff (!rst_n) ldr_shadow_set == ldr_done);
+  a_error_kind : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_error |-> ldr_error_kind != '0);
+  a_end_drained : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_done || ldr_error |-> outstanding == 0 && !m_axi_arvalid);
+  a_busy_end : assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(ldr_busy) |-> ldr_done || ldr_error);
+  a_end_busy : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_done || ldr_error |-> $past(ldr_busy) && !ldr_busy);
+  a_write_busy : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_geom_wr || ldr_desc_wr || ldr_seg_wr || ldr_prior_wr || ldr_obs_wr |-> ldr_busy);
+  a_obs_pos : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_obs_wr |-> ldr_obs_pos <= 7'd64);
+
+  // Cover points
+  c_full_burst : cover property (@(posedge clk) disable iff (!rst_n)
+      ar_fire && m_axi_arlen == 8'd255);
+  c_page_split : cover property (@(posedge clk) disable iff (!rst_n)
+      ar_fire && int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES == PAGE_BYTES &&
+      m_axi_arlen != 8'd255);
+  c_four_outstanding : cover property (@(posedge clk) disable iff (!rst_n)
+      outstanding == OUTSTANDING_MAX);
+  c_rresp_error : cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00);
+
+endmodule
