@@ -240,8 +240,7 @@ start of the iteration, and a row's parity for convergence is taken over
 snapshots. When every row of an iteration has snapshot parity 0, the
 snapshots are the leg's solution and the leg stops.
 
-The layered order is specified here and is not yet built. Selecting it in
-DEC_MODE runs the flooding order (section 11).
+The layered order is specified here and is not yet built (section 11).
 
 4.4 Legs
 --------
@@ -394,8 +393,9 @@ address, no two valid slots of the same plane (same slot i) in different
 lanes may name the same bank. The block checks this rule on every issued
 address and ends the job with a bank-conflict error when it is broken.
 ROW_VALID and CHECK must be equal in every segment of a row, and a lane
-without a row has ROW_VALID clear and no valid slot. Rows of one group must
-not share a variable.
+without a row has ROW_VALID clear and no valid slot. Rows of one group may
+share variables, as long as every segment address keeps the bank rule, so a
+shared variable sits at different addresses in the two rows.
 
 A commit-section row is a fold row. It lists the commit variables of one
 check of the window's buffer region, and CHECK names that check's detector
@@ -440,8 +440,8 @@ so its buffer region is committed too.
 6.2 Sequencing
 --------------
 
-A job starts when the job queue is not empty, no job is running and the
-active context is valid. Its descriptor is popped and the decoder settings
+A job starts when the job queue is not empty, no job is running, no swap
+is pending and the active context is valid. Its descriptor is popped and the decoder settings
 (section 8.3) are latched. For each window the block assembles the
 syndrome, initializes P from the priors, runs legs, selects, commits and
 emits the record. The next window's syndrome is assembled while the current
@@ -527,7 +527,7 @@ before the error are decoded and reported normally, and the window whose
 rounds were arriving gets the error record instead. An error record has
 ERROR, LAST and CODE set, JOB_ID and WINDOW filled in, and every other field
 zero, and it never has dump beats. The job ends, the matching ERR_STATUS
-bit is set and JOB_ERROR is raised. Remaining rounds of the job are
+bit is set, and JOB_DONE and JOB_ERROR are both raised. Remaining rounds of the job are
 discarded as in section 2.2. The next job starts from a clean state.
 
 8. Registers
@@ -591,7 +591,8 @@ of 0 count as 1 and values above 16 count as 16.
 ------------------------
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. A cause
-sets its IRQ_STATUS bit in the cycle it occurs. A W1C write that meets a
+sets its IRQ_STATUS bit in the cycle it occurs. JOB_DONE is raised when any
+job ends, and JOB_ERROR as well when the job ended with an error. A W1C write that meets a
 new event of the same bit in the same cycle leaves the bit set. ERR_STATUS
 bits are sticky and cleared only by writing 1. ERR_FIRST holds the code of
 the first error raised while ERR_STATUS was all zero, and returns to zero
@@ -623,7 +624,11 @@ and LOAD_WORDS. A load request while a load is running or a swap is
 pending is rejected with LOAD_REJECTED. The shadow is marked invalid when
 the load starts, and valid only when every word has been parsed, every
 check passed and the CRC matched. A load ends with LOAD_DONE or LOAD_ERROR
-and, on an error, the matching ERR_STATUS bit. The active context keeps
+and, on an error, the matching ERR_STATUS bit. A load reports one error:
+RRESP when any beat returned an error response, and otherwise the first of
+HEADER, PRIOR and CRC in image order. After a header or prior error every
+beat of LOAD_WORDS is still read, and only an RRESP error stops new bursts.
+A LOAD_WORDS value below 8 is a header error. The active context keeps
 decoding throughout.
 
 8.6 Simultaneous requests
@@ -662,14 +667,14 @@ acceptance of the last beat of its record. BACKLOG is live.
 ==========================
 
 The host must keep the table consistent with section 5.4. A bank conflict
-is detected. Rows of one group that share a variable, CHECK values outside
-the window, or section markers that do not match the header lengths are not
-detected and give undefined records, but never hang the block beyond the
-watchdog.
+is detected. CHECK values outside the window, or section markers that do
+not match the header lengths, are not detected and give undefined records,
+but never hang the block.
 
 11. Status
 ==========
 
 The flooding order, one or more legs, selection, commit, the loader and
 the host interface are built. The layered order (section 4.3) is not built
-yet. Until it is, ORDER = 0 decodes in flooding order.
+yet. Until it is, DEC_MODE.ORDER reads back as written and every job decodes
+in flooding order.

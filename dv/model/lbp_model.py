@@ -397,8 +397,8 @@ def parse_image(build, words, load_words=None, rresp_words=()):
         for k in range(64):
             commit[ids[step, k]] = bool((flags >> k) & 1)
 
-    # Trailer
-    if crc32_words(words[:position]) != words[position] & 0xFFFFFFFF:
+    # Trailer: only the first error in image order is reported
+    if not errors and crc32_words(words[:position]) != words[position] & 0xFFFFFFFF:
         errors.append(ERR_CRC)
     if errors:
         return LoadResult(None, errors)
