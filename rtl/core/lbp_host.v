@@ -381,6 +381,7 @@ module lbp_host (
   wire                     job_ending;
   wire                     job_end;
   wire                     job_count;
+  wire                     job_error_event;
 
   // Load and swap state
   reg                      load_running_q;
@@ -547,6 +548,9 @@ module lbp_host (
   assign job_end             = cmt_job_done & job_running_q & ~job_ending;
   assign job_count           = job_running_q & ~job_ending;
 
+  // The commit unit holds its error flag until the next job end
+  assign job_error_event     = cmt_job_done & cmt_job_error;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_running_q    <= 1'b0;
@@ -558,7 +562,7 @@ module lbp_host (
     end else begin
       job_end1_q       <= job_end;
       job_end2_q       <= job_end1_q;
-      job_end_error1_q <= job_error_q | cmt_job_error;
+      job_end_error1_q <= job_error_q | job_error_event;
       job_end_error2_q <= job_end_error1_q;
       if (queue_pop) begin
         job_running_q <= 1'b1;
@@ -567,7 +571,7 @@ module lbp_host (
         if (job_end2_q) begin
           job_running_q <= 1'b0;
         end
-        if (job_count && cmt_job_error) begin
+        if (job_count && job_error_event) begin
           job_error_q <= 1'b1;
         end
       end
@@ -676,9 +680,9 @@ module lbp_host (
     irq_event[LBP_IRQ_SWAP_DONE] = ctx_swap_done;
 
     err_event = {LBP_ERRS_W{1'b0}};
-    err_event[LBP_ERRS_CONFLICT] = job_count & cmt_job_error & (cmt_job_err_code == LBP_JOB_CONFLICT);
-    err_event[LBP_ERRS_WATCHDOG] = job_count & cmt_job_error & (cmt_job_err_code == LBP_JOB_WATCHDOG);
-    err_event[LBP_ERRS_FRAMING] = job_count & cmt_job_error & (cmt_job_err_code == LBP_JOB_FRAMING);
+    err_event[LBP_ERRS_CONFLICT] = job_count & job_error_event & (cmt_job_err_code == LBP_JOB_CONFLICT);
+    err_event[LBP_ERRS_WATCHDOG] = job_count & job_error_event & (cmt_job_err_code == LBP_JOB_WATCHDOG);
+    err_event[LBP_ERRS_FRAMING] = job_count & job_error_event & (cmt_job_err_code == LBP_JOB_FRAMING);
     err_event[LBP_ERRS_Q_FULL] = push_full;
     err_event[LBP_ERRS_BAD_DESC] = push_bad;
     err_event[LBP_ERRS_HEADER] = ldr_error & (ldr_error_kind == LBP_LDERR_HEADER);

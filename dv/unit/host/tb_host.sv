@@ -1322,8 +1322,9 @@ module tb_host;
       clear_errors();
     end
 
-    // A job error raised before the end of the job
-    stimulus = "job error before its end";
+    // An error flag without a job end is no event: the commit unit holds
+    // its flag from one job end to the next
+    stimulus = "job error flag without a job end";
     begin
       int ended_before;
       ended_before = jobs_ended;
@@ -1336,11 +1337,12 @@ module tb_host;
       @(posedge clk);
       inj_job_error <= 1'b0;
       wait_cycles(3);
-      expect_reg(REG_ERR_STATUS, 32'h1 << ERR_WATCHDOG);
+      expect_reg(REG_ERR_STATUS, 32'h0);
       expect_reg(REG_STATUS, 32'h9);
       eng_hold_end <= 1'b0;
       wait_until_jobs_ended(ended_before + 1);
-      expect_reg(REG_IRQ_STATUS, (32'h1 << IRQ_JOB_ERROR) | (32'h1 << IRQ_JOB_DONE));
+      expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_JOB_DONE);
+      expect_reg(REG_ERR_STATUS, 32'h0);
       expect_reg(REG_STAT_JOB, 32'h5555);
       clear_errors();
     end
