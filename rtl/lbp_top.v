@@ -160,7 +160,6 @@ module lbp_top (
   wire                       sch_valid_dec;
   wire [LBP_CTL_W-1:0]       sch_ctl_dec;
   wire                       sch_valid_pc;
-  wire [LBP_CTL_W-1:0]       sch_ctl_pc;
   wire                       sch_valid_hz;
   wire [LBP_CTL_W-1:0]       sch_ctl_hz;
   wire [LBP_SEG_ADDR_W-1:0]  sch_addr_hz;
@@ -171,11 +170,9 @@ module lbp_top (
   wire                       sch_valid_cn2;
   wire [LBP_CTL_W-1:0]       sch_ctl_cn2;
   wire                       sch_valid_fn;
-  wire [LBP_CTL_W-1:0]       sch_ctl_fn;
   wire                       sch_valid_out;
   wire [LBP_CTL_W-1:0]       sch_ctl_out;
   wire                       sch_valid_wx;
-  wire [LBP_CTL_W-1:0]       sch_ctl_wx;
   wire                       sch_valid_wb;
   wire [LBP_CTL_W-1:0]       sch_ctl_wb;
   wire [LBP_SEG_ADDR_W-1:0]  sch_addr_wb;
@@ -482,7 +479,7 @@ module lbp_top (
       .sch_valid_dec      (sch_valid_dec),
       .sch_ctl_dec        (sch_ctl_dec),
       .sch_valid_pc       (sch_valid_pc),
-      .sch_ctl_pc         (sch_ctl_pc),
+      .sch_ctl_pc         (),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
       .sch_addr_hz        (sch_addr_hz),
@@ -493,11 +490,11 @@ module lbp_top (
       .sch_valid_cn2      (sch_valid_cn2),
       .sch_ctl_cn2        (sch_ctl_cn2),
       .sch_valid_fn       (sch_valid_fn),
-      .sch_ctl_fn         (sch_ctl_fn),
+      .sch_ctl_fn         (),
       .sch_valid_out      (sch_valid_out),
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
-      .sch_ctl_wx         (sch_ctl_wx),
+      .sch_ctl_wx         (),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
       .sch_addr_wb        (sch_addr_wb),

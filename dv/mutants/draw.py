@@ -19,7 +19,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.csv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
 # Fixed operator list: (pattern, replacement), tried in order
 OPERATORS = [
@@ -111,7 +111,7 @@ def main():
             rows.append({"id": f"M{next_id:02d}", "unit": unit,
                          "file": relative, "line": number, "kind": kind,
                          "old": text.strip(), "new": new.strip(),
-                         "test": test})
+                         "test": test, "waiver": ""})
             next_id += 1
             wanted[kind] -= 1
     with TABLE.open("w", newline="") as handle:

@@ -11,7 +11,13 @@ build=${2:-small}
 seed=${3:-baseline}
 dir=build/cases/$name
 
+# A hand-written case is a committed directory; any other is generated
 rm -rf "$dir"
-mkdir -p "$dir"
-PYTHONPATH=. python3 -m dv.model.cases "$name" "$dir"
+mkdir -p "$(dirname "$dir")"
+if [[ -f dv/tests/cases/$name/script.txt ]]; then
+  cp -r "dv/tests/cases/$name" "$dir"
+else
+  mkdir -p "$dir"
+  PYTHONPATH=. python3 -m dv.model.cases "$name" "$dir"
+fi
 bash dv/scripts/run_top.sh "$dir" "$build" "$seed"
