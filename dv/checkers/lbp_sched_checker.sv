@@ -1,0 +1,309 @@
+// ============================================================================
+// lbp_sched_checker.sv : bound assertions for the layer scheduler
+// ============================================================================
+
+module lbp_sched_checker #(
+    parameter int CTL_W        = 8,
+    parameter int ADDR_W       = 9,
+    parameter int CODE_W       = 4,
+    parameter int PLANES       = 8,
+    parameter int FLIGHT_DEPTH = 64
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              leg_pass_req,
+    input logic [       1:0] leg_pass_mode,
+    input logic              cmt_pass_req,
+    input logic              emem_conflict,
+    input logic [PLANES-1:0] vpu_hazard_hz,
+    input logic              sch_ctx_rd_tf,
+    input logic              sch_stall,
+    input logic              sch_pass_start,
+    input logic              sch_valid_dec,
+    input logic              sch_valid_pc,
+    input logic              sch_valid_hz,
+    input logic [ CTL_W-1:0] sch_ctl_hz,
+    input logic [ADDR_W-1:0] sch_addr_hz,
+    input logic              sch_valid_rx,
+    input logic [ CTL_W-1:0] sch_ctl_rx,
+    input logic              sch_valid_cn1,
+    input logic              sch_valid_cn2,
+    input logic [ CTL_W-1:0] sch_ctl_cn2,
+    input logic              sch_valid_fn,
+    input logic              sch_valid_out,
+    input logic [ CTL_W-1:0] sch_ctl_out,
+    input logic              sch_valid_wx,
+    input logic              sch_valid_wb,
+    input logic [ CTL_W-1:0] sch_ctl_wb,
+    input logic [ADDR_W-1:0] sch_addr_wb,
+    input logic              sch_busy,
+    input logic              sch_pass_done,
+    input logic              sch_pass_abort,
+    input logic [CODE_W-1:0] sch_abort_code,
+    input logic              sch_aborting
+);
+
+  // Control word fields, as in the shared definitions
+  localparam int CTL_GRP_LAST = 4;
+  localparam int CTL_PASS_LAST = 5;
+  localparam logic [CTL_W-1:0] CTL_END_MARK = (1 << CTL_GRP_LAST) | (1 << CTL_PASS_LAST);
+  localparam int CTL_FLOODING = 7;
+  localparam logic [1:0] MODE_ITER = 2'd0;
+  localparam logic [1:0] MODE_EVAL = 2'd1;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [CTL_W-1:0]  ctl;
+  } segment_t;
+
+  // Counters, read by testbenches to confirm the checker is bound
+  int unsigned passes_checked;
+  int unsigned writes_checked;
+
+  // --------------------------------------------------------------------------
+  // Requests and passes
+  // --------------------------------------------------------------------------
+  logic pass_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_open      <= 1'b0;
+      passes_checked <= 0;
+    end else if (sch_pass_start) begin
+      pass_open <= 1'b1;
+    end else if (sch_pass_done) begin
+      pass_open      <= 1'b0;
+      passes_checked <= passes_checked + 1;
+    end
+  end
+
+  a_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req || cmt_pass_req |-> !sch_busy)
+  else $error("pass requested while the scheduler is busy");
+
+  a_req_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(leg_pass_req && cmt_pass_req))
+  else $error("leg and commit pass requests in one cycle");
+
+  a_leg_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_pass_req |-> leg_pass_mode == MODE_ITER || leg_pass_mode == MODE_EVAL)
+  else $error("leg pass with mode %0d", leg_pass_mode);
+
+  a_start_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_pass_start |-> $past(
+      leg_pass_req || cmt_pass_req
+  ) && !pass_open)
+  else $error("pass start without a request");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done |-> pass_open && !sch_pass_start)
+  else $error("pass done outside a pass");
+
+  a_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_busy == pass_open || sch_pass_start)
+  else $error("sch_busy does not cover the pass");
+
+  a_abort_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_abort |-> sch_pass_done && sch_abort_code != '0)
+  else $error("abort without done or code");
+
+  a_issue_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_rd_tf |-> (pass_open || sch_pass_start) && !sch_stall)
+  else $error("segment read outside a pass or during a stall");
+
+  // --------------------------------------------------------------------------
+  // Fatal stop: no read after a conflict until the pass ends
+  // --------------------------------------------------------------------------
+  logic stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+    end else if (sch_pass_start || sch_pass_done) begin
+      stopped <= 1'b0;
+    end else if (pass_open && emem_conflict && sch_valid_pc) begin
+      stopped <= 1'b1;
+    end
+  end
+
+  // The stop is registered: a segment may still be issued in the cycle of
+  // the conflict, none after it
+  a_no_issue_after_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !sch_ctx_rd_tf)
+  else $error("segment issued after a bank conflict");
+
+  a_conflict_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_pass_done && stopped |-> sch_pass_abort)
+  else $error("pass with a bank conflict ended without abort");
+
+  // --------------------------------------------------------------------------
+  // Stage valids
+  // --------------------------------------------------------------------------
+  a_stall_layered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_stall |-> sch_valid_hz && !sch_ctl_hz[CTL_FLOODING] && |vpu_hazard_hz)
+  else $error("stall without a layered hazard at HZ");
+
+  a_dec_follows_tf :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      sch_stall
+  ) |-> sch_valid_dec == $past(
+      sch_ctx_rd_tf
+  ))
+  else $error("DEC valid does not follow the TF read");
+
+  a_rx_follows_hz :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_rx == $past(
+      sch_valid_hz && !sch_stall
+  ))
+  else $error("RX valid does not follow HZ");
+
+  a_cn1_iter_only :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_cn1 == $past(
+      sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER
+  ))
+  else $error("CN1 valid for a bit-mode segment or missing");
+
+  a_cn2_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_cn2 == $past(sch_valid_cn1))
+  else $error("CN2 valid does not follow CN1");
+
+  // A fatal stop can close a group whose last segment has left CN2
+  a_fn_after_cn2 :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sch_valid_cn2 && sch_ctl_cn2[CTL_GRP_LAST]
+  ) |-> sch_valid_fn)
+  else $error("no FN in the cycle after CN2 of a group's last segment");
+
+  a_fn_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_fn |-> $past(
+      sch_valid_cn2 && sch_ctl_cn2[CTL_GRP_LAST]
+  ) || $past(
+      sch_aborting
+  ))
+  else $error("FN without the last segment of a group");
+
+  a_wx_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_wx == $past(sch_valid_out))
+  else $error("WX valid does not follow OUT");
+
+  a_wb_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_wb == $past(sch_valid_wx))
+  else $error("WB valid does not follow WX");
+
+  // --------------------------------------------------------------------------
+  // OUT drain: one segment a cycle, only once its group has passed FN
+  // --------------------------------------------------------------------------
+  // Segments past CN2 belong to the next FN. A segment at CN2 in an FN
+  // cycle belongs to the group after it.
+  int open_segs;
+  int final_segs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_segs  <= 0;
+      final_segs <= 0;
+    end else begin
+      if (sch_valid_fn) begin
+        open_segs <= int'(sch_valid_cn2);
+      end else begin
+        open_segs <= open_segs + int'(sch_valid_cn2);
+      end
+      final_segs <= final_segs - int'(sch_valid_out) + (sch_valid_fn ? open_segs : 0);
+    end
+  end
+
+  a_fn_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_fn |-> open_segs > 0)
+  else $error("FN of a group with no segment");
+
+  // final_segs takes a group after its FN cycle, so a segment may leave
+  // from then on, and must leave if every older one has left
+  a_pop_after_fn :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_out |-> final_segs > 0)
+  else $error("segment popped before its group passed FN");
+
+  a_pop_when_final :
+  assert property (@(posedge clk) disable iff (!rst_n) final_segs > 0 |-> sch_valid_out)
+  else $error("final segment left waiting");
+
+  // --------------------------------------------------------------------------
+  // Write order equals read order
+  // --------------------------------------------------------------------------
+  segment_t              in_flight  [$];
+  logic     [ADDR_W-1:0] addr_rx;
+  logic                  wb_aborted;
+  int                    out_index;
+
+  assign out_index = int'(sch_valid_wx) + int'(sch_valid_wb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_aborted <= 1'b0;
+    end else if (sch_pass_start) begin
+      wb_aborted <= 1'b0;
+    end else if (sch_aborting) begin
+      wb_aborted <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_valid_hz && !sch_stall) begin
+      addr_rx <= sch_addr_hz;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight.delete();
+      writes_checked <= 0;
+    end else begin
+      // The segment at OUT is the oldest one not yet at WX or WB
+      if (sch_valid_out) begin
+        a_out_ctl_order :
+        assert (in_flight.size() > out_index &&
+                                  (in_flight[out_index].ctl & ~CTL_END_MARK) ==
+                                  (sch_ctl_out & ~CTL_END_MARK))
+        else $error("OUT control word %02h out of read order", sch_ctl_out);
+      end
+      if (sch_valid_wb) begin
+        a_wb_has_read :
+        assert (in_flight.size() > 0)
+        else $error("write-back with no segment in flight");
+        if (in_flight.size() > 0) begin
+          // The marks of a fatal stop may be added after RX
+          a_wb_order :
+          assert (in_flight[0].addr == sch_addr_wb &&
+                               (in_flight[0].ctl & ~CTL_END_MARK) == (sch_ctl_wb & ~CTL_END_MARK) &&
+                               (in_flight[0].ctl & ~sch_ctl_wb) == '0 &&
+                               (wb_aborted || in_flight[0].ctl == sch_ctl_wb))
+          else
+            $error(
+                "write-back of address %0d ctl %02h, expected address %0d ctl %02h",
+                sch_addr_wb,
+                sch_ctl_wb,
+                in_flight[0].addr,
+                in_flight[0].ctl
+            );
+          void'(in_flight.pop_front());
+          writes_checked <= writes_checked + 1;
+        end
+      end
+      if (sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER) begin
+        in_flight.push_back('{addr: addr_rx, ctl: sch_ctl_rx});
+      end
+    end
+  end
+
+  // Segments between HZ and WB: those queued since RX, plus RX and HZ now
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight.size() + int'(sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER) +
+      int'(sch_valid_hz && sch_ctl_hz[1:0] == MODE_ITER) <= FLIGHT_DEPTH)
+  else $error("more than %0d segments between HZ and WB", FLIGHT_DEPTH);
+
+endmodule
