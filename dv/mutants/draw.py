@@ -12,6 +12,7 @@ never rewritten.
 """
 
 import csv
+import hashlib
 import re
 import subprocess
 import sys
@@ -58,6 +59,9 @@ def candidates(path):
             in_comment = "*/" not in stripped
             continue
         code = stripped.split("//")[0]
+        # Reset polarity and loop or generate bounds give only trivial faults
+        if "rst_n" in code or code.startswith("for ") or ": g_" in code:
+            continue
         if not code or code.startswith(("`", "localparam", "parameter",
                                         "input", "output", "wire", "reg",
                                         "integer", "module", "genvar",
@@ -80,9 +84,19 @@ def shuffled(lines, source):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def random_source(seed_name):
+    """Expand a readable seed name into the byte stream that shuf reads."""
+    path = ROOT / "build" / "mutants_draw" / f"{seed_name}.bin"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    blocks = (hashlib.sha256(f"{seed_name}:{i}".encode()).digest()
+              for i in range(4096))
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
 def main():
-    # Usage: draw.py SOURCE_FILE UNIT=TEST:COUNT ... (files from the unit map)
-    source = Path(sys.argv[1])
+    # Usage: draw.py SEED_NAME UNIT=TEST:COUNT ...
+    source = random_source(sys.argv[1])
     rows = []
     if TABLE.exists():
         with TABLE.open() as handle:
@@ -101,6 +115,12 @@ def main():
                     pool.append(f"{relative}\t{number}\t{kind}")
         order = shuffled(pool, source)
         wanted = {"control": (int(count) + 1) // 2, "data": int(count) // 2}
+        kinds = {entry.split("\t")[2] for entry in order}
+        # A unit with lines of one kind only gives all its share from it
+        if kinds == {"data"}:
+            wanted = {"control": 0, "data": int(count)}
+        elif kinds == {"control"}:
+            wanted = {"control": int(count), "data": 0}
         for entry in order:
             relative, number, kind = entry.split("\t")
             if wanted[kind] == 0:

@@ -26,10 +26,11 @@ if [[ $kind == all || $kind == unit ]]; then
     test=$(basename "$dir")
     seeds=baseline
     [[ -f $dir/seeds.txt ]] && seeds=$(grep -v '^#' "$dir/seeds.txt" | xargs)
-    for list_file in "$dir"files*.f; do
-      variant=$(basename "$list_file" .f)
-      variant=${variant#files}
-      variant=${variant#_}
+    # Variants (files_<name>.f) run only when variants.txt names them
+    variants=base
+    [[ -f $dir/variants.txt ]] && variants="base $(grep -v '^#' "$dir/variants.txt" | xargs)"
+    for variant in $variants; do
+      [[ $variant == base ]] && variant=
       add_job "unit/$test${variant:+_$variant}" \
         "for s in $seeds; do bash dv/scripts/run_unit.sh $test \$s $variant || exit 1; done"
     done

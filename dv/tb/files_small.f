@@ -1,4 +1,22 @@
 -f rtl/lbp_small.f
+dv/checkers/lbp_cnp_array_checker.sv
+dv/checkers/lbp_commit_checker.sv
+dv/checkers/lbp_ctx_store_checker.sv
+dv/checkers/lbp_edge_mem_checker.sv
+dv/checkers/lbp_fifo_checker.sv
+dv/checkers/lbp_host_checker.sv
+dv/checkers/lbp_ingest_checker.sv
+dv/checkers/lbp_leg_ctrl_checker.sv
+dv/checkers/lbp_loader_checker.sv
+dv/checkers/lbp_ram_1p_checker.sv
+dv/checkers/lbp_ram_2p_checker.sv
+dv/checkers/lbp_reg_slice_checker.sv
+dv/checkers/lbp_rst_sync_checker.sv
+dv/checkers/lbp_sched_checker.sv
+dv/checkers/lbp_sol_select_checker.sv
+dv/checkers/lbp_synd_check_checker.sv
+dv/checkers/lbp_vpu_checker.sv
+dv/checkers/lbp_binds.sv
 +incdir+dv/tb
 dv/tb/lbp_tb_pkg.sv
 dv/tb/lbp_port_checker.sv

@@ -1,0 +1,389 @@
+// ============================================================================
+// lbp_binds.sv : unit checkers bound into the top-level design
+// ============================================================================
+
+bind lbp_cnp lbp_cnp_array_checker #(
+    .SLOTS  (LBP_SLOTS),
+    .MSG_W  (LBP_MSG_W),
+    .MAG_W  (MAG_W),
+    .DEPTH  (LBP_FLIGHT_DEPTH),
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sch_valid_cn1   (sch_valid_cn1),
+    .sch_valid_cn2   (sch_valid_cn2),
+    .sch_valid_fn    (sch_valid_fn),
+    .sch_valid_out   (sch_valid_out),
+    .sch_grp_last_out(sch_grp_last_out),
+    .slot_valid_cn1  (cnp_slot_valid_cn1),
+    .q8_cn1          (vpu_q8_cn1),
+    .segq_in_ready   (cnp_segq_in_ready),
+    .segq_out_valid  (cnp_segq_out_valid),
+    .segq_count      (cnp_segq_count),
+    .rowq_in_ready   (cnp_rowq_in_ready),
+    .rowq_out_valid  (cnp_rowq_out_valid),
+    .rowq_count      (cnp_rowq_count),
+    .row_min1        (cnp_row_min1),
+    .row_min2        (cnp_row_min2),
+    .r_out           (cnp_r_out)
+  );
+
+bind lbp_fifo lbp_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+  );
+
+bind lbp_commit lbp_commit_checker #(
+    .STEPS(LBP_SWEEP_STEPS)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .leg_win_done    (leg_win_done),
+    .leg_win_error   (leg_win_error),
+    .cmt_front_valid (cmt_front_valid_q),
+    .cmt_pass_req    (cmt_pass_req),
+    .cmt_ctx_busy    (cmt_ctx_busy),
+    .cmt_obs_rd      (cmt_obs_rd),
+    .cmt_best_rd     (cmt_best_rd),
+    .cmt_best_rd_dump(cmt_best_rd_dump),
+    .cmt_win_release (cmt_win_release),
+    .cmt_fold_apply  (cmt_fold_apply),
+    .cmt_dump_busy   (cmt_dump_busy),
+    .cmt_push_valid  (cmt_valid_pu),
+    .cmt_push_ready  (cmt_fifo_in_ready),
+    .m_res_tvalid    (m_res_tvalid),
+    .m_res_tready    (m_res_tready),
+    .m_res_tdata     (m_res_tdata),
+    .m_res_tlast     (m_res_tlast),
+    .cmt_win_done    (cmt_win_done),
+    .cmt_job_done    (cmt_job_done),
+    .cmt_out_stall   (cmt_out_stall)
+  );
+
+bind lbp_ram_2p lbp_ram_2p_checker #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_checker (
+    .clk    (clk),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data)
+  );
+
+bind lbp_ram_1p lbp_ram_1p_checker #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_checker (
+    .clk  (clk),
+    .en   (en),
+    .we   (we),
+    .addr (addr),
+    .wdata(wdata)
+  );
+
+bind lbp_reg_slice lbp_reg_slice_checker #(
+    .WIDTH(WIDTH)
+) u_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data)
+  );
+
+bind lbp_rst_sync lbp_rst_sync_checker #(
+    .STAGES(STAGES)
+) u_checker (
+    .clk      (clk),
+    .rst_in_n (rst_in_n),
+    .rst_out_n(rst_out_n)
+  );
+
+bind lbp_edge_mem lbp_edge_mem_checker u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sch_stall         (sch_stall),
+    .sch_valid_pc      (sch_valid_pc),
+    .sch_valid_hz      (sch_valid_hz),
+    .sch_ctl_hz        (sch_ctl_hz),
+    .sch_addr_hz       (sch_addr_hz),
+    .sch_valid_out     (sch_valid_out),
+    .sch_valid_wb      (sch_valid_wb),
+    .sch_addr_wb       (sch_addr_wb),
+    .cnp_r_out         (cnp_r_out),
+    .emem_conflict     (emem_conflict),
+    .emem_bank_rd_en_pc(emem_bank_rd_en_pc),
+    .emem_bank_rd_en_hz(emem_bank_rd_en_hz),
+    .emem_bank_wr_en_wx(emem_bank_wr_en_wx),
+    .emem_r_rx         (emem_r_rx),
+    .route_push        (route_push),
+    .route_pop         (route_pop),
+    .msg_lane_rd_en    (msg_lane_rd_en),
+    .msg_lane_wr_en    (msg_lane_wr_en),
+    .msg_r_wb_q        (msg_r_wb_q),
+    .msg_read_rx_q     (msg_read_rx_q)
+  );
+
+bind lbp_vpu lbp_vpu_checker u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_cfg_flooding  (host_cfg_flooding),
+    .sch_valid_out      (sch_valid_out),
+    .sch_valid_wb       (sch_valid_wb),
+    .vpu_q8_cn1         (vpu_q8_cn1),
+    .vpu_hazard_hz      (vpu_hazard_hz),
+    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+    .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+    .post_all           (post_all),
+    .bank_wb_en         (bank_wb_en),
+    .bank_hz_set_pending(bank_hz_set_pending),
+    .sw_en_sw3          (sw_en_sw3),
+    .upd_en_sw1         (upd_en_sw1),
+    .cap_en_sw1         (cap_en_sw1),
+    .push_cn1_q         (push_cn1_q),
+    .queue_head_valid   (queue_head_valid)
+  );
+
+bind lbp_sched lbp_sched_checker #(
+    .CTL_W       (LBP_CTL_W),
+    .ADDR_W      (LBP_SEG_ADDR_W),
+    .CODE_W      (LBP_ERR_CODE_W),
+    .PLANES      (LBP_PLANES),
+    .FLIGHT_DEPTH(LBP_FLIGHT_DEPTH)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .leg_pass_req  (leg_pass_req),
+    .leg_pass_mode (leg_pass_mode),
+    .cmt_pass_req  (cmt_pass_req),
+    .emem_conflict (emem_conflict),
+    .vpu_hazard_hz (vpu_hazard_hz),
+    .sch_ctx_rd_tf (sch_ctx_rd_tf),
+    .sch_stall     (sch_stall),
+    .sch_pass_start(sch_pass_start),
+    .sch_valid_dec (sch_valid_dec),
+    .sch_valid_pc  (sch_valid_pc),
+    .sch_valid_hz  (sch_valid_hz),
+    .sch_ctl_hz    (sch_ctl_hz),
+    .sch_addr_hz   (sch_addr_hz),
+    .sch_valid_rx  (sch_valid_rx),
+    .sch_ctl_rx    (sch_ctl_rx),
+    .sch_valid_cn1 (sch_valid_cn1),
+    .sch_valid_cn2 (sch_valid_cn2),
+    .sch_ctl_cn2   (sch_ctl_cn2),
+    .sch_valid_fn  (sch_valid_fn),
+    .sch_valid_out (sch_valid_out),
+    .sch_ctl_out   (sch_ctl_out),
+    .sch_valid_wx  (sch_valid_wx),
+    .sch_valid_wb  (sch_valid_wb),
+    .sch_ctl_wb    (sch_ctl_wb),
+    .sch_addr_wb   (sch_addr_wb),
+    .sch_busy      (sch_busy),
+    .sch_pass_done (sch_pass_done),
+    .sch_pass_abort(sch_pass_abort),
+    .sch_abort_code(sch_abort_code),
+    .sch_aborting  (pass_abort_q | fatal_now)
+  );
+
+bind lbp_synd_check lbp_synd_check_checker #(
+    .LANES  (LBP_LANES),
+    .CHECKS (LBP_CHECKS),
+    .UNSAT_W(LBP_UNSAT_W)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sch_pass_start(sch_pass_start),
+    .sch_valid_rx  (sch_valid_rx),
+    .chk_syn_bit_rx(chk_syn_bit_rx),
+    .chk_unsat     (chk_unsat),
+    .chk_fold      (chk_fold)
+  );
+
+bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
+    .OP_W      (LBP_SWEEP_OP_W),
+    .STEP_W    (LBP_SWEEP_W),
+    .SWEEP_LAT (LBP_SWEEP_LAT),
+    .LAST_STEP (LBP_SWEEP_STEPS - 1),
+    .LAST_ENTRY(LBP_ENTRIES - 1)
+) u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .host_job_start     (host_job_start),
+    .host_swap_req      (host_swap_req),
+    .ing_win_ready      (ing_win_ready),
+    .leg_win_take       (leg_win_take),
+    .leg_ctx_busy       (leg_ctx_busy),
+    .leg_pass_req       (leg_pass_req),
+    .sch_busy           (sch_busy),
+    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+    .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+    .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+    .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
+    .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+    .leg_win_start      (leg_win_start),
+    .leg_sel_req        (leg_sel_req),
+    .cmt_dump_busy      (cmt_dump_busy),
+    .leg_win_done       (leg_win_done)
+  );
+
+bind lbp_sol_select lbp_sol_select_checker #(
+    .LEG_W   (LBP_LEG_W),
+    .UNSAT_W (LBP_UNSAT_W),
+    .WEIGHT_W(LBP_WEIGHT_W),
+    .MAX_LEGS(LBP_MAX_LEGS)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .leg_win_start  (leg_win_start),
+    .leg_sel_req    (leg_sel_req),
+    .sel_done       (sel_done),
+    .sel_flip       (sel_flip),
+    .sel_found      (sel_found),
+    .sel_best_unsat (sel_best_unsat),
+    .sel_best_weight(sel_best_weight)
+  );
+
+bind lbp_host lbp_host_checker #(
+    .LEGS_W(LBP_LEG_W),
+    .CAPS_W(LBP_MAX_LEGS * LBP_CAP_W),
+    .CAP_W (LBP_CAP_W)
+) u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axil_awvalid     (s_axil_awvalid),
+    .s_axil_awready     (s_axil_awready),
+    .s_axil_awaddr      (s_axil_awaddr),
+    .s_axil_wvalid      (s_axil_wvalid),
+    .s_axil_wready      (s_axil_wready),
+    .s_axil_wdata       (s_axil_wdata),
+    .s_axil_wstrb       (s_axil_wstrb),
+    .s_axil_bvalid      (s_axil_bvalid),
+    .s_axil_bready      (s_axil_bready),
+    .s_axil_bresp       (s_axil_bresp),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_araddr      (s_axil_araddr),
+    .s_axil_rvalid      (s_axil_rvalid),
+    .s_axil_rready      (s_axil_rready),
+    .s_axil_rdata       (s_axil_rdata),
+    .s_axil_rresp       (s_axil_rresp),
+    .irq                (irq),
+    .host_job_start     (host_job_start),
+    .host_job_id        (host_job_id),
+    .host_job_windows   (host_job_windows),
+    .host_job_seed      (host_job_seed),
+    .host_job_dump      (host_job_dump),
+    .host_cfg_legs      (host_cfg_legs),
+    .host_cfg_sol_target(host_cfg_sol_target),
+    .host_cfg_caps      (host_cfg_caps),
+    .host_cfg_norm_a    (host_cfg_norm_a),
+    .host_cfg_norm_b    (host_cfg_norm_b),
+    .host_cfg_flooding  (host_cfg_flooding),
+    .host_cfg_gamma_min (host_cfg_gamma_min),
+    .host_cfg_gamma_max (host_cfg_gamma_max),
+    .host_load_start    (host_load_start),
+    .host_swap_req      (host_swap_req),
+    .ldr_busy           (ldr_busy),
+    .ldr_done           (ldr_done),
+    .ldr_error          (ldr_error),
+    .ctx_active_valid   (ctx_active_valid),
+    .ctx_geom_match     (ctx_geom_match),
+    .ctx_swap_done      (ctx_swap_done),
+    .cmt_job_done       (cmt_job_done)
+  );
+
+bind lbp_ingest lbp_ingest_checker #(
+    .CHECKS    (LBP_CHECKS),
+    .RING_BEATS(LBP_RING_BEATS)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_syn_tvalid    (s_syn_tvalid),
+    .s_syn_tready    (s_syn_tready),
+    .s_syn_tdata     (s_syn_tdata),
+    .s_syn_tuser     (s_syn_tuser),
+    .s_syn_tlast     (s_syn_tlast),
+    .host_job_start  (host_job_start),
+    .leg_win_take    (leg_win_take),
+    .cmt_win_release (cmt_win_release),
+    .cmt_job_done    (cmt_job_done),
+    .ing_win_ready   (ing_win_ready),
+    .ing_win_index   (ing_win_index),
+    .ing_win_last    (ing_win_last),
+    .ing_win_error   (ing_win_error),
+    .ing_syndrome    (ing_syndrome),
+    .ing_win_complete(ing_win_complete),
+    .ing_in_stall    (ing_in_stall),
+    .ing_backlog     (ing_backlog)
+  );
+
+bind lbp_loader lbp_loader_checker #(
+    .LDERR_W(LBP_LDERR_W)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_arlen     (m_axi_arlen),
+    .m_axi_arsize    (m_axi_arsize),
+    .m_axi_arburst   (m_axi_arburst),
+    .m_axi_arid      (m_axi_arid),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready),
+    .m_axi_rresp     (m_axi_rresp),
+    .m_axi_rlast     (m_axi_rlast),
+    .m_axi_rid       (m_axi_rid),
+    .host_load_start (host_load_start),
+    .ldr_busy        (ldr_busy),
+    .ldr_done        (ldr_done),
+    .ldr_error       (ldr_error),
+    .ldr_error_kind  (ldr_error_kind),
+    .ldr_shadow_inval(ldr_shadow_inval),
+    .ldr_shadow_set  (ldr_shadow_set),
+    .ldr_geom_wr     (ldr_geom_wr),
+    .ldr_desc_wr     (ldr_desc_wr),
+    .ldr_seg_wr      (ldr_seg_wr),
+    .ldr_prior_wr    (ldr_prior_wr),
+    .ldr_obs_wr      (ldr_obs_wr),
+    .ldr_obs_pos     (ldr_obs_pos)
+  );
+
+bind lbp_ctx_store lbp_ctx_store_checker u_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ldr_shadow_inval   (ldr_shadow_inval),
+    .ldr_shadow_set     (ldr_shadow_set),
+    .ldr_geom_wr        (ldr_geom_wr),
+    .ldr_desc_wr        (ldr_desc_wr),
+    .ldr_seg_wr         (ldr_seg_wr),
+    .ldr_prior_wr       (ldr_prior_wr),
+    .ldr_obs_wr         (ldr_obs_wr),
+    .host_swap_req      (host_swap_req),
+    .leg_ctx_busy       (leg_ctx_busy),
+    .cmt_ctx_busy       (cmt_ctx_busy),
+    .ctx_swap_done      (ctx_swap_done),
+    .ctx_shadow_valid   (ctx_shadow_valid),
+    .ctx_active_valid   (ctx_active_valid),
+    .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+    .cmt_obs_rd         (cmt_obs_rd)
+  );
