@@ -76,7 +76,25 @@ module lbp_vpu_checker (
   // ==========================================================================
   // Ranges
   // ==========================================================================
-  a_post_range : assert property (@(posedge clk) disable iff (!rst_n) !has_min_post(post_all));
+  // Posterior flops have no reset, so the range holds once an INIT sweep
+  // has written every entry
+  logic       init_seen;
+  logic [3:0] since_init;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen  <= 1'b0;
+      since_init <= '0;
+    end else if (leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_INIT) begin
+      init_seen  <= 1'b1;
+      since_init <= '0;
+    end else if (since_init != 4'hF) begin
+      since_init <= since_init + 4'd1;
+    end
+  end
+
+  a_post_range : assert property (@(posedge clk) disable iff (!rst_n)
+      init_seen && since_init > LBP_SWEEP_LAT |-> !has_min_post(post_all));
   a_q8_range : assert property (@(posedge clk) disable iff (!rst_n)
       !has_min_message(vpu_q8_cn1));
 
