@@ -26,8 +26,9 @@ lbp_float.py    Float64 arithmetic of the same schedule, unsaturated, with
 codes.py        Hypergraph products, bivariate-bicycle codes, random sparse
                 checks and their logical operators (galois)
 noise.py        Phenomenological noise, sliding windows, fold rows, priors
-compiler.py     Physical numbering, plane and bank assignment, row groups,
-                segment packing and the table image
+compiler.py     Physical numbering, plane balancing, row groups, the search
+                over planes, banks and group rows, segment packing and the
+                table image
 gf2check.py     H e = s, unsatisfied count, weight and observable flips of
                 every reported solution (galois, SciPy sparse)
 cases.py        Top-level case directories from ``dv/tests/cases``
@@ -70,8 +71,9 @@ count every syndrome beat queued in the case from zero.
 ==================
 
 Every case runs on the top-level testbench and matches the model's records
-exactly. The review column names the design-review finding that a case
-covers, by its number in the design review table.
+exactly. The review column names the finding of the Lynton-BPD Design Review
+that a case covers, as 1.n for row n of the first review and 2.n for row n
+of the second.
 
 3.1 Decoding
 ------------
@@ -82,15 +84,15 @@ build.
 =============================  ==========================================================  ======
 Case                           Checks                                                      Review
 =============================  ==========================================================  ======
-zero_syndrome                  One-iteration convergence, empty solution and dump, ID      4
+zero_syndrome                  One-iteration convergence, empty solution and dump, ID      1.4
                                and BUILD registers, irq pin against IRQ_ENABLE
 single_error_commit            Data error in the commit region, corrected and flipped      ..
 single_error_buffer            Error in the buffer region, committed by the next window    ..
 single_error_fold              Measurement error at the commit boundary, folded into the   ..
                                next window
-single_error_last_buffer       Error in the last window's buffer region of a 3-window      5
+single_error_last_buffer       Error in the last window's buffer region of a 3-window      1.5
                                job, committed by the closing rule
-single_error_last_buffer_one   The same in a 1-window job                                  5
+single_error_last_buffer_one   The same in a 1-window job                                  1.5
 phenom_random_a                Random phenomenological windows at p = q = 0.002, two       ..
                                legs, dump
 phenom_random_b                Random windows at p = q = 0.006, three legs, A = 13,        ..
@@ -100,9 +102,22 @@ phenom_random_sparse           Random sparse checks, R_d = 64 (one full beat)   
 fold_job                       Eight windows with a fold in nearly every window            ..
 backpressure                   Random stalls of 60 % at the source and 70 % at the sink,   ..
                                dump on
-flooding_sequence              Zero-syndrome, light and multi-leg jobs in sequence         4
+flooding_sequence              Zero-syndrome, light and multi-leg jobs in sequence         1.4
 multi_leg_strengths            Memory strengths, SOL_TARGET of 2 and of 0, G_MAX < G_MIN   ..
-cap_satisfying                 A leg that stops at its cap with a satisfying decision      6
+cap_satisfying                 A leg that stops at its cap with a satisfying decision      1.6
+cap_one_capture                A leg with CAP = 1 whose start signs fail the syndrome      2.2
+                               and whose decision after the one update differs from
+                               them, so the reported solution, weight and unsatisfied
+                               count are those of the captured signs of P. In a second
+                               job, leg 1 has CAP = 1 after a leg 0 that ended at its
+                               cap, and its candidate differs from leg 0's and is the
+                               one reported
+dense_observables              64 observables, each on at least a quarter of the           2.5
+                               window's variables, and errors that flip 8 or more of
+                               them in at least two windows of a 4-window job. A
+                               middle window has buffer bits whose masks would change
+                               its flips, and the last window has buffer bits that
+                               must be counted
 unsatisfiable                  Inconsistent syndromes report FAILED with the best          ..
                                decision after every leg
 =============================  ==========================================================  ======
@@ -116,11 +131,18 @@ build.
 =============================  ==========================================================  ======
 Case                           Checks                                                      Review
 =============================  ==========================================================  ======
-row_weight_1_32                Rows of weight 1 and 32 in one iteration section            2
-row_weight_single_group        An iteration of one row group (one weight-32 row and        2
+row_weight_1_32                Rows of weight 1 and 32 in one iteration section            1.2
+row_weight_single_group        An iteration of one row group (one weight-32 row and        1.2
                                seven weight-1 rows)
-mixed_segments                 Row groups of 4, 1, 4, 3, 2 and 1 segments, and the wrap    1
+weight_limit_rows              192 rows of weight 32 on 512 columns of weight 12, the      2.4
+                               build's 6,144 edges, in row groups longer than 4
+                               segments
+mixed_segments                 Row groups of 4, 1, 4, 3, 2 and 1 segments, and the wrap    1.1
                                from the last group to the first
+shared_variable_group          Every row group holds detector j of two consecutive         2.1
+                               rounds, which share the measurement column of j, so each
+                               group places shared variables at different addresses.
+                               Decoded in flooding order
 equal_minima                   All priors equal, so min1 equals min2, with two             ..
                                normalization settings
 prior_zero_saturated           Priors of 0, +127 and -127 in the table, A = 31, B = 15,    ..
@@ -139,18 +161,20 @@ Case                           Checks                                           
 =============================  ==========================================================  ======
 loader_errors                  PUSH without a context, HEADER, PRIOR, CRC and RRESP load   ..
                                errors, SWAP with an invalid shadow, then a good load
-framing_lost_tlast             TLAST missing at the end of a round with R_d = 128, and     ..
-                               the next job decoded as if alone
+framing_lost_tlast             TLAST missing at the end of round 2 of a 4-round job with   2.3
+                               R_d = 128, with a whole round of the job after it. The
+                               next job decodes as if alone, and its records differ
+                               from those of the same job shifted by one round
 framing_extra_tlast            TLAST on the first beat of a round                          ..
 framing_early_tuser            TUSER in a job that still expects rounds                    ..
 framing_missing_tuser          First beat of a job without TUSER                           ..
-bank_conflict_abort            Conflict record at window 0, CONFLICT status, then a clean  3
+bank_conflict_abort            Conflict record at window 0, CONFLICT status, then a clean  1.3
                                job on a good table
-reset_mid_traffic              Reset with a load and a stream in flight, access in the     3
+reset_mid_traffic              Reset with a load and a stream in flight, access in the     1.3
                                first cycle after reset, reset values, clean job
 swap_in_flight                 Swap request while windows decode under 85 % result         ..
                                stalls, then a dump that shows the new table is active
-large_smoke                    Large build, 4,096 variables and 1,024 checks, one window   10
+large_smoke                    Large build, 4,096 variables and 1,024 checks, one window   1.10
                                that converges and one 16-iteration leg that does not
 =============================  ==========================================================  ======
 
@@ -178,6 +202,15 @@ single_errors_corrected                      Every single data and measurement e
                                              window, in four regions of a 3-window job
 image_round_trip                             Rows, fold rows, priors, masks and commit flags after
                                              compile and parse, bank rule, injected conflict
+compiled_tables_follow_segment_rules         Group markers, lengths of 1 to 32, ROW_VALID and CHECK
+                                             per row, empty lanes, bank rule and LAYER_LAST, read
+                                             from the image words, and each rule caught on a broken
+                                             image
+weight_limit_code_fits_the_small_build       A random code of rows of weight 32 and columns of weight
+                                             12 with 6,144 edges fits 256 addresses, uses groups of
+                                             more than 4 segments and keeps its rows
+shared_variable_groups_decode_alike          Groups that share variables and groups chosen by the
+                                             compiler hold the same rows and decode 4 jobs alike
 loader_errors                                Header fields, LOAD_WORDS, prior -128, CRC and RRESP
 framing_errors                               Lost TLAST, extra TLAST and early TUSER outcomes
 gf2check_passes_model_and_catches_faults     Model records pass, and wrong flips, unsatisfied count,
@@ -218,12 +251,111 @@ p = q      Jobs      Fixed failed   Float failed   Limit
 6. Compiled Lengths
 ===================
 
-``python3 -m dv.model.compiler --build small|large`` compiles random codes at
-the row and column weight limits (row weight 32, column weight 12) and
-prints the iteration section length against the bound of four segments per
-row group. It shows the cost of wiring slot i to plane i, because a row
-needs as many segments as its most crowded plane. The same compiler places
-the large-build window of the throughput measurement.
+6.1 Method
+----------
+
+Slot i of a segment is wired to plane i, so a row needs as many segments as
+its most crowded plane. The compiler first gives every column a plane by a
+greedy pass and then moves columns out of the most crowded plane of each
+row, which keeps a row near ceil(weight / 8) segments. Rows of equal segment
+count are put in one group, and a group prefers rows that share no variable
+with it.
+
+A group of S segments can be packed exactly when no row holds more than S
+variables of one plane and no bank of a plane carries more than S of the
+group's edges, a shared variable counting once for every row that holds it.
+The addresses then come from an edge colouring of lanes against banks in
+each plane, so a variable shared by two rows of a group is placed at two
+different addresses. A search over the plane and bank of every column and
+over the rows of every group brings the loads within these limits. A group
+that the search cannot fit is lengthened by one segment.
+
+Every edge takes one of the 8 x LANES slots of an address, so the iteration
+section needs at least edges / (8 x LANES) addresses, which is the bound
+given below. A variable held by k rows also needs k addresses.
+
+6.2 Results
+-----------
+
+The figures of this section were printed by the following commands, which
+take about 90 seconds for the small build and 50 seconds for the large
+build. Each exits non-zero when a table breaks the specification's limit of
+256 iteration addresses or 512 addresses in total.
+
+.. code-block:: sh
+
+   PYTHONPATH=. python3 -m dv.model.compiler --build small
+   PYTHONPATH=. python3 -m dv.model.compiler --build large
+
+The random codes at the weight limits fill the build's edges with rows of
+weight 32 and columns of weight 12 in a window of one round. Their lengths
+are listed in the following table. The last column counts the groups that
+the search lengthened.
+
+=====  ===============  ======  ======  ====  =====  ==========
+Build  Seed             Edges   Groups  L_IT  Bound  Lengthened
+=====  ===============  ======  ======  ====  =====  ==========
+Small  weight_limit_0   6,144   24      122   96     1
+Small  weight_limit_1   6,144   24      122   96     1
+Small  weight_limit_2   6,144   24      122   96     2
+Large  weight_limit_0   24,576  24      121   96     0
+Large  weight_limit_1   24,576  24      120   96     0
+Large  weight_limit_2   24,576  24      120   96     0
+=====  ===============  ======  ======  ====  =====  ==========
+
+Every table fits the limit of 256 iteration addresses. The lengths are about
+1.25 times the bound, because nearly every row of weight 32 keeps 5
+variables in at least one plane (190 or 191 of 192 rows in the small build
+and 756 to 761 of 768 in the large build), so nearly every group is 5
+segments long.
+
+The tables that the top-level cases load are listed in the following table,
+one row for each distinct table, named by the first case that loads it. All
+fit.
+
+=============================  =====  ======  ====  =====  ====
+Table                          Rows   Edges   L_IT  Bound  L_CM
+=============================  =====  ======  ====  =====  ====
+backpressure                   216    1,692   38    27     5
+bank_conflict_abort            216    1,692   37    27     5
+cap_one_capture                216    1,692   37    27     5
+cap_satisfying                 216    1,692   38    27     5
+dense_observables              216    1,692   39    27     5
+equal_minima                   216    1,692   37    27     5
+flooding_sequence              216    1,692   38    27     5
+fold_job                       144    1,116   23    18     5
+framing_lost_tlast             256    1,920   40    30     16
+loader_errors                  216    1,692   36    27     5
+mixed_segments                 48     835     15    14     0
+multi_leg_strengths            216    1,692   37    27     5
+phenom_random_a                216    1,692   37    27     5
+phenom_random_b                216    1,692   37    27     5
+phenom_random_hgp              120    816     15    13     3
+phenom_random_sparse           256    1,984   44    31     8
+prior_zero_saturated           36     216     6     4      0
+reset_mid_traffic              216    1,692   36    27     5
+reset_mid_traffic, spare       216    1,692   37    27     5
+row_weight_1_32                22     160     6     3      0
+row_weight_single_group        8      39      4     1      0
+posterior_saturation           17     63      12    1      0
+shared_variable_group          144    1,116   36    18     5
+single_error_commit            216    1,692   37    27     5
+swap_in_flight                 216    1,692   37    27     5
+swap_in_flight, second         216    1,692   37    27     5
+unsatisfiable                  36     216     6     4      0
+weight_limit_rows              192    6,144   122   96     0
+zero_syndrome                  216    1,692   37    27     5
+large_smoke (large build)      1,024  24,576  128   96     0
+=============================  =====  ======  ====  =====  ====
+
+The windows of the [[72,12,6]] code have rows of weight 7 and 8, which would
+take one segment each. From 29 to 43 of their 216 rows keep two variables in
+one plane, and 4 to 7 groups are lengthened for the bank rule, so these
+tables take 36 to 39 addresses. shared_variable_group needs 2 segments in every
+group, because each group holds variables shared by two of its rows.
+posterior_saturation needs 12 addresses for one variable held by 12 rows.
+The rows of large_smoke have weight 24, and 990 of its 1,024 rows keep 4
+variables in one plane, so its groups are 4 segments long.
 
 7. Open Items
 =============
@@ -235,14 +367,14 @@ Item                                       Reason
 =========================================  ====================================================
 Layered order, snapshot convergence        Not built (section 11 of the specification)
 Watchdog abort (code 2)                    Flooding has no interlock, so no case can hold
-Throughput of a layered iteration          Needs the layered order
+Throughput of a layered iteration          Needs the layered order. The compiled iteration
+                                           sections at large-build full size already take 120
+                                           to 128 addresses (section 6)
 Holds between consecutive groups           Needs the layered order
 Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of
                                            windows, iterations, legs and outcomes are read
 Bank conflict in the commit section        The model raises it only in a non-last window;
                                            no case places one there
-Random codes at both weight limits         Rows of weight 32 with columns of weight 12 share
-                                           variables so often that few rows fit in one group,
-                                           and such a table exceeds the iteration section of
-                                           the small build (section 6)
+Shared variables in layered order          shared_variable_group runs in flooding order only,
+                                           because the layered order is not built
 =========================================  ====================================================

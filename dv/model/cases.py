@@ -499,7 +499,8 @@ def family_prior_extremes(case, definition):
             require(case.model.counters.get(counter, 0) > 0, "no %s event" % counter)
 
 
-def family_saturation(case, definition):
+def saturation_window(definition):
+    """Twelve checks on one variable whose prior is -127, and one check repeated."""
     rng = codes.rng_for(definition["seeds"]["code"])
     columns, heavy_rows = 48, 12
     h = np.zeros((heavy_rows + 5, columns), dtype=np.uint8)
@@ -513,6 +514,13 @@ def family_saturation(case, definition):
     prior[0] = -127
     prior[1 + rng.choice(columns - 1, size=4, replace=False)] = 0
     window.set_priors(prior)
+    return code, window, heavy_rows
+
+
+def family_saturation(case, definition):
+    code, window, heavy_rows = saturation_window(definition)
+    h = code.hz
+    columns = window.columns
     compiled = compile_for(case, window, definition["seeds"]["compile"])
     context = standard_start(case, "main", compiled.words)
     windows = definition["windows"]
@@ -671,6 +679,7 @@ def family_framing(case, definition):
     code = make_code(definition)
     window = make_window(definition, code)
     require(window.r_d > 64, "framing cases need rounds of several beats")
+    require(window.r_d == definition.get("r_d", window.r_d), "R_d is %d" % window.r_d)
     compiled = compile_for(case, window, definition["seeds"]["compile"])
     context = standard_start(case, "main", compiled.words)
     settings = make_settings(definition.get("settings"))
@@ -683,6 +692,7 @@ def family_framing(case, definition):
     fault_round = definition["fault_round"]
     position = fault_round * per_round
     if fault == "lost_tlast":
+        require(fault_round < first.rounds.shape[0] - 1, "no whole round of the broken job follows the lost TLAST")
         tuser, _, data = broken[position + per_round - 1]
         broken[position + per_round - 1] = (tuser, 0, data)
     elif fault == "extra_tlast":
@@ -704,6 +714,14 @@ def family_framing(case, definition):
     reference = Model(case.build).run([jobs[1]], clean)[0]
     require([r.beats() for r in reference.records] == [r.beats() for r in outcomes[1].records],
             "the job after the framing error differs from the same job alone")
+    arriving = sum(1 for w in range(definition["windows"]) if w * window.c + window.w - 1 < fault_round)
+    require(outcomes[0].records[-1].window == arriving, "the error record names the wrong window")
+
+    # The next job must be told apart from the same job shifted by one round
+    shifted = np.vstack([second.rounds[1:], np.zeros_like(second.rounds[:1])])
+    twin = Model(case.build).run([jobs[1]], job_beats(shifted, window.r_d))[0]
+    require([r.beats() for r in twin.records] != [r.beats() for r in outcomes[1].records],
+            "a one-round shift of the next job gives the same records")
     case.settings(settings)
     case.clear_job_irq()
     for job in jobs:
@@ -846,9 +864,9 @@ def family_bank_conflict(case, definition):
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
 
 
-def family_mixed_segments(case, definition):
+def mixed_layout(definition, lanes):
+    """Row groups of the pattern's segment counts on columns wired to planes in turn."""
     pattern = definition["pattern"]
-    lanes = case.build.lanes
     columns = 8 * 4 * lanes
     rng = codes.rng_for(definition["seeds"]["code"])
     plane_of = np.arange(columns) % 8
@@ -872,8 +890,13 @@ def family_mixed_segments(case, definition):
     h = h[:, keep]
     code = codes.explicit_code(h, "mixed")
     window = noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False)
-    compiled = compile_for(case, window, definition["seeds"]["compile"], groups=groups,
-                           plane_hint=plane_of[keep])
+    return code, window, {"groups": groups, "plane_hint": plane_of[keep]}
+
+
+def family_mixed_segments(case, definition):
+    pattern = definition["pattern"]
+    code, window, layout = mixed_layout(definition, case.build.lanes)
+    compiled = compile_for(case, window, definition["seeds"]["compile"], **layout)
     require(compiled.group_segments == pattern, "compiled segments %s differ from the pattern"
             % compiled.group_segments)
     context = standard_start(case, "main", compiled.words)
@@ -933,6 +956,293 @@ def family_large_smoke(case, definition):
             "the heavy window does not run its leg to the cap")
 
 
+# ============================================================================
+# Leg capture, dense observables and table limits
+# ============================================================================
+
+
+def leg_trace(context, settings, syndrome_bits, seed, window):
+    """Start signs, candidate, unsatisfied count and weight of every leg run on one window."""
+    rows = context.iteration
+    syndrome = syndrome_bits[rows.check][None, :]
+    strengths = lbp.memory_strengths(context.build, settings, seed, window)
+    arithmetic = lbp.FixedArithmetic(settings)
+    schedule = lbp.SCHEDULES[settings.order]
+    prior = arithmetic.start(context.priors)
+    memory = prior[None, :].copy()
+    legs, solutions = [], 0
+    for leg in range(settings.legs):
+        if leg == 0:
+            posterior = memory.copy()
+        else:
+            posterior = arithmetic.mix(prior[None, :], memory, strengths[leg - 1][None, :])
+        start = posterior[0] < 0
+        decision, unsat, iterations, converged = lbp.run_leg(rows, syndrome, posterior, settings.caps[leg],
+                                                             arithmetic, schedule)
+        legs.append({"start": start, "decision": decision[0].copy(), "unsat": int(unsat[0]),
+                     "iterations": int(iterations[0]), "converged": bool(converged[0]),
+                     "weight": int(np.sum(prior[decision[0]]))})
+        solutions += int(unsat[0] == 0)
+        memory = posterior
+        if solutions >= settings.sol_target:
+            break
+    return legs
+
+
+def selected_leg(legs):
+    """Index of the leg whose candidate is reported, the earlier one on a tie."""
+    best = 0
+    for index, leg in enumerate(legs[1:], 1):
+        if (leg["unsat"], leg["weight"]) < (legs[best]["unsat"], legs[best]["weight"]):
+            best = index
+    return best
+
+
+def capture_shown(context, settings, record, seed, leg):
+    """True when a CAP = 1 leg's candidate is the record's solution and differs from every stale bit set.
+
+    The leg must start from signs that fail the syndrome, so it runs its update, and its candidate must
+    differ from those signs and from the candidate of the leg before it. It must also be the reported
+    candidate, so that the record shows it.
+    """
+    legs = leg_trace(context, settings, record.syndrome, seed, record.window)
+    chosen = legs[selected_leg(legs)]
+    require(np.array_equal(chosen["decision"], record.solution.astype(bool)) and chosen["unsat"] == record.unsat
+            and chosen["weight"] == record.weight and len(legs) == record.legs
+            and sum(item["iterations"] for item in legs) == record.iterations,
+            "the leg trace differs from the model's record")
+    if len(legs) <= leg or selected_leg(legs) != leg:
+        return False
+    mine = legs[leg]
+    if mine["iterations"] != 1 or mine["converged"] or np.array_equal(mine["decision"], mine["start"]):
+        return False
+    return leg == 0 or not np.array_equal(mine["decision"], legs[leg - 1]["decision"])
+
+
+def family_cap_capture(case, definition):
+    code = make_code(definition)
+    window = make_window(definition, code)
+    compiled = compile_for(case, window, definition["seeds"]["compile"])
+    context = standard_start(case, "main", compiled.words)
+    windows = definition["windows"]
+    for index, values in enumerate(definition["settings_list"]):
+        settings = make_settings(values)
+        latched = settings.latched()
+        leg = values["_capture_leg"]
+        require(latched.caps[leg] == 1 and latched.legs > leg, "the capture leg has no CAP of 1")
+        label = "set%d_" % index
+        job_name = "%s/%s" % (definition["seeds"]["job"], label)
+        job_seed = codes.seed_value(job_name + "/job0") & 0xFFFFFFFF
+
+        def draw(rng):
+            sample_job = sample(code, window, windows, definition["p"], definition["p"], rng)
+            job = Job(0, windows, job_seed, True, settings, context)
+            outcome = Model(case.build).run([job], job_beats(sample_job.rounds, window.r_d))[0]
+            shown = [record for record in outcome.records if capture_shown(context, latched, record, job_seed, leg)]
+            return sample_job if shown else None
+
+        sample_job = search("%s/set%d" % (definition["seeds"]["noise"], index), draw)
+        case.comment("settings %d, CAP = 1 on leg %d" % (index, leg))
+        run_definition = dict(definition, seeds=dict(definition["seeds"], job=job_name))
+        outcomes = one_run(case, run_definition, code, window, compiled, context, [sample_job], settings, True,
+                           label=label)
+        require(outcomes[0].job.seed == job_seed, "the job seed differs from the searched one")
+        require(any(capture_shown(context, latched, record, job_seed, leg) for record in outcomes[0].records),
+                "no record shows the capture after the first update")
+
+
+def dense_code(definition, window_shape):
+    """The case's code with 64 random observables, each on at least a quarter of a window's variables."""
+    code = make_code(definition)
+    spec = definition["observables"]
+    rng = codes.rng_for(spec["seed"])
+    per_round = code.n + (code.checks if window_shape.get("measurement", True) else 0)
+    needed = -(-per_round // 4)
+    rows = []
+    while len(rows) < codes.MAX_OBSERVABLES:
+        row = (rng.random(code.n) < spec["density"]).astype(np.uint8)
+        if row.sum() >= needed:
+            rows.append(row)
+    code.lz = np.array(rows, dtype=np.uint8)
+    return code
+
+
+def masked_flips(window, errors, selected):
+    flips = 0
+    for mask in window.obs_masks()[errors.astype(bool) & selected]:
+        flips ^= int(mask)
+    return flips
+
+
+def family_dense_observables(case, definition):
+    shape = definition["window"]
+    code = dense_code(definition, shape)
+    window = make_window(definition, code)
+    coverage = window.observables.sum(axis=1)
+    require(window.observables.shape[0] == 64 and coverage.min() * 4 >= window.columns,
+            "an observable covers less than a quarter of the window's variables")
+    compiled = compile_for(case, window, definition["seeds"]["compile"])
+    context = standard_start(case, "main", compiled.words)
+    windows = definition["windows"]
+    require(windows >= 3, "the job needs windows before the last")
+    settings = make_settings(definition.get("settings"))
+    everything = np.ones(window.columns, dtype=bool)
+
+    def shows(records):
+        """Several flips, and commit flags that matter in a middle window and are ignored in the last."""
+        several = sum(1 for record in records if bin(record.flips).count("1") >= definition["min_flips"])
+        middle = last = False
+        for record in records:
+            errors = record.solution[compiled.column_ids]
+            every = masked_flips(window, errors, everything)
+            committed = masked_flips(window, errors, window.commit)
+            if record.last:
+                last = record.flips == every and every != committed
+            else:
+                middle = middle or (record.flips == committed and every != committed)
+        return several >= 2 and middle and last
+
+    def draw(rng):
+        sample_job = sample(code, window, windows, definition["p"], definition["p"], rng)
+        job = Job(0, windows, codes.seed_value("%s/job0" % definition["seeds"]["job"]) & 0xFFFFFFFF, True,
+                  settings, context)
+        outcome = Model(case.build).run([job], job_beats(sample_job.rounds, window.r_d))[0]
+        return sample_job if shows(outcome.records) else None
+
+    sample_job = search(definition["seeds"]["noise"], draw)
+    outcomes = one_run(case, definition, code, window, compiled, context, [sample_job], settings, True)
+    require(shows(outcomes[0].records), "the job does not show dense flips in a middle and the last window")
+
+
+def single_round_window(definition, code):
+    return noise.build_window(code.hz, code.lz, 1, 1, definition["p"], definition["p"], measurement=False)
+
+
+def family_weight_limit_rows(case, definition):
+    code = make_code(definition)
+    window = single_round_window(definition, code)
+    rows = np.asarray(code.hz.sum(axis=1)).reshape(-1)
+    columns = np.asarray(code.hz.sum(axis=0)).reshape(-1)
+    require(rows.min() == 32 and rows.max() == 32, "rows are not all of weight 32")
+    require(columns.max() <= 12 and columns.min() >= definition["min_column_weight"],
+            "column weights %d to %d" % (columns.min(), columns.max()))
+    require(int(rows.sum()) <= case.build.edges, "the code has more edges than the build")
+    compiled = compile_for(case, window, definition["seeds"]["compile"])
+    require(max(compiled.group_segments) > 4, "no row group is longer than 4 segments")
+    context = standard_start(case, "main", compiled.words)
+    rng = codes.rng_for(definition["seeds"]["noise"])
+    samples = [sample(code, window, definition["windows"], definition["error_rate"], 0, rng)
+               for _ in range(definition.get("jobs", 2))]
+    outcomes = one_run(case, definition, code, window, compiled, context, samples,
+                       make_settings(definition.get("settings")), definition.get("dump", True))
+    records = [record for outcome in outcomes for record in outcome.records]
+    require(any(record.weight for record in records), "no window carries an error")
+    require(any(record.converged for record in records), "no window converges")
+
+
+def paired_groups(window, lanes):
+    """Groups holding detector j of rounds r and r + 1, which share j's measurement column."""
+    half = lanes // 2
+    require(window.measurement and window.w % 2 == 0 and window.r_d % half == 0,
+            "the window cannot be cut into round pairs")
+    groups = []
+    for first in range(0, window.w, 2):
+        for start in range(0, window.r_d, half):
+            group = []
+            for j in range(start, start + half):
+                group += [first * window.r_d + j, (first + 1) * window.r_d + j]
+            groups.append(group)
+    return groups
+
+
+def shared_slots(context):
+    """Per iteration group, the physical IDs that appear in two lanes, with their addresses and lanes."""
+    build = context.build
+    found = []
+    start = 0
+    for address in range(context.l_it):
+        if not context.descriptors[address] & lbp.DESC_LAST:
+            continue
+        seen = {}
+        for member in range(start, address + 1):
+            base = lbp.HEADER_WORDS + member * build.segment_words + 1
+            for lane in range(build.lanes):
+                word = context.words[base + 2 * lane] | context.words[base + 2 * lane + 1] << 64
+                for p in range(build.planes):
+                    slot = (word >> (12 * p)) & 0xFFF
+                    if slot >> 11:
+                        physical = lbp.physical_id(build, p, (slot >> 4) & (build.banks - 1), slot & 0xF)
+                        seen.setdefault(physical, []).append((member, lane))
+        shared = {physical: places for physical, places in seen.items() if len({lane for _, lane in places}) > 1}
+        found.append(shared)
+        start = address + 1
+    return found
+
+
+def family_shared_variable_group(case, definition):
+    code = make_code(definition)
+    window = make_window(definition, code)
+    groups = paired_groups(window, case.build.lanes)
+    compiled = compile_for(case, window, definition["seeds"]["compile"], groups=groups)
+    context = standard_start(case, "main", compiled.words)
+    require(not context.iteration.conflict, "the table breaks the bank rule")
+    shared = shared_slots(context)
+    require(len(shared) == len(groups) and all(shared), "a row group shares no variable")
+    for group in shared:
+        for places in group.values():
+            require(len({member for member, _ in places}) == len(places),
+                    "a shared variable sits twice at one address")
+    settings = make_settings(definition.get("settings"))
+    require(settings.order == lbp.ORDER_FLOODING, "the case runs in flooding order")
+    case.comment("%d groups, %d variables shared inside a group" % (len(shared), sum(map(len, shared))))
+    rng = codes.rng_for(definition["seeds"]["noise"])
+    samples = [sample(code, window, definition["windows"], definition["p"], definition["p"], rng)
+               for _ in range(definition.get("jobs", 2))]
+    outcomes = one_run(case, definition, code, window, compiled, context, samples, settings,
+                       definition.get("dump", True))
+    require(any(record.weight for outcome in outcomes for record in outcome.records), "no window carries an error")
+
+
+# ============================================================================
+# Tables of the cases, for the compile-length report
+# ============================================================================
+
+
+def case_tables(name, definition):
+    """(label, window, seed name, compile options) of every table a case compiles."""
+    family = definition["family"]
+    seeds = definition.get("seeds", {})
+    if family == "row_weight":
+        h = weight_matrix(definition)
+        code = codes.explicit_code(h, "row_weight")
+        return [(name, noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False),
+                 seeds["compile"], {})]
+    if family == "saturation":
+        return [(name, saturation_window(definition)[1], seeds["compile"], {})]
+    if family == "mixed_segments":
+        _, window, layout = mixed_layout(definition, BUILDS[definition.get("build", "small")].lanes)
+        return [(name, window, seeds["compile"], layout)]
+    if family == "dense_observables":
+        code = dense_code(definition, definition["window"])
+    else:
+        code = make_code(definition)
+    if family in ("prior_extremes", "unsatisfiable", "large_smoke", "weight_limit_rows"):
+        window = single_round_window(definition, code)
+    else:
+        window = make_window(definition, code)
+    options = {}
+    if family == "large_smoke":
+        options["plane_hint"] = code.plane_hint
+    if family == "shared_variable_group":
+        options["groups"] = paired_groups(window, BUILDS[definition.get("build", "small")].lanes)
+    tables = [(name, window, seeds["compile"], options)]
+    if family == "reset":
+        tables.append((name + "/spare", window, seeds["compile"] + "/spare", {}))
+    if family == "swap":
+        tables.append((name + "/second", window, seeds["compile"] + "/second", {}))
+    return tables
+
+
 FAMILIES = {
     "zero_syndrome": family_zero_syndrome,
     "single_error": family_single_error,
@@ -953,6 +1263,10 @@ FAMILIES = {
     "mixed_segments": family_mixed_segments,
     "flooding_sequence": family_flooding_sequence,
     "large_smoke": family_large_smoke,
+    "cap_capture": family_cap_capture,
+    "dense_observables": family_dense_observables,
+    "weight_limit_rows": family_weight_limit_rows,
+    "shared_variable_group": family_shared_variable_group,
 }
 
 

@@ -4,6 +4,7 @@
 
 import argparse
 import math
+import random
 import time
 from dataclasses import dataclass
 
@@ -16,6 +17,12 @@ from dv.model.lbp_model import (BUILDS, DESC_FIRST, DESC_LAST, DESC_LAYER, TABLE
 
 PLANES = 8
 SLOTS = 8
+MAX_GROUP_SEGMENTS = 32
+
+# Search weights
+EXCESS_COST = [0, 1, 8, 64, 512, 4096]
+OVERFLOW_COST = 16
+TEMPERATURE = 2.0
 
 
 @dataclass
@@ -29,6 +36,7 @@ class Compiled:
     commit_segments: list
     padding_groups: int = 0
     row_segments: object = None
+    shared_groups: int = 0
 
     def inverse(self):
         """Column of every physical ID, -1 where the ID is unused."""
@@ -37,93 +45,196 @@ class Compiled:
         return table
 
 
+class IndexedSet:
+    """Set with constant-time insert, removal and random pick."""
+
+    def __init__(self, items=()):
+        self.items = []
+        self.position = {}
+        for item in items:
+            self.add(item)
+
+    def add(self, item):
+        if item not in self.position:
+            self.position[item] = len(self.items)
+            self.items.append(item)
+
+    def discard(self, item):
+        index = self.position.pop(item, None)
+        if index is None:
+            return
+        last = self.items.pop()
+        if index < len(self.items):
+            self.items[index] = last
+            self.position[last] = index
+
+    def pick(self, rand):
+        return self.items[rand.randrange(len(self.items))]
+
+    def __len__(self):
+        return len(self.items)
+
+
+def row_target(weight):
+    return max(1, -(-weight // PLANES))
+
+
+def columns_by_row(row_columns, columns):
+    result = [[] for _ in range(columns)]
+    for row, members in enumerate(row_columns):
+        for column in members:
+            result[column].append(row)
+    return result
+
+
 # ============================================================================
 # Plane assignment
 # ============================================================================
 
 
-def assign_planes(row_columns, columns, capacity, rng, budget=20000, hint=None):
-    """Plane of every column, keeping each row near ceil(weight / 8) per plane."""
+def row_excess_cost(counts, target):
+    """Plane excess of a row over its target, each further step eight times dearer."""
+    cost = 0
+    for value in counts:
+        excess = value - target
+        if excess > 0:
+            cost += EXCESS_COST[excess] if excess < len(EXCESS_COST) else EXCESS_COST[-1] * excess
+    return cost
+
+
+def assign_planes(row_columns, columns, capacity, rng, budget=None, hint=None):
+    """Plane of every column so that each row's most crowded plane stays near ceil(weight / 8).
+
+    Returns the planes and the per-row plane counts.
+    """
+    rand = random.Random(int(rng.integers(1 << 62)))
     rows = len(row_columns)
-    row_index = np.repeat(np.arange(rows), [len(members) for members in row_columns])
-    column_index = np.concatenate([np.asarray(members, dtype=np.int64) for members in row_columns])
-    incidence = sparse.csr_matrix((np.ones(row_index.size, dtype=np.int64), (row_index, column_index)),
-                                  shape=(rows, columns))
-    transpose = incidence.T.tocsr()
-    column_rows = [transpose.indices[transpose.indptr[c]:transpose.indptr[c + 1]] for c in range(columns)]
-    target = np.array([max(1, math.ceil(len(members) / PLANES)) for members in row_columns])
-    count = np.zeros((rows, PLANES), dtype=np.int64)
-    plane = np.full(columns, -1, dtype=np.int64)
-    load = np.zeros(PLANES, dtype=np.int64)
+    column_rows = columns_by_row(row_columns, columns)
+    target = [row_target(len(members)) for members in row_columns]
+    count = [[0] * PLANES for _ in range(rows)]
+    plane = [-1] * columns
+    load = [0] * PLANES
+
+    def place(column, destination):
+        plane[column] = destination
+        load[destination] += 1
+        for row in column_rows[column]:
+            count[row][destination] += 1
+
+    # Fixed planes
+    if hint is not None:
+        for column in range(columns):
+            place(column, int(hint[column]))
+        if max(load) > capacity:
+            raise ValueError("plane hint exceeds a plane")
+        return np.array(plane, dtype=np.int64), np.array(count, dtype=np.int64).reshape(rows, PLANES)
+    if columns > capacity * PLANES:
+        raise ValueError("the window has more columns than the build has variables")
 
     # Greedy, most connected columns first
-    degree = np.diff(transpose.indptr)
-    if hint is not None:
-        plane[:] = hint
-        load[:] = np.bincount(plane, minlength=PLANES)
-        for column in range(columns):
-            count[column_rows[column], plane[column]] += 1
-        if np.any(load > capacity):
-            raise ValueError("plane hint exceeds a plane")
-        budget = 0
-    for column in np.lexsort((rng.random(columns), -degree)) if hint is None else []:
-        members = column_rows[column]
-        block = count[members]
-        cost = (block >= target[members, None]).sum(axis=0)
-        crowd = block.sum(axis=0)
-        key = np.lexsort((rng.random(PLANES), load, crowd, cost))
-        choices = [p for p in key if load[p] < capacity]
-        if not choices:
-            raise ValueError("the window has more columns than the build has variables")
-        chosen = choices[0]
-        plane[column] = chosen
-        load[chosen] += 1
-        count[members, chosen] += 1
+    order = sorted(range(columns), key=lambda column: (-len(column_rows[column]), rand.random()))
+    for column in order:
+        best = None
+        for candidate in range(PLANES):
+            if load[candidate] >= capacity:
+                continue
+            delta = crowd = 0
+            for row in column_rows[column]:
+                counts = count[row]
+                before = row_excess_cost(counts, target[row])
+                counts[candidate] += 1
+                delta += row_excess_cost(counts, target[row]) - before
+                counts[candidate] -= 1
+                crowd += counts[candidate]
+            key = (delta, crowd, load[candidate], rand.random())
+            if best is None or key < best[0]:
+                best = (key, candidate)
+        place(column, best[1])
 
-    # Annealing on the sum of squared plane counts, by moves and swaps
-    row_columns = [np.asarray(members, dtype=np.int64) for members in row_columns]
-    spread = np.asarray(transpose @ count)
+    # Rebalancing: move a column out of a row's most crowded plane
+    cost = [row_excess_cost(count[row], target[row]) for row in range(rows)]
+    crowded_rows = IndexedSet(row for row in range(rows) if cost[row])
+    members = [IndexedSet() for _ in range(PLANES)]
+    for column in range(columns):
+        members[plane[column]].add(column)
+    edges = sum(len(row) for row in row_columns)
+    budget = 30 * edges if budget is None else budget
+    patience = max(20000, 2 * edges)
+
+    def delta_of(column, source, destination):
+        delta = 0
+        for row in column_rows[column]:
+            counts = count[row]
+            counts[source] -= 1
+            counts[destination] += 1
+            delta += row_excess_cost(counts, target[row]) - cost[row]
+            counts[source] += 1
+            counts[destination] -= 1
+        return delta
 
     def relocate(column, source, destination):
-        for row in column_rows[column]:
-            count[row, source] -= 1
-            count[row, destination] += 1
-            spread[row_columns[row], source] -= 1
-            spread[row_columns[row], destination] += 1
         plane[column] = destination
         load[source] -= 1
         load[destination] += 1
+        members[source].discard(column)
+        members[destination].add(column)
+        for row in column_rows[column]:
+            counts = count[row]
+            counts[source] -= 1
+            counts[destination] += 1
+            cost[row] = row_excess_cost(counts, target[row])
+            if cost[row]:
+                crowded_rows.add(row)
+            else:
+                crowded_rows.discard(row)
 
-    def exact(moves):
-        touched = np.unique(np.concatenate([column_rows[column] for column, _, _ in moves]))
-        position = {row: index for index, row in enumerate(touched)}
-        trial = count[touched].copy()
-        before = (trial ** 2).sum()
-        for column, source, destination in moves:
-            for row in column_rows[column]:
-                trial[position[row], source] -= 1
-                trial[position[row], destination] += 1
-        return (trial ** 2).sum() - before
+    def accept(delta, temperature):
+        if delta <= 0:
+            return delta < 0 or rand.random() < 0.5
+        return rand.random() < math.exp(-delta / temperature)
 
-    for iteration in range(budget):
-        temperature = 0.5 * (1 - iteration / budget) + 0.05
-        column = int(rng.integers(columns))
-        source = int(plane[column])
-        destination = int(rng.integers(PLANES - 1))
-        destination += destination >= source
-        delta = 2 * (spread[column, destination] - spread[column, source]) + 2 * degree[column]
-        if load[destination] < capacity:
-            if delta < 0 or rng.random() < math.exp(-delta / temperature):
-                relocate(column, source, destination)
+    total = sum(cost)
+    best, stale = total, 0
+    for step in range(budget):
+        if not crowded_rows or stale > patience:
+            break
+        stale += 1
+        if total < best:
+            best, stale = total, 0
+        temperature = 1.2 * (1 - step / budget) + 0.05
+        if rand.random() < 0.85:
+            row = crowded_rows.pick(rand)
+            counts = count[row]
+            top = max(counts)
+            source = rand.choice([p for p in range(PLANES) if counts[p] == top])
+            column = rand.choice([c for c in row_columns[row] if plane[c] == source])
+            room = [p for p in range(PLANES) if counts[p] < target[row]]
+            destination = rand.choice(room or [p for p in range(PLANES) if counts[p] < top])
+        else:
+            column = rand.randrange(columns)
+            source = plane[column]
+            destination = rand.randrange(PLANES - 1)
+            destination += destination >= source
+        if not column_rows[column]:
             continue
-        pool = np.nonzero(plane == destination)[0]
-        partner_delta = 2 * (spread[pool, source] - spread[pool, destination]) + 2 * degree[pool]
-        partner = int(pool[np.argmin(partner_delta)])
-        delta = exact([(column, source, destination), (partner, destination, source)])
-        if delta < 0 or rng.random() < math.exp(-delta / temperature):
-            relocate(column, source, destination)
+        first = delta_of(column, source, destination)
+        if load[destination] < capacity:
+            if accept(first, temperature):
+                relocate(column, source, destination)
+                total += first
+            continue
+
+        # Full plane: swap with a column of the destination
+        partner = members[destination].pick(rand)
+        relocate(column, source, destination)
+        delta = first + delta_of(partner, destination, source)
+        if accept(delta, temperature):
             relocate(partner, destination, source)
-    return plane, count
+            total += delta
+        else:
+            relocate(column, destination, source)
+
+    return np.array(plane, dtype=np.int64), np.array(count, dtype=np.int64).reshape(rows, PLANES)
 
 
 # ============================================================================
@@ -131,80 +242,43 @@ def assign_planes(row_columns, columns, capacity, rng, budget=20000, hint=None):
 # ============================================================================
 
 
-def make_groups(rows, row_columns, segments, lanes, rng):
-    """Variable-disjoint groups of up to one row per lane, longest rows first."""
-    order = sorted(rows, key=lambda row: (-segments[row], rng.random()))
+def make_groups(rows, segments, lanes, row_columns, rand):
+    """Rows of equal segment count together, longest first, one row per lane.
+
+    Each group takes the next row that shares no variable with it, or the
+    one that shares the fewest, because a shared variable loads one bank
+    twice.
+    """
+    pool = sorted(rows, key=lambda row: (-segments[row], rand.random()))
+    members = [set(row_columns[row]) for row in range(len(row_columns))]
     groups = []
-    remaining = list(order)
-    while remaining:
-        group = [remaining[0]]
-        used = set(row_columns[remaining[0]])
-        rest = []
-        for row in remaining[1:]:
-            if len(group) < lanes and used.isdisjoint(row_columns[row]):
+    while pool:
+        group, used, rest = [pool[0]], set(members[pool[0]]), []
+        for index, row in enumerate(pool[1:], 1):
+            if len(group) == lanes:
+                rest.extend(pool[index:])
+                break
+            if segments[row] == segments[group[0]] and used.isdisjoint(members[row]):
                 group.append(row)
-                used.update(row_columns[row])
+                used |= members[row]
             else:
                 rest.append(row)
+        while len(group) < lanes and rest:
+            same = [row for row in rest if segments[row] == segments[rest[0]]]
+            row = min(same, key=lambda row: len(used & members[row]))
+            rest.remove(row)
+            group.append(row)
+            used |= members[row]
         groups.append(group)
-        remaining = rest
+        pool = rest
     return groups
 
 
-def repair_groups(groups, row_columns, segments, lanes):
-    """Dissolve the smallest groups into the others by insertion or by one displacement."""
-    groups = [list(group) for group in groups]
-    needed = math.ceil(sum(len(group) for group in groups) / lanes)
-    progress = True
-    while progress and len(groups) > needed:
-        progress = False
-        for victim in sorted(range(len(groups)), key=lambda g: len(groups[g])):
-            trial = [list(group) for group in groups]
-            owner = [{column: row for row in group for column in row_columns[row]} for group in trial]
-            limit = [max(segments[row] for row in group) for group in trial]
-
-            def insert(row, banned):
-                for g, group in enumerate(trial):
-                    if g in banned or len(group) >= lanes or segments[row] > limit[g]:
-                        continue
-                    if all(column not in owner[g] for column in row_columns[row]):
-                        group.append(row)
-                        owner[g].update({column: row for column in row_columns[row]})
-                        return True
-                return False
-
-            def displace(row):
-                for g, group in enumerate(trial):
-                    if g == victim or segments[row] > limit[g]:
-                        continue
-                    hit = {owner[g][column] for column in row_columns[row] if column in owner[g]}
-                    if len(hit) != 1:
-                        continue
-                    other = hit.pop()
-                    group.remove(other)
-                    for column in row_columns[other]:
-                        del owner[g][column]
-                    if insert(other, {g, victim}):
-                        group.append(row)
-                        owner[g].update({column: row for column in row_columns[row]})
-                        return True
-                    group.append(other)
-                    owner[g].update({column: other for column in row_columns[other]})
-                return False
-
-            if all(insert(row, {victim}) or displace(row) for row in list(trial[victim])):
-                del trial[victim]
-                groups = trial
-                progress = True
-                break
-    return groups
-
-
-def spread_groups(groups, row_columns, rng, lookback=8):
+def spread_groups(groups, row_columns, rand, lookback=8):
     """Order groups so that groups sharing a variable sit far apart."""
     variables = [set().union(*[set(row_columns[row]) for row in group]) for group in groups]
     remaining = list(range(len(groups)))
-    rng.shuffle(remaining)
+    rand.shuffle(remaining)
     order = [remaining.pop(0)]
     while remaining:
         best = None
@@ -221,92 +295,319 @@ def spread_groups(groups, row_columns, rng, lookback=8):
 
 
 # ============================================================================
-# Bank assignment
+# Cells and row exchange
 # ============================================================================
 
 
-def assign_banks(plane_columns, column_groups, group_limit, banks, entries, rng, budget=60000, patience=4000):
-    """Banks for the columns of one plane so that no group loads a bank past its segments."""
-    local_groups = sorted({g for column in plane_columns for g in column_groups[column]})
-    slot = {g: index for index, g in enumerate(local_groups)}
-    limit = np.array([group_limit[g] for g in local_groups], dtype=np.int64)
-    load = np.zeros((len(local_groups), banks), dtype=np.int64)
-    fill = np.zeros(banks, dtype=np.int64)
-    bank = {}
-    members = {column: [slot[g] for g in column_groups[column]] for column in plane_columns}
+def placement_cost(values, limits):
+    """Overflow above the limit, then the squared value so that flat loads win ties."""
+    return OVERFLOW_COST * np.maximum(values - limits, 0) + values * values
 
-    order = sorted(plane_columns, key=lambda column: (-len(members[column]), rng.random()))
-    for column in order:
+
+def balance_groups(groups, sections, count, limit, row_columns, rand, sweeps=40):
+    """Exchange rows of equal length between groups to flatten each group's plane totals.
+
+    An exchange that makes the groups share more variables is refused.
+    """
+    totals = [count[group].sum(axis=0) for group in groups]
+    used = [{} for _ in groups]
+    for g, group in enumerate(groups):
+        for row in group:
+            for column in row_columns[row]:
+                used[g][column] = used[g].get(column, 0) + 1
+
+    def overlap(row, g, leaving):
+        shared = 0
+        for column in row_columns[row]:
+            shared += used[g].get(column, 0) - (column in leaving)
+        return shared
+
+    def move(row, source, destination):
+        for column in row_columns[row]:
+            used[source][column] -= 1
+            used[destination][column] = used[destination].get(column, 0) + 1
+
+    candidates = [g for g in range(len(groups)) if groups[g]]
+    for _ in range(sweeps * sum(len(group) for group in groups)):
+        first, second = rand.choice(candidates), rand.choice(candidates)
+        if first == second or sections[first] != sections[second] or limit[first] != limit[second]:
+            continue
+        one = rand.randrange(len(groups[first]))
+        two = rand.randrange(len(groups[second]))
+        row_one, row_two = groups[first][one], groups[second][two]
+        change = count[row_two] - count[row_one]
+        before = int((totals[first] ** 2).sum() + (totals[second] ** 2).sum())
+        after = int(((totals[first] + change) ** 2).sum() + ((totals[second] - change) ** 2).sum())
+        if after > before:
+            continue
+        columns_one, columns_two = set(row_columns[row_one]), set(row_columns[row_two])
+        sharing = (overlap(row_two, first, columns_one) - overlap(row_one, first, columns_one)
+                   + overlap(row_one, second, columns_two) - overlap(row_two, second, columns_two))
+        if sharing > 0:
+            continue
+        totals[first] = totals[first] + change
+        totals[second] = totals[second] - change
+        move(row_one, first, second)
+        move(row_two, second, first)
+        groups[first][one], groups[second][two] = row_two, row_one
+    return groups
+
+
+class CellSearch:
+    """Planes, banks and group rows under the packing rules of one table.
+
+    A group of S segments packs exactly when no row has more than S columns
+    in one plane and no (plane, bank) cell carries more than S of the
+    group's edges, a shared variable once per row. The search swaps columns
+    between cells, moves columns to other planes and exchanges rows between
+    groups to drive the overflow above those limits to zero. When the
+    overflow stops falling, the group with the most overflow is lengthened
+    by one segment.
+    """
+
+    def __init__(self, row_columns, plane, groups, sections, limit, lanes, banks, entries, rand,
+                 exchange=True, move_planes=True):
+        self.row_columns = [np.asarray(members, dtype=np.int64) for members in row_columns]
+        self.groups = [list(group) for group in groups]
+        self.sections = list(sections)
+        self.lanes = lanes
+        self.banks = banks
+        self.entries = entries
+        self.rand = rand
+        self.exchange = exchange
+        self.move_planes = move_planes
+        columns = len(plane)
+        self.column_rows = [np.asarray(rows, dtype=np.int64) for rows in columns_by_row(row_columns, columns)]
+        self.limit = np.array(limit, dtype=np.int64)
+        self.start_limit = self.limit.copy()
+        self.group_of = np.zeros(len(row_columns), dtype=np.int64)
+        for g, group in enumerate(self.groups):
+            self.group_of[group] = g
+        self.plane = np.asarray(plane, dtype=np.int64).copy()
+        self.bank = np.full(columns, -1, dtype=np.int64)
+        self.count = np.zeros((len(row_columns), PLANES), dtype=np.int64)
+        self.multiplicity = np.zeros((columns, len(self.groups)), dtype=np.int64)
+        for row, members in enumerate(self.row_columns):
+            np.add.at(self.count[row], self.plane[members], 1)
+            self.multiplicity[members, self.group_of[row]] += 1
+        self.load = np.zeros((len(self.groups), PLANES, banks), dtype=np.int64)
+        self.fill = np.zeros((PLANES, banks), dtype=np.int64)
+        self.padded = set()
+
+    # State changes
+    def place(self, column, p, b):
+        source, old = self.plane[column], self.bank[column]
+        vector = self.multiplicity[column]
+        if old >= 0:
+            self.load[:, source, old] -= vector
+            self.fill[source, old] -= 1
+        self.load[:, p, b] += vector
+        self.fill[p, b] += 1
+        if p != source:
+            self.count[self.column_rows[column], source] -= 1
+            self.count[self.column_rows[column], p] += 1
+        self.plane[column], self.bank[column] = p, b
+
+    def shift_row(self, row, destination):
+        source = self.group_of[row]
+        members = self.row_columns[row]
+        np.add.at(self.load[source], (self.plane[members], self.bank[members]), -1)
+        np.add.at(self.load[destination], (self.plane[members], self.bank[members]), 1)
+        self.multiplicity[members, source] -= 1
+        self.multiplicity[members, destination] += 1
+        self.groups[source].remove(row)
+        self.groups[destination].append(row)
+        self.group_of[row] = destination
+
+    def overflow(self):
+        cells = np.maximum(self.load - self.limit[:, None, None], 0)
+        rows = np.maximum(self.count - self.limit[self.group_of][:, None], 0)
+        return int(cells.sum() + rows.sum()), cells, rows
+
+    def accept(self, delta, temperature):
+        if delta <= 0:
+            return delta < 0 or self.rand.random() < 0.5
+        return self.rand.random() < math.exp(-delta / temperature)
+
+    # Moves
+    def try_bank(self, column, temperature):
+        """Best swap with a column of another bank of the plane, or a move to a bank with room."""
+        p, b = self.plane[column], self.bank[column]
+        limits = self.limit
+        vector = self.multiplicity[column]
+        here = self.load[:, p, b]
+        base = placement_cost(here, limits).sum()
+        others = np.flatnonzero((self.plane == p) & (self.bank != b))
+        partner_vectors = self.multiplicity[others]
+        there = self.load[:, p, self.bank[others]].T
+        swap = (placement_cost(here - vector + partner_vectors, limits).sum(axis=1) - base
+                + placement_cost(there - partner_vectors + vector, limits).sum(axis=1)
+                - placement_cost(there, limits).sum(axis=1))
+        room = np.flatnonzero(self.fill[p] < self.entries)
+        room = room[room != b]
+        free = self.load[:, p, room].T
+        move = (placement_cost(here - vector, limits).sum() - base
+                + placement_cost(free + vector, limits).sum(axis=1) - placement_cost(free, limits).sum(axis=1))
+        scores = np.concatenate([swap, move]).astype(float)
+        if not scores.size:
+            return
+        scores += np.array([self.rand.random() for _ in range(scores.size)]) * 0.5
+        best = int(np.argmin(scores))
+        delta = int(swap[best] if best < swap.size else move[best - swap.size])
+        if not self.accept(delta, temperature):
+            return
+        if best < swap.size:
+            partner = others[best]
+            target = self.bank[partner]
+            self.place(column, p, target)
+            self.place(partner, p, b)
+        else:
+            self.place(column, p, room[best - swap.size])
+
+    def try_plane(self, column, temperature):
+        """Best cell with room in another plane, counting the rows' plane limits."""
+        p, b = self.plane[column], self.bank[column]
+        rows = self.column_rows[column]
+        if not rows.size:
+            return
+        row_limits = self.limit[self.group_of[rows]]
+        counts = self.count[rows]
+        row_delta = (placement_cost(counts[:, p] - 1, row_limits) - placement_cost(counts[:, p], row_limits)).sum()
+        row_delta = row_delta + (placement_cost(counts + 1, row_limits[:, None])
+                                 - placement_cost(counts, row_limits[:, None])).sum(axis=0)
+        vector = self.multiplicity[column]
+        limits = self.limit[:, None, None]
+        here = self.load[:, p, b]
+        removal = (placement_cost(here - vector, self.limit) - placement_cost(here, self.limit)).sum()
+        added = (placement_cost(self.load + vector[:, None, None], limits)
+                 - placement_cost(self.load, limits)).sum(axis=0)
+        scores = (removal + added + row_delta[:, None]).astype(float)
+        scores[p] = np.inf
+        scores[self.fill >= self.entries] = np.inf
+        if not np.isfinite(scores).any():
+            return
+        noise = np.array([self.rand.random() for _ in range(scores.size)]).reshape(scores.shape) * 0.5
+        target = np.unravel_index(int(np.argmin(scores + noise)), scores.shape)
+        delta = int(scores[target])
+        if self.accept(delta, temperature):
+            self.place(column, int(target[0]), int(target[1]))
+
+    def try_exchange(self, row, temperature, samples=6):
+        """Best of a few exchanges of a row with a row of another group, or moves to a free lane."""
+        source = self.group_of[row]
+        choices = [g for g in range(len(self.groups)) if g != source and self.sections[g] == self.sections[source]]
+        if not choices:
+            return
         best = None
-        for candidate in rng.permutation(banks):
-            if fill[candidate] >= entries:
+        for _ in range(samples):
+            destination = self.rand.choice(choices)
+            group = self.groups[destination]
+            partner = None
+            if group and (len(group) >= self.lanes or self.rand.random() < 0.5):
+                partner = self.rand.choice(group)
+            before = self.score_groups(source, destination)
+            self.shift_row(row, destination)
+            if partner is not None:
+                self.shift_row(partner, source)
+            delta = self.score_groups(source, destination) - before
+            if partner is not None:
+                self.shift_row(partner, destination)
+            self.shift_row(row, source)
+            if best is None or delta < best[0]:
+                best = (delta, destination, partner)
+        delta, destination, partner = best
+        if self.accept(delta, temperature):
+            self.shift_row(row, destination)
+            if partner is not None:
+                self.shift_row(partner, source)
+
+    def score_groups(self, *groups):
+        total = 0
+        for g in groups:
+            total += int(placement_cost(self.load[g], self.limit[g]).sum())
+            rows = self.groups[g]
+            if rows:
+                total += int((OVERFLOW_COST * np.maximum(self.count[rows] - self.limit[g], 0)).sum())
+        return total
+
+    # Search
+    def initial(self):
+        """Greedy banks in the given planes, most connected columns first."""
+        order = sorted(range(len(self.plane)), key=lambda column: (-len(self.column_rows[column]),
+                                                                     self.rand.random()))
+        for column in order:
+            p = self.plane[column]
+            vector = self.multiplicity[column][:, None]
+            cells = self.load[:, p, :]
+            limits = self.limit[:, None]
+            scores = (placement_cost(cells + vector, limits) - placement_cost(cells, limits)).sum(axis=0)
+            scores = scores.astype(float) + self.fill[p] / (self.entries + 1.0)
+            scores[self.fill[p] >= self.entries] = np.inf
+            scores += np.array([self.rand.random() for _ in range(self.banks)]) * 0.01
+            self.place(column, p, int(np.argmin(scores)))
+
+    def relax(self):
+        """Lengthen the group with the most overflow by one segment."""
+        _, cells, rows = self.overflow()
+        excess = cells.sum(axis=(1, 2))
+        np.add.at(excess, self.group_of, rows.sum(axis=1))
+        g = int(np.argmax(excess))
+        self.limit[g] += 1
+        self.padded.add(g)
+
+    def run(self, budget, patience):
+        """Search, lengthening a group whenever the overflow stops falling for patience steps."""
+        best, stale = None, 0
+        for step in range(budget):
+            total, cells, rows = self.overflow()
+            if total == 0:
+                return
+            if best is None or total < best:
+                best, stale = total, 0
+            elif stale > patience:
+                self.relax()
+                best, stale = None, 0
                 continue
-            over = sum(max(0, load[g, candidate] + 1 - limit[g]) for g in members[column])
-            crowd = sum(load[g, candidate] for g in members[column])
-            key = (over, crowd, fill[candidate])
-            if best is None or key < best[0]:
-                best = (key, candidate)
-        chosen = best[1]
-        bank[column] = chosen
-        fill[chosen] += 1
-        for g in members[column]:
-            load[g, chosen] += 1
-
-    by_bank = [[] for _ in range(banks)]
-    for column, value in bank.items():
-        by_bank[value].append(column)
-
-    def change(column, source, destination):
-        delta = 0
-        for g in members[column]:
-            delta += max(0, load[g, source] - 1 - limit[g]) - max(0, load[g, source] - limit[g])
-            delta += max(0, load[g, destination] + 1 - limit[g]) - max(0, load[g, destination] - limit[g])
-        return delta
-
-    def apply(column, source, destination):
-        for g in members[column]:
-            load[g, source] -= 1
-            load[g, destination] += 1
-        bank[column] = destination
-        by_bank[source].remove(column)
-        by_bank[destination].append(column)
-        fill[source] -= 1
-        fill[destination] += 1
-
-    total = int(np.maximum(load - limit[:, None], 0).sum())
-    best, stale = total, 0
-    for _ in range(budget):
-        if total == 0 or stale > patience:
-            break
-        violated = np.argwhere(load > limit[:, None])
-        g, source = violated[rng.integers(len(violated))]
-        group = local_groups[g]
-        candidates = [column for column in by_bank[source] if group in column_groups[column]]
-        column = candidates[rng.integers(len(candidates))]
-        destination = int(rng.integers(banks - 1))
-        destination += destination >= source
-        stale += 1
-        if fill[destination] < entries and rng.random() < 0.5:
-            delta = change(column, source, destination)
-            if delta < 0 or (delta == 0 and rng.random() < 0.3):
-                apply(column, source, destination)
-                total += delta
-        elif by_bank[destination]:
-            partner = by_bank[destination][rng.integers(len(by_bank[destination]))]
-            delta = change(column, source, destination)
-            apply(column, source, destination)
-            delta += change(partner, destination, source)
-            apply(partner, destination, source)
-            if delta > 0 or (delta == 0 and rng.random() >= 0.3):
-                apply(partner, source, destination)
-                apply(column, destination, source)
+            stale += 1
+            over_cells = np.argwhere(cells)
+            over_rows = np.argwhere(rows)
+            pick = self.rand.randrange(len(over_cells) + len(over_rows))
+            if pick >= len(over_cells):
+                row, p = over_rows[pick - len(over_cells)]
+                members = self.row_columns[row]
+                column = int(self.rand.choice(members[self.plane[members] == p]))
+                if self.move_planes:
+                    self.try_plane(column, TEMPERATURE)
+                elif self.exchange:
+                    self.try_exchange(int(row), TEMPERATURE)
+                continue
+            g, p, b = over_cells[pick]
+            members = np.concatenate([self.row_columns[row] for row in self.groups[g]])
+            members = members[(self.plane[members] == p) & (self.bank[members] == b)]
+            column = int(self.rand.choice(members))
+            action = self.rand.random()
+            if self.exchange and action < 0.15:
+                self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
+                    self.column_rows[column]] == g])), TEMPERATURE)
+            elif self.move_planes and action < 0.3:
+                self.try_plane(column, TEMPERATURE)
             else:
-                total += delta
-        if total < best:
-            best, stale = total, 0
-    excess = {local_groups[g]: int(load[g].max()) for g in range(len(local_groups))
-              if load[g].max() > limit[g]}
-    return bank, excess
+                self.try_bank(column, TEMPERATURE)
+        while self.overflow()[0]:
+            self.relax()
+
+    def result(self):
+        """Groups without empty ones, their lengths and the count of groups lengthened by the search."""
+        kept, lengths, sections, padded = [], [], [], 0
+        for g, group in enumerate(self.groups):
+            if not group:
+                continue
+            needed = max(1, int(self.count[group].max()), int(self.load[g].max()))
+            padded += g in self.padded and needed > self.start_limit[g]
+            kept.append(group)
+            lengths.append(needed)
+            sections.append(self.sections[g])
+        return kept, lengths, sections, padded
 
 
 # ============================================================================
@@ -369,13 +670,23 @@ def pack_group(group, row_columns, plane, bank, segments, lanes):
     return slots
 
 
+def bank_rule_holds(slots, bank):
+    for t in range(slots.shape[0]):
+        for p in range(PLANES):
+            used = [bank[column] for column in slots[t, :, p] if column >= 0]
+            if len(used) != len(set(used)):
+                return False
+    return True
+
+
 # ============================================================================
 # Compiler
 # ============================================================================
 
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
-                   inject_conflict=False, attempts=2, plane_hint=None, plane_budget=20000, enforce_limits=True):
+                   inject_conflict=False, attempts=2, plane_hint=None, plane_budget=None, enforce_limits=True,
+                   bank_budget=None):
     """Compile a window into a table image for a build.
 
     groups, when given, fixes the iteration row groups and their order (lists of row indices).
@@ -389,23 +700,24 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
         raise ValueError("every check needs at least one variable")
     if columns > build.vars or matrix.shape[0] > build.checks:
         raise ValueError("window exceeds the build")
-    fold_rows = [list(cols) for cols, _ in window.fold_rows]
+    fold_rows = [[int(column) for column in cols] for cols, _ in window.fold_rows]
     fold_targets = [target for _, target in window.fold_rows]
-    row_columns = iteration_rows + fold_rows
+    row_columns = [[int(column) for column in row] for row in iteration_rows] + fold_rows
     row_check = list(range(len(iteration_rows))) + fold_targets
     first_fold = len(iteration_rows)
 
     best = None
     for attempt in range(attempts):
-        result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups,
-                               commit_groups, order_groups, plane_hint, plane_budget, enforce_limits)
-        score = (result["padding"], result["l_it"] + result["l_cm"])
+        result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
+                               order_groups, plane_hint, plane_budget, bank_budget)
+        score = (result["l_it"] + result["l_cm"], result["l_it"])
         if best is None or score < best[0]:
             best = (score, result)
-        if result["padding"] == 0:
-            break
     result = best[1]
 
+    if enforce_limits and (result["l_it"] > build.iter_addresses
+                           or result["l_it"] + result["l_cm"] > build.total_addresses):
+        raise ValueError("table needs %d + %d addresses" % (result["l_it"], result["l_cm"]))
     if inject_conflict:
         _inject_conflict(result, build)
     fits = result["l_it"] <= build.iter_addresses and result["l_it"] + result["l_cm"] <= build.total_addresses
@@ -413,56 +725,60 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     compiled = Compiled(build, words, result["ids"], result["l_it"], result["l_cm"], result["iteration_segments"],
                         result["commit_segments"], result["padding"])
     compiled.row_segments = result["row_segments"]
+    compiled.shared_groups = result["shared_groups"]
     return compiled
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, enforce_limits):
+                  plane_hint, plane_budget, bank_budget):
+    rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
-    segments = np.maximum(count.max(axis=1), 1)
+    segments = np.maximum(count.max(axis=1), 1).tolist()
+    if max(segments) > MAX_GROUP_SEGMENTS:
+        raise ValueError("a row needs %d segments" % max(segments))
 
+    # Groups of equal segment count
     iteration = list(range(first_fold))
     folds = list(range(first_fold, len(row_columns)))
-    if groups is None:
-        iteration_groups = make_groups(iteration, row_columns, segments, build.lanes, rng)
-        iteration_groups = repair_groups(iteration_groups, row_columns, segments, build.lanes)
-        if order_groups:
-            iteration_groups = spread_groups(iteration_groups, row_columns, rng)
-    else:
+    fixed = groups is not None
+    if fixed:
         iteration_groups = [list(group) for group in groups]
+    else:
+        iteration_groups = make_groups(iteration, segments, build.lanes, row_columns, rand)
     if commit_groups is None:
-        fold_groups = make_groups(folds, row_columns, segments, build.lanes, rng)
+        fold_groups = make_groups(folds, segments, build.lanes, row_columns, rand)
     else:
         fold_groups = [[first_fold + row for row in group] for group in commit_groups]
     all_groups = iteration_groups + fold_groups
+    sections = [0] * len(iteration_groups) + [1] * len(fold_groups)
     for group in all_groups:
-        assert len(group) <= build.lanes
-        used = [column for row in group for column in row_columns[row]]
-        if len(used) != len(set(used)):
-            raise ValueError("rows of one group share a variable")
-    limit = [int(max(segments[row] for row in group)) for group in all_groups]
+        if len(group) > build.lanes:
+            raise ValueError("a group holds more rows than the build has lanes")
 
-    # Banks, with padding segments where the balance cannot be met
-    column_groups = [[] for _ in range(columns)]
-    for g, group in enumerate(all_groups):
-        for row in group:
-            for column in row_columns[row]:
-                column_groups[column].append(g)
-    bank = np.zeros(columns, dtype=np.int64)
-    padded = set()
-    for p in range(PLANES):
-        plane_columns = np.nonzero(plane == p)[0].tolist()
-        if not plane_columns:
-            continue
-        chosen, excess = assign_banks(plane_columns, column_groups, limit, build.banks, build.entries, rng)
-        for column, value in chosen.items():
-            bank[column] = value
-        for g, needed in excess.items():
-            if needed > limit[g]:
-                padded.add(g)
-                limit[g] = needed
-    padding = len(padded)
+    # Cells, then padding where the search leaves a limit broken
+    limit = [max(segments[row] for row in group) for group in all_groups]
+    if not fixed:
+        all_groups = balance_groups(all_groups, sections, count, limit, row_columns, rand)
+    search = CellSearch(row_columns, plane, all_groups, sections, limit, build.lanes, build.banks,
+                        build.entries, rand, exchange=not fixed, move_planes=plane_hint is None)
+    search.initial()
+    edges = sum(len(row) for row in row_columns)
+    budget = 4 * edges if bank_budget is None else bank_budget
+    search.run(budget, patience=max(200, budget // 40))
+    all_groups, limit, sections, padding = search.result()
+    if max(limit) > MAX_GROUP_SEGMENTS:
+        raise ValueError("a group needs %d segments" % max(limit))
+    iteration_groups = [group for group, section in zip(all_groups, sections) if section == 0]
+    if order_groups and not fixed:
+        iteration_groups = spread_groups(iteration_groups, row_columns, rand)
+    fold_groups = [group for group, section in zip(all_groups, sections) if section == 1]
+    order = {id(group): index for index, group in enumerate(all_groups)}
+    all_groups = iteration_groups + fold_groups
+    limit = [limit[order[id(group)]] for group in all_groups]
+    plane = np.array(search.plane, dtype=np.int64)
+    bank = np.array(search.bank, dtype=np.int64)
+    segments = np.maximum(search.count.max(axis=1), 1).tolist()
 
     # Entries in column order inside each bank
     entry = np.zeros(columns, dtype=np.int64)
@@ -473,19 +789,21 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
         used[key] = entry[column] + 1
     ids = physical_id(build, plane, bank, entry)
 
-    packed = [pack_group(group, row_columns, plane, bank, limit[g], build.lanes)
-              for g, group in enumerate(all_groups)]
+    packed = []
+    for g, group in enumerate(all_groups):
+        slots = pack_group(group, row_columns, plane, bank, limit[g], build.lanes)
+        if not bank_rule_holds(slots, bank):
+            raise AssertionError("packing broke the bank rule")
+        packed.append(slots)
+    shared = sum(1 for group in iteration_groups
+                 if len({c for row in group for c in row_columns[row]}) < sum(len(row_columns[row]) for row in group))
     iteration_segments = limit[:len(iteration_groups)]
     commit_segments = limit[len(iteration_groups):]
-    l_it = sum(iteration_segments)
-    l_cm = sum(commit_segments)
-    if enforce_limits and (l_it > build.iter_addresses or l_it + l_cm > build.total_addresses):
-        raise ValueError("table needs %d + %d addresses" % (l_it, l_cm))
     return {"ids": ids, "plane": plane, "bank": bank, "entry": entry, "groups": all_groups,
             "iteration_groups": len(iteration_groups), "packed": packed, "limit": limit,
-            "row_check": row_check, "l_it": l_it, "l_cm": l_cm, "padding": padding,
-            "iteration_segments": iteration_segments, "commit_segments": commit_segments,
-            "row_segments": segments[:first_fold]}
+            "row_check": row_check, "l_it": sum(iteration_segments), "l_cm": sum(commit_segments),
+            "padding": padding, "iteration_segments": iteration_segments, "commit_segments": commit_segments,
+            "row_segments": np.array(segments[:first_fold]), "shared_groups": shared}
 
 
 def _inject_conflict(result, build):
@@ -507,7 +825,6 @@ def _image(build, window, result):
              result["l_it"] | result["l_cm"] << 16,
              image_length(build, result["l_it"], result["l_cm"]), 0, 0, 0, 0]
     words = [int(word) for word in words]
-    ids = result["ids"]
     conflict = result.get("conflict")
 
     # Segments
@@ -535,6 +852,7 @@ def _image(build, window, result):
                 words.append(value >> 64)
 
     # Priors, observable masks and commit flags in sweep order
+    ids = result["ids"]
     prior = np.zeros(build.vars, dtype=np.int64)
     masks = np.zeros(build.vars, dtype=np.uint64)
     commit = np.zeros(build.vars, dtype=bool)
@@ -565,8 +883,24 @@ def _image(build, window, result):
 # ============================================================================
 
 
-def compiled_lengths(build_name, code_name, seeds, seed_prefix="weight_limit"):
-    """Addresses per iteration of random codes at the row and column weight limits."""
+def length_row(build, label, window, compiled, seconds):
+    """Figures of one compiled table for the report."""
+    h = sparse.csr_matrix(window.h)
+    row_weights = np.diff(h.indptr)
+    column_weights = np.bincount(h.indices, minlength=h.shape[1])
+    edges = int(row_weights.sum())
+    targets = np.maximum(1, -(-row_weights // PLANES))
+    return {"label": label, "rows": h.shape[0], "columns": h.shape[1], "row_weight": int(row_weights.max()),
+            "column_weight": int(column_weights.max()), "edges": edges,
+            "above": int(np.sum(compiled.row_segments > targets)), "groups": len(compiled.group_segments),
+            "padded": compiled.padding_groups, "shared": compiled.shared_groups, "l_it": compiled.l_it,
+            "l_cm": compiled.l_cm, "bound": math.ceil(edges / (SLOTS * build.lanes)),
+            "fits": compiled.l_it <= build.iter_addresses
+            and compiled.l_it + compiled.l_cm <= build.total_addresses, "seconds": seconds}
+
+
+def random_lengths(build_name, code_name, seeds, seed_prefix="weight_limit"):
+    """Random codes at the row and column weight limits, one window without measurement columns."""
     build = BUILDS[build_name]
     rows = []
     for index in range(seeds):
@@ -575,33 +909,57 @@ def compiled_lengths(build_name, code_name, seeds, seed_prefix="weight_limit"):
         window = noise.build_window(code.hz, code.lz, 1, 1, 0.01, 0.01, measurement=False)
         start = time.time()
         compiled = compile_window(build, window, seed_name, enforce_limits=False, attempts=1)
-        weights = np.asarray(code.hz.sum(axis=1)).reshape(-1)
-        ideal = np.ceil(weights / SLOTS).astype(int)
-        groups = len(compiled.group_segments)
-        rows.append({"seed": seed_name, "rows": window.rows, "columns": window.columns,
-                     "wired": int(np.sum(compiled.row_segments > ideal)),
-                     "groups": groups, "group_bound": math.ceil(window.rows / build.lanes),
-                     "l_it": compiled.l_it, "bound": math.ceil(window.rows / build.lanes) * int(ideal.max()),
-                     "fits": compiled.l_it <= build.iter_addresses, "padded_groups": compiled.padding_groups,
-                     "seconds": time.time() - start})
+        rows.append(length_row(build, "%s/%s" % (code_name, seed_name), window, compiled, time.time() - start))
     return rows
 
 
+def case_lengths(build_name):
+    """Every distinct table that the top-level cases of a build compile, named by its first case."""
+    from dv.model import cases
+    build = BUILDS[build_name]
+    rows, seen = [], set()
+    for name, definition in cases.definitions().items():
+        if definition.get("build", "small") != build_name:
+            continue
+        for label, window, seed_name, options in cases.case_tables(name, definition):
+            key = (seed_name, window.rows, window.columns)
+            if key in seen:
+                continue
+            seen.add(key)
+            start = time.time()
+            compiled = compile_window(build, window, seed_name, enforce_limits=False, **options)
+            rows.append(length_row(build, label, window, compiled, time.time() - start))
+    return rows
+
+
+def print_lengths(rows):
+    print("%-34s %5s %5s %4s %4s %6s %5s %6s %6s %6s %5s %5s %5s %4s %6s" % (
+        "table", "rows", "cols", "wr", "wc", "edges", "above", "groups", "padded", "shared", "L_IT", "bound",
+        "L_CM", "fits", "time"))
+    for row in rows:
+        print("%-34s %5d %5d %4d %4d %6d %5d %6d %6d %6d %5d %5d %5d %4s %5.1fs" % (
+            row["label"], row["rows"], row["columns"], row["row_weight"], row["column_weight"], row["edges"],
+            row["above"], row["groups"], row["padded"], row["shared"], row["l_it"], row["bound"], row["l_cm"],
+            "yes" if row["fits"] else "no", row["seconds"]))
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Compile-length report")
+    parser = argparse.ArgumentParser(description="Compiled table lengths")
     parser.add_argument("--build", default="small", choices=sorted(BUILDS))
-    parser.add_argument("--code", default=None)
+    parser.add_argument("--code", default=None, help="random code at the weight limits")
     parser.add_argument("--seeds", type=int, default=3)
+    parser.add_argument("--no-cases", action="store_true", help="skip the tables of the top-level cases")
     args = parser.parse_args()
+    build = BUILDS[args.build]
     code = args.code or ("sparse_192x512_w32" if args.build == "small" else "sparse_768x2048_w32")
-    print("build %s, code %s, iteration section limit %d" % (args.build, code, BUILDS[args.build].iter_addresses))
-    print("%-16s %5s %5s %12s %7s %6s %5s %6s %6s %5s" % ("seed", "rows", "cols", "rows>ceil/8", "groups", "bound",
-                                                         "L_IT", "bound", "padded", "fits"))
-    for row in compiled_lengths(args.build, code, args.seeds):
-        print("%-16s %5d %5d %12d %7d %6d %5d %6d %6d %5s" % (
-            row["seed"], row["rows"], row["columns"], row["wired"], row["groups"], row["group_bound"], row["l_it"],
-            row["bound"], row["padded_groups"], "yes" if row["fits"] else "no"))
+    print("build %s, iteration section limit %d, total limit %d, %d lanes" % (
+        args.build, build.iter_addresses, build.total_addresses, build.lanes))
+    rows = random_lengths(args.build, code, args.seeds)
+    if not args.no_cases:
+        rows += case_lengths(args.build)
+    print_lengths(rows)
+    return 0 if all(row["fits"] for row in rows) else 1
 
 
 if __name__ == "__main__":
-    main()
+    raise SystemExit(main())

@@ -425,6 +425,142 @@ def framing_errors():
 
 
 # ============================================================================
+# Table compiler
+# ============================================================================
+
+
+def image_rules(build, words):
+    """Breaks of the segment-section rules, read from the image words alone."""
+    problems = []
+    l_it, l_cm = words[2] & 0x1FF, (words[2] >> 16) & 0x1FF
+
+    def segment(address, lane):
+        base = lbp.HEADER_WORDS + address * build.segment_words + 1 + 2 * lane
+        return words[base] | words[base + 1] << 64
+
+    def group_rules(start, end):
+        for lane in range(build.lanes):
+            heads = {(segment(a, lane) >> 111) & 1 for a in range(start, end + 1)}
+            checks = {(segment(a, lane) >> 96) & 0x3FF for a in range(start, end + 1)}
+            slots = [(segment(a, lane) >> (12 * p)) & 0xFFF for a in range(start, end + 1) for p in range(8)]
+            valid = [(index % 8, slot & 0x7FF) for index, slot in enumerate(slots) if slot >> 11]
+            if len(heads) != 1 or (heads == {1} and len(checks) != 1):
+                problems.append("lane %d of the group at %d changes ROW_VALID or CHECK" % (lane, start))
+            if heads == {0} and valid:
+                problems.append("lane %d of the group at %d has slots without a row" % (lane, start))
+            if len(valid) != len(set(valid)):
+                problems.append("a row of the group at %d lists a variable twice" % start)
+        for address in range(start, end + 1):
+            for p in range(8):
+                banks = [(segment(address, lane) >> (12 * p + 4)) & (build.banks - 1) for lane in range(build.lanes)
+                         if (segment(address, lane) >> (12 * p + 11)) & 1]
+                if len(banks) != len(set(banks)):
+                    problems.append("address %d breaks the bank rule on plane %d" % (address, p))
+
+    for first, last in ((0, l_it), (l_it, l_it + l_cm)):
+        start = None
+        for address in range(first, last):
+            descriptor = words[lbp.HEADER_WORDS + address * build.segment_words] & 7
+            if descriptor & lbp.DESC_FIRST:
+                if start is not None:
+                    problems.append("the group at %d has no GROUP_LAST" % start)
+                start = address
+            elif start is None:
+                problems.append("address %d lies outside a group" % address)
+                continue
+            if descriptor & lbp.DESC_LAST:
+                if not 1 <= address - start + 1 <= 32:
+                    problems.append("the group at %d is %d addresses long" % (start, address - start + 1))
+                group_rules(start, address)
+                start = None
+        if start is not None:
+            problems.append("the section ending at %d ends inside a group" % last)
+    if not words[lbp.HEADER_WORDS + (l_it - 1) * build.segment_words] & lbp.DESC_LAYER:
+        problems.append("the iteration section does not end with LAYER_LAST")
+    return problems
+
+
+def round_pairs(window, lanes):
+    """Groups of detector j in rounds r and r + 1, which share j's measurement column."""
+    groups = []
+    for first in range(0, window.w, 2):
+        for start in range(0, window.r_d, lanes // 2):
+            groups.append([r * window.r_d + j for j in range(start, start + lanes // 2) for r in (first, first + 1)])
+    return groups
+
+
+def matrix_rows(context, compiled):
+    inverse = compiled.inverse()
+    rows = context.iteration
+    return sorted((int(rows.check[r]), tuple(sorted(inverse[rows.edges[r][rows.mask[r]]].tolist())))
+                  for r in range(rows.count))
+
+
+@test
+def compiled_tables_follow_segment_rules():
+    for fixture in (bb72_window, hgp_window):
+        code, window, compiled, context = fixture()
+        problems = image_rules(SMALL, compiled.words)
+        check(not problems, "%s: %s" % (fixture.__name__, problems[:3]))
+    code, window, compiled, context = bb72_window()
+    bad = compiler.compile_window(SMALL, window, "selftest_bb72", inject_conflict=True, attempts=1, plane_budget=5000)
+    check(any("bank rule" in problem for problem in image_rules(SMALL, bad.words)), "rules miss an injected conflict")
+
+    # Broken descriptors and row flags
+    words = list(compiled.words)
+    last = next(a for a in range(compiled.l_it) if words[lbp.HEADER_WORDS + a * SMALL.segment_words] & lbp.DESC_LAST)
+    words[lbp.HEADER_WORDS + last * SMALL.segment_words] &= ~lbp.DESC_LAST
+    check(any("GROUP_LAST" in problem for problem in image_rules(SMALL, words)), "rules miss a lost GROUP_LAST")
+    words = list(compiled.words)
+    words[lbp.HEADER_WORDS + 2] &= ~(1 << 47)
+    check(any("ROW_VALID" in problem or "without a row" in problem for problem in image_rules(SMALL, words)),
+          "rules miss a cleared ROW_VALID")
+
+
+@test
+def weight_limit_code_fits_the_small_build():
+    code = codes.named_code("sparse_192x512_w32", "selftest_limit")
+    window = noise.build_window(code.hz, code.lz, 1, 1, 0.01, 0.01, measurement=False)
+    compiled = compiler.compile_window(SMALL, window, "selftest_limit", attempts=1)
+    context = parse_image(SMALL, compiled.words).context
+    edges = int(code.hz.sum())
+    check(edges == SMALL.edges and compiled.l_it <= SMALL.iter_addresses,
+          "%d edges need %d addresses" % (edges, compiled.l_it))
+    check(max(compiled.group_segments) > 4 and compiled.shared_groups > 0, "no long or sharing group")
+    check(not image_rules(SMALL, compiled.words), "segment rules broken")
+    dense = window.h.toarray()
+    expected = sorted((r, tuple(np.nonzero(dense[r])[0].tolist())) for r in range(window.rows))
+    check(matrix_rows(context, compiled) == expected, "rows differ from H after compile and parse")
+
+
+@test
+def shared_variable_groups_decode_alike():
+    code = codes.named_code("bb72")
+    window = noise.build_window(code.hz, code.lz, 4, 2, 0.004, 0.004)
+    paired = compiler.compile_window(SMALL, window, "selftest_pairs", groups=round_pairs(window, SMALL.lanes),
+                                     attempts=1, plane_budget=5000)
+    free = compiler.compile_window(SMALL, window, "selftest_free", attempts=1, plane_budget=5000)
+    check(paired.shared_groups == len(paired.group_segments), "a paired group shares no variable")
+    check(not image_rules(SMALL, paired.words), "segment rules broken with shared variables")
+    contexts = [parse_image(SMALL, compiled.words).context for compiled in (paired, free)]
+    check(matrix_rows(contexts[0], paired) == matrix_rows(contexts[1], free), "the two tables hold different rows")
+    rng = np.random.default_rng(9)
+
+    # Strengths follow physical IDs, so one fixed strength keeps both layouts alike
+    settings = Settings(legs=2, caps=[6, 6] + [16] * 14, g_min=64, g_max=64)
+    for trial in range(4):
+        sample = noise.sample_job(code.hz, code.lz, window, 3, 0.006, 0.006, rng)
+        beats = job_beats(sample.rounds, window.r_d)
+        records = []
+        for compiled, context in zip((paired, free), contexts):
+            outcome = Model(SMALL).run([Job(1, 3, trial, True, settings, context)], beats)[0]
+            inverse = compiled.inverse()
+            records.append([(r.flips, r.weight, r.unsat, r.legs, r.iterations,
+                             sorted(inverse[np.nonzero(r.solution)[0]].tolist())) for r in outcome.records])
+        check(records[0] == records[1], "trial %d decodes differently on the two layouts" % trial)
+
+
+# ============================================================================
 # GF(2) checks and the float model
 # ============================================================================
 
