@@ -48,6 +48,7 @@ module tb_emem_vpu;
   string                                phase = "reset";
 
   logic                                 host_cfg_flooding = 1'b1;
+  bit                                   layered_order = 1'b0;
   logic                                 sch_stall = '0;
   logic                                 sch_valid_dec = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_dec = '0;
@@ -318,7 +319,7 @@ module tb_emem_vpu;
     ctl[LBP_CTL_GRP_LAST] = grp_last;
     ctl[LBP_CTL_PASS_LAST] = pass_last;
     ctl[LBP_CTL_LAYER_END] = layer_end;
-    ctl[LBP_CTL_FLOODING] = 1'b1;
+    ctl[LBP_CTL_FLOODING] = !layered_order;
     return ctl;
   endfunction
 
@@ -334,6 +335,14 @@ module tb_emem_vpu;
   int prior_m[LBP_VARS];
   int msg_m[LBP_ITER_ADDRS][SLOTS];
   bit msg_known[LBP_ITER_ADDRS];
+
+  // Iteration tags, snapshots and interlock terms
+  int tag_m[LBP_VARS];
+  bit snap_m[LBP_VARS];
+  bit snap_known[LBP_VARS];
+  bit pending_m[LBP_VARS];
+  int tag_q_m = 0;
+  bit pass_open_m = 1'b0;
 
   // Code table
   bit tab_valid[LBP_SEG_ADDRS][SLOTS];
@@ -445,6 +454,8 @@ module tb_emem_vpu;
   int cov_reset_busy = 0;
   int cov_bit_mode[4];
   int cov_post_sat = 0;
+  int cov_hazard_set = 0;
+  int cov_hazard_clear = 0;
   int last_popped_group = -1;
   int last_popped_size = 0;
 
@@ -641,9 +652,18 @@ module tb_emem_vpu;
   // Message store write of the segment at WB, then the model's D update
   task automatic model_write_back(input int id);
     int addr = seg_addr[id];
+    bit flooding = seg_ctl[id][LBP_CTL_FLOODING];
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      if (seg_pb_en[id][pb]) begin
+        int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
+        pending_m[v] = 1'b0;
+        // Layered order writes P' here, which the model does not form
+        if (!flooding) post_known[v] = 1'b0;
+      end
+    end
     for (int index = 0; index < SLOTS; index++) begin
       msg_m[addr][index] = seg_r_new[id][index];
-      if (seg_slot_valid[id][index]) begin
+      if (seg_slot_valid[id][index] && flooding) begin
         int v = var_id(index % LBP_SLOTS, seg_slot_bank[id][index], seg_slot_entry[id][index]);
         sum_m[v] += seg_r_new[id][index] - seg_r[id][index];
         if (sum_m[v] > 4095 || sum_m[v] < -4096) begin
@@ -662,7 +682,9 @@ module tb_emem_vpu;
     int mode = seg_mode(id);
     int addr = seg_addr[id];
     bit first_it = seg_ctl[id][LBP_CTL_FIRST_IT];
+    bit flooding = seg_ctl[id][LBP_CTL_FLOODING];
     bit nonzero = 1'b0;
+    int tag_now = pass_open_m ? tag_q_m : (tag_q_m == 3 ? 1 : tag_q_m + 1);
     for (int index = 0; index < SLOTS; index++) begin
       int plane = index % LBP_SLOTS;
       int v = var_id(plane, seg_slot_bank[id][index], seg_slot_entry[id][index]);
@@ -681,8 +703,13 @@ module tb_emem_vpu;
       seg_post_known[id][index] = post_known[v] && seg_slot_clean[id][index];
       case (mode)
         MODE_ITER: begin
-          seg_bit[id][index] = post_m[v] < 0;
-          seg_bit_known[id][index] = post_known[v];
+          if (flooding || tag_m[v] != tag_now) begin
+            seg_bit[id][index] = post_m[v] < 0;
+            seg_bit_known[id][index] = post_known[v];
+          end else begin
+            seg_bit[id][index] = snap_m[v];
+            seg_bit_known[id][index] = snap_known[v];
+          end
         end
         MODE_EVAL: begin
           seg_bit[id][index] = sol_m[!sel_m][v];
@@ -696,6 +723,21 @@ module tb_emem_vpu;
       seg_bit_known[id][index] &= seg_slot_clean[id][index] && seg_slot_valid[id][index];
       if (seg_slot_valid[id][index] && (post_m[v] == LBP_POST_MAX || post_m[v] == -LBP_POST_MAX))
         cov_post_sat++;
+    end
+    if (mode == MODE_ITER) begin
+      tag_q_m = tag_now;
+      pass_open_m = !seg_ctl[id][LBP_CTL_PASS_LAST];
+      for (int pb = 0; pb < PBANKS; pb++) begin
+        if (seg_pb_en[id][pb]) begin
+          int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
+          if (tag_m[v] != tag_now) begin
+            tag_m[v] = tag_now;
+            snap_m[v] = post_m[v] < 0;
+            snap_known[v] = post_known[v];
+          end
+          if (!flooding) pending_m[v] = 1'b1;
+        end
+      end
     end
     if (nonzero) cov_masked++;
     cov_bit_mode[mode]++;
@@ -776,8 +818,27 @@ module tb_emem_vpu;
     if (emem_conflict === 1'b1) cov_conflict_seen++;
     check_read_routing("PC", st_pc, emem_bank_rd_en_pc, emem_bank_rd_entry_pc);
     check_read_routing("HZ", st_hz, emem_bank_rd_en_hz, emem_bank_rd_entry_hz);
-    if (vpu_hazard_hz !== '0) begin
+    if (host_cfg_flooding && vpu_hazard_hz !== '0) begin
       fail("interlock terms in flooding order", "0", $sformatf("%b", vpu_hazard_hz));
+    end
+    if (!host_cfg_flooding) begin
+      // A plane term is set when the group at HZ reads a variable whose
+      // write has not reached WB
+      logic [LBP_PLANES-1:0] want_hazard = '0;
+      if (st_hz >= 0) begin
+        for (int pb = 0; pb < PBANKS; pb++) begin
+          if (seg_pb_en[st_hz][pb] && pending_m[pb*LBP_ENTRIES+seg_pb_entry[st_hz][pb]]) begin
+            want_hazard[pb/LBP_BANKS] = 1'b1;
+          end
+        end
+      end
+      if (vpu_hazard_hz !== want_hazard) begin
+        fail($sformatf("interlock terms in layered order, address %0d",
+                       st_hz >= 0 ? seg_addr[st_hz] : -1), $sformatf("%b", want_hazard),
+             $sformatf("%b", vpu_hazard_hz));
+      end
+      if (want_hazard != '0) cov_hazard_set++;
+      else if (st_hz >= 0) cov_hazard_clear++;
     end
 
     // WB before the HZ read of the same cycle
@@ -852,6 +913,10 @@ module tb_emem_vpu;
     sw0_prior = '0;
     sw0_cand = '0;
     sw0_cand_known = '0;
+    if (op == OP_INIT) begin
+      tag_q_m = 0;
+      pass_open_m = 1'b0;
+    end
     case (op)
       OP_INIT, OP_LEG_END: begin
         for (int position = 0; position < POSITIONS; position++) begin
@@ -864,6 +929,10 @@ module tb_emem_vpu;
           if (op == OP_INIT) begin
             post_m[v] = lambda;
             post_known[v] = 1'b1;
+            tag_m[v] = 0;
+            snap_m[v] = 1'b0;
+            snap_known[v] = 1'b1;
+            pending_m[v] = 1'b0;
           end else if (mix) begin
             int g = int'($signed(gamma[position*LBP_GAMMA_W+:LBP_GAMMA_W]));
             post_m[v] = sat_post(lambda + round_shift7(g * (post_m[v] - lambda)));
@@ -1090,6 +1159,12 @@ module tb_emem_vpu;
     foreach (post_known[v]) post_known[v] = 1'b0;
     foreach (sol_known[array, v]) sol_known[array][v] = 1'b0;
     foreach (msg_known[addr]) msg_known[addr] = 1'b0;
+    foreach (tag_m[v]) tag_m[v] = 0;
+    foreach (snap_m[v]) snap_m[v] = 1'b0;
+    foreach (snap_known[v]) snap_known[v] = 1'b1;
+    foreach (pending_m[v]) pending_m[v] = 1'b0;
+    tag_q_m = 0;
+    pass_open_m = 1'b0;
     last_popped_group = -1;
     last_popped_size = 0;
 
@@ -1200,6 +1275,18 @@ module tb_emem_vpu;
         fail($sformatf("flooding sum D %s, variable %0d", when, v), $sformatf("%0d", sum_m[v]),
              $sformatf("%0d", seen_sum));
       end
+      if (peek_tag[v*2+:2] !== 2'(tag_m[v])) begin
+        fail($sformatf("iteration tag %s, variable %0d", when, v), $sformatf("%0d", tag_m[v]),
+             $sformatf("%0d", peek_tag[v*2+:2]));
+      end
+      if (snap_known[v] && peek_snap[v] !== snap_m[v]) begin
+        fail($sformatf("snapshot %s, variable %0d", when, v), $sformatf("%0d", snap_m[v]),
+             $sformatf("%b", peek_snap[v]));
+      end
+      if (peek_pending[v] !== pending_m[v]) begin
+        fail($sformatf("pending bit %s, variable %0d", when, v), $sformatf("%0d", pending_m[v]),
+             $sformatf("%b", peek_pending[v]));
+      end
     end
   endtask
 
@@ -1259,11 +1346,16 @@ module tb_emem_vpu;
     end
     if (cov_reset_busy == 0) fail("reset under traffic", "busy at reset", "idle");
     if (cov_post_sat == 0) fail("saturated posteriors read", "at least one", "none");
+    if (cov_hazard_set == 0 || cov_hazard_clear == 0) begin
+      fail("interlock terms in layered order", "set and clear at HZ",
+           $sformatf("%0d set, %0d clear", cov_hazard_set, cov_hazard_clear));
+    end
     $display("coverage: same-cycle %0d, masked %0d, conflicts %0d/%0d, holds %0d, wrap %0d",
              cov_same_cycle, cov_masked, cov_conflict_seen, cov_conflict_abort, cov_stall,
              cov_wrap_overlap);
     $display("coverage: saturated reads %0d, OUT gaps %0d, flips %0d, cycles %0d", cov_post_sat,
              cov_out_gap, cov_flip, cycle);
+    $display("coverage: layered interlock set %0d, clear %0d", cov_hazard_set, cov_hazard_clear);
   endtask
 
   // ==========================================================================
@@ -1284,6 +1376,7 @@ module tb_emem_vpu;
   localparam int CMD_PRIORS = 10;
   localparam int CMD_INIT_CLEAR = 11;
   localparam int CMD_RESET = 12;
+  localparam int CMD_ORDER = 13;
 
   localparam int KNOB_STALL = 0;
   localparam int KNOB_OUT_GAP = 1;
@@ -1505,6 +1598,25 @@ module tb_emem_vpu;
     cmd(CMD_PASS, MODE_EVAL, 0, 0);
     cmd(CMD_PASS, MODE_OUTPUT, 0, 0);
     cmd(CMD_WAIT);
+
+    // Layered order: interlock terms, tags and snapshots over three passes
+    // with holds, then back to flooding
+    cmd(CMD_PHASE, 0, 0, 0, "layered interlock");
+    cmd(CMD_ORDER, 1);
+    table_cmd('{1, 2, 1, 1, 3, 1, 2, 1}, 0, 100, 2);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_KNOB, KNOB_STALL, 20);
+    cmd(CMD_PASS, MODE_ITER, 1, 0);
+    cmd(CMD_PASS, MODE_ITER, 0, 0);
+    cmd(CMD_PASS, MODE_ITER, 0, 10);
+    cmd(CMD_WAIT);
+    cmd(CMD_CHECK, 0, 0, 0, "after layered passes");
+    cmd(CMD_PASS, MODE_EVAL, 0, 0);
+    cmd(CMD_WAIT);
+    cmd(CMD_KNOB, KNOB_STALL, 0);
+    cmd(CMD_ORDER, 0);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_INIT_CLEAR);
   endfunction
 
   // ==========================================================================
@@ -1574,6 +1686,10 @@ module tb_emem_vpu;
         CMD_PRIORS: new_priors();
         CMD_INIT_CLEAR: check_init_clear();
         CMD_RESET: pulse_reset(a);
+        CMD_ORDER: begin
+          layered_order = a != 0;
+          host_cfg_flooding = a == 0;
+        end
         default: fail($sformatf("command %0d", code), "a known command", "unknown");
       endcase
     end
