@@ -540,49 +540,49 @@ The registers are 32 bits wide and listed in the following table. Access
 types are RO (read only), RW, W1C (write 1 to clear) and WO (write only,
 reads as zero).
 
-========  ============  ======  ======================================================
-Offset    Name          Access  Fields
-========  ============  ======  ======================================================
-0x000     ID            RO      0x4C425044
-0x004     BUILD         RO      [7:0] LANES, [15:8] VARS / 64, [23:16] CHECKS / 64,
-                                [31:24] revision 1
-0x008     CTRL          WO      [0] LOAD, [1] SWAP, [2] PUSH
-0x00C     STATUS        RO      [0] JOB_ACTIVE, [1] LOAD_BUSY, [2] SHADOW_VALID,
-                                [3] ACTIVE_VALID, [4] SWAP_PENDING, [7:5] QUEUE_COUNT
-0x010     IRQ_STATUS    W1C     [0] JOB_DONE, [1] JOB_ERROR, [2] LOAD_DONE,
-                                [3] LOAD_ERROR, [4] SWAP_DONE
-0x014     IRQ_ENABLE    RW      Same bits as IRQ_STATUS, reset 0
-0x018     ERR_STATUS    W1C     [0] CONFLICT, [1] WATCHDOG, [2] FRAMING,
-                                [3] QUEUE_FULL, [4] BAD_DESCRIPTOR, [5] HEADER,
-                                [6] PRIOR, [7] CRC, [8] RRESP, [9] SWAP_REJECTED,
-                                [10] LOAD_REJECTED
-0x01C     ERR_FIRST     RO      [3:0] bit index plus one of the first error
-0x020     LOAD_ADDR     RW      [31:3] image byte address, [2:0] read as zero
-0x024     LOAD_WORDS    RW      [19:0] image length in words
-0x030     DEC_NORM      RW      [4:0] A (reset 12), [11:8] B (reset 0)
-0x034     DEC_MODE      RW      [0] ORDER (0 layered, 1 flooding, reset 1),
-                                [11:8] LEGS - 1 (reset 0), [20:16] SOL_TARGET (reset 1)
-0x038     DEC_GAMMA     RW      [7:0] G_MIN, [15:8] G_MAX (signed, reset 0)
-0x040     DEC_CAP0      RW      [8i+7:8i] CAP[i], i = 0..3 (reset 16 each)
-0x044     DEC_CAP1      RW      CAP[4..7]
-0x048     DEC_CAP2      RW      CAP[8..11]
-0x04C     DEC_CAP3      RW      CAP[12..15]
-0x050     JOB_ID        RW      [15:0] job ID of the staged descriptor
-0x054     JOB_WINDOWS   RW      [15:0] window count N_w
-0x058     JOB_SEED      RW      [31:0] LFSR seed
-0x05C     JOB_FLAGS     RW      [0] DUMP
-0x080     STAT_JOB      RO      [15:0] job ID of the last ended job
-0x084     STAT_WINDOWS  RO      Records emitted
-0x088     STAT_ITERS    RO      Iterations over all windows
-0x08C     STAT_LEGS     RO      Legs over all windows
-0x090     STAT_SAT      RO      Converged windows
-0x094     STAT_FAIL     RO      Failed windows
-0x098     STAT_LATENCY  RO      Largest window latency in cycles
-0x09C     STAT_HOLDS    RO      Interlock hold cycles
-0x0A0     STAT_IN_STALL RO      Cycles with s_syn_tvalid high and s_syn_tready low
-0x0A4     STAT_OUT_STALL RO     Cycles with m_res_tvalid high and m_res_tready low
-0x0B0     BACKLOG       RO      [6:0] beats waiting in the syndrome ring (live)
-========  ============  ======  ======================================================
+========  ==============  ======  ======================================================
+Offset    Name            Access  Fields
+========  ==============  ======  ======================================================
+0x000     ID              RO      0x4C425044
+0x004     BUILD           RO      [7:0] LANES, [15:8] VARS / 64, [23:16] CHECKS / 64,
+                                  [31:24] revision 1
+0x008     CTRL            WO      [0] LOAD, [1] SWAP, [2] PUSH
+0x00C     STATUS          RO      [0] JOB_ACTIVE, [1] LOAD_BUSY, [2] SHADOW_VALID,
+                                  [3] ACTIVE_VALID, [4] SWAP_PENDING, [7:5] QUEUE_COUNT
+0x010     IRQ_STATUS      W1C     [0] JOB_DONE, [1] JOB_ERROR, [2] LOAD_DONE,
+                                  [3] LOAD_ERROR, [4] SWAP_DONE
+0x014     IRQ_ENABLE      RW      Same bits as IRQ_STATUS, reset 0
+0x018     ERR_STATUS      W1C     [0] CONFLICT, [1] WATCHDOG, [2] FRAMING,
+                                  [3] QUEUE_FULL, [4] BAD_DESCRIPTOR, [5] HEADER,
+                                  [6] PRIOR, [7] CRC, [8] RRESP, [9] SWAP_REJECTED,
+                                  [10] LOAD_REJECTED
+0x01C     ERR_FIRST       RO      [3:0] bit index plus one of the first error
+0x020     LOAD_ADDR       RW      [31:3] image byte address, [2:0] read as zero
+0x024     LOAD_WORDS      RW      [19:0] image length in words
+0x030     DEC_NORM        RW      [4:0] A (reset 12), [11:8] B (reset 0)
+0x034     DEC_MODE        RW      [0] ORDER (0 layered, 1 flooding, reset 1),
+                                  [11:8] LEGS - 1 (reset 0), [20:16] SOL_TARGET (reset 1)
+0x038     DEC_GAMMA       RW      [7:0] G_MIN, [15:8] G_MAX (signed, reset 0)
+0x040     DEC_CAP0        RW      [8i+7:8i] CAP[i], i = 0..3 (reset 16 each)
+0x044     DEC_CAP1        RW      CAP[4..7]
+0x048     DEC_CAP2        RW      CAP[8..11]
+0x04C     DEC_CAP3        RW      CAP[12..15]
+0x050     JOB_ID          RW      [15:0] job ID of the staged descriptor
+0x054     JOB_WINDOWS     RW      [15:0] window count N_w
+0x058     JOB_SEED        RW      [31:0] LFSR seed
+0x05C     JOB_FLAGS       RW      [0] DUMP
+0x080     STAT_JOB        RO      [15:0] job ID of the last ended job
+0x084     STAT_WINDOWS    RO      Records emitted
+0x088     STAT_ITERS      RO      Iterations over all windows
+0x08C     STAT_LEGS       RO      Legs over all windows
+0x090     STAT_SAT        RO      Converged windows
+0x094     STAT_FAIL       RO      Failed windows
+0x098     STAT_LATENCY    RO      Largest window latency in cycles
+0x09C     STAT_HOLDS      RO      Interlock hold cycles
+0x0A0     STAT_IN_STALL   RO      Cycles with s_syn_tvalid high and s_syn_tready low
+0x0A4     STAT_OUT_STALL  RO      Cycles with m_res_tvalid high and m_res_tready low
+0x0B0     BACKLOG         RO      [6:0] beats waiting in the syndrome ring (live)
+========  ==============  ======  ======================================================
 
 Registers reset to zero unless the table says otherwise. SOL_TARGET values
 of 0 count as 1 and values above 16 count as 16.
@@ -592,8 +592,9 @@ of 0 count as 1 and values above 16 count as 16.
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. A cause
 sets its IRQ_STATUS bit in the cycle it occurs. JOB_DONE is raised when any
-job ends, and JOB_ERROR as well when the job ended with an error. A W1C write that meets a
-new event of the same bit in the same cycle leaves the bit set. ERR_STATUS
+job ends, and JOB_ERROR as well when the job ended with an error. A W1C
+write that meets a new event of the same bit in the same cycle leaves the
+bit set. ERR_STATUS
 bits are sticky and cleared only by writing 1. ERR_FIRST holds the code of
 the first error raised while ERR_STATUS was all zero, and returns to zero
 in the cycle a write leaves ERR_STATUS all zero. Two errors raised in the

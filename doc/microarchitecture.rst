@@ -44,22 +44,22 @@ wrappers, the reset synchronizer, a FIFO and a register slice.
 The stages are listed in the following table, with cycle numbers for a
 segment issued at TF in cycle 0 and never held.
 
-=====  ======  =====================================================================
-Stage  Cycle   Work
-=====  ======  =====================================================================
-TF     0       Segment table and descriptor read (``sch_ctx_rd_tf``, ``sch_addr_tf``)
-DEC    1       Segment words valid (``ctx_seg_dec``), bank routing, conflict check,
-               syndrome-bit lookup
-PC     2       Routing registered, conflict pulse, pending pre-check
-HZ     3       Hold decision, posterior bank read, message store read
-RX     4       Read crossbar, R from the store, bits for parity, Q = P - R
-CN1    5       Q8 saturation, first min-tree levels
-CN2    6       Last tree level, merge into the lane's row state
-FN     row     Cycle after CN2 of the group's last segment: normalization, parity
-OUT    >= FN+1 R', P' or D delta for one segment, in read order
-WX     OUT+1   Write crossbar
-WB     OUT+2   Posterior bank write (D in flooding), message store write
-=====  ======  =====================================================================
+=====  ========  =====================================================================
+Stage  Cycle     Work
+=====  ========  =====================================================================
+TF     0         Segment table and descriptor read (``sch_ctx_rd_tf``, ``sch_addr_tf``)
+DEC    1         Segment words valid (``ctx_seg_dec``), bank routing, conflict check,
+                 syndrome-bit lookup
+PC     2         Routing registered, conflict pulse, pending pre-check
+HZ     3         Hold decision, posterior bank read, message store read
+RX     4         Read crossbar, R from the store, bits for parity, Q = P - R
+CN1    5         Q8 saturation, first min-tree levels
+CN2    6         Last tree level, merge into the lane's row state
+FN     row       Cycle after CN2 of the group's last segment: normalization, parity
+OUT    >= FN+1   R', P' or D delta for one segment, in read order
+WX     OUT+1     Write crossbar
+WB     OUT+2     Posterior bank write (D in flooding), message store write
+=====  ========  =====================================================================
 
 2.2 Control from the scheduler
 ------------------------------
@@ -117,7 +117,8 @@ emem_slot_valid_rx, _bank_rx   RX      Slot valid and bank of every slot
 emem_r_rx                      RX      Stored R of every slot, zero when FIRST_IT
 vpu_bit_rx                     RX      Snapshot (ITER), candidate (EVAL) or best (OUTPUT) bit
 chk_syn_bit_rx                 RX      Syndrome bit of each lane's row
-vpu_q8_cn1                     CN1     sat8(Q) of every slot
+vpu_q8_cn1                     CN1     sat8(Q) of every slot, defined only while
+                                       sch_valid_cn1 is high
 cnp_r_out                      OUT     R' of every slot of the popped segment
 emem_bank_wr_en/lane/entry_wx  WX      Write routing of the segment in WX
 =============================  ======  =========================================================
