@@ -199,7 +199,7 @@ skipped):
 
 * The sign of q is 1 when q < 0. The row parity is s_c XOR the signs of all
   q_i.
-* min1 and min2 start at 127 and the min1 index at none. Each |q_i| in edge
+* min1 and min2 start at 127 and the min1 index at none. Each magnitude abs(q_i) in edge
   order replaces min1 (moving the old min1 to min2) when it is strictly
   smaller than min1, and otherwise replaces min2 when it is strictly
   smaller than min2. Equal minima therefore keep the earlier edge as min1

@@ -40,6 +40,7 @@ module lbp_sched_checker #(
     input logic              sch_pass_done,
     input logic              sch_pass_abort,
     input logic [CODE_W-1:0] sch_abort_code,
+    input logic              sch_hold_cycle,
     input logic              sch_aborting
 );
 
@@ -305,5 +306,30 @@ module lbp_sched_checker #(
       in_flight.size() + int'(sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER) +
       int'(sch_valid_hz && sch_ctl_hz[1:0] == MODE_ITER) <= FLIGHT_DEPTH)
   else $error("more than %0d segments between HZ and WB", FLIGHT_DEPTH);
+
+  // --------------------------------------------------------------------------
+  // Hold statistics and reset values
+  // --------------------------------------------------------------------------
+  // The pulse trails the stall by one cycle. In the first cycle after reset
+  // the past stall is the one sampled in reset, which is low.
+  a_hold_cycle_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_hold_cycle == $past(sch_stall))
+  else $error("hold statistics pulse does not follow the stall");
+
+  // The flops are only known to be reset from the second sampled edge in
+  // reset, because the simulation starts with the reset already low.
+  int unsigned reset_edges;
+
+  always_ff @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+  end
+
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n && reset_edges != 0 |->
+      !sch_busy && !sch_pass_start && !sch_valid_dec && !sch_valid_pc && !sch_valid_hz &&
+      !sch_valid_rx && !sch_valid_fn && !sch_valid_out && !sch_valid_wx && !sch_valid_wb &&
+      !sch_hold_cycle && !sch_stall && sch_ctl_wb == '0 && sch_addr_wb == '0 &&
+      sch_addr_hz == '0)
+  else $error("scheduler output away from its reset value during reset");
 
 endmodule

@@ -421,6 +421,7 @@ module tb_engine_ctrl;
       .sch_pass_done (sch_pass_done),
       .sch_pass_abort(sch_pass_abort),
       .sch_abort_code(sch_abort_code),
+      .sch_hold_cycle(sch_hold_cycle),
       .sch_aborting  (pass_abort_q | fatal_now)
   );
 

@@ -74,11 +74,37 @@ installs the Python packages and runs `make lint elab test`.
 
 ## Measured results
 
-No target figure has been measured yet.
+The figures below are the requirements' targets and what has been measured
+against them so far. Each names the make target that measured it.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | 456 vs 451, 1,499 vs 1,499, 3,557 vs 3,527 at p = 0.010, 0.015, 0.020: met | `make accuracy` |
+| Throughput | one layered iteration in at most 128 cycles at large size | not measured (layered order not built) | none yet |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | not measured | none yet |
+
+The accuracy figures come from the bit-exact Python model of the decoder
+against the float64 model on identical instances. The RTL matches the
+bit-exact model on every top-level case of `make test`, but the 20,000
+instances themselves were not simulated in RTL.
 
 ## Known issues
 
-- The layered order is specified but not built. ORDER = 0 decodes in
-  flooding order.
-- The throughput, latency and accuracy targets are not measured yet.
-- The coverage, formal and place-and-route flows are not set up yet.
+- The layered order is specified but not built. DEC_MODE.ORDER is read
+  back as written and every job decodes in flooding order.
+- The throughput and latency targets are not measured, and synthesis,
+  timing, coverage, formal and place-and-route flows are not set up yet.
+- The watchdog error cannot be raised in flooding order, so no top-level
+  case covers it (the scheduler's unit test does).
+- A bank conflict inside the commit section ends the output pass early, but
+  the window is still reported as a normal record (the commit unit does not
+  see the abort).
+- STAT_LATENCY starts when the ingest reads a window's last beat from its
+  ring, which can be later than the acceptance of that beat on the port.
+- In a leg that reaches its cap, the evaluation pass runs after the update
+  sweep and before the leg-end sweep instead of beside it, adding about one
+  sweep (16 cycles small, 64 large) to the latency of such a leg.
+- The check-node array keeps its segment and row queues in flip-flops,
+  about 2,800 a lane (about 90,000 in the large build).
+- The large-build variant of the engine control unit test builds in about
+  16 minutes and is not run by `make test`.
