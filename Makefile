@@ -6,8 +6,8 @@ SHELL  := /bin/bash
 BUILDS := small large
 PYTHON ?= python3
 
-.PHONY: all lint test elab test-unit test-model test-top accuracy throughput \
-        latency mutants synth clean
+.PHONY: all lint test elab test-unit test-model test-top accuracy \
+        lengths mutants clean
 
 all: lint elab test
 
@@ -48,6 +48,10 @@ test-top:
 
 accuracy:
 	PYTHONPATH=. $(PYTHON) -m dv.model.accuracy --instances 20000
+
+lengths:
+	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build small
+	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build large
 
 mutants:
 	@bash dv/mutants/run_mutants.sh

@@ -178,6 +178,7 @@ bind lbp_sched lbp_sched_checker #(
     .vpu_hazard_hz (vpu_hazard_hz),
     .sch_ctx_rd_tf (sch_ctx_rd_tf),
     .sch_stall     (sch_stall),
+    .sch_hold_cycle(sch_hold_cycle),
     .sch_pass_start(sch_pass_start),
     .sch_valid_dec (sch_valid_dec),
     .sch_valid_pc  (sch_valid_pc),

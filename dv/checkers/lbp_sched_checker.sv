@@ -318,7 +318,7 @@ module lbp_sched_checker #(
 
   // The flops are only known to be reset from the second sampled edge in
   // reset, because the simulation starts with the reset already low.
-  int unsigned reset_edges;
+  int unsigned reset_edges = 0;
 
   always_ff @(posedge clk) begin
     reset_edges <= rst_n ? 0 : reset_edges + 1;

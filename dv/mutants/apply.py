@@ -5,6 +5,7 @@
 
 import csv
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -47,6 +48,37 @@ def prepare(out):
     return 0
 
 
+EQUIV_SCRIPT = """
+read_verilog -Irtl/include -Irtl/include/small {gold}
+hierarchy -top {module}
+rename {module} gold
+design -stash gold
+read_verilog -Irtl/include -Irtl/include/small {gate}
+hierarchy -top {module}
+rename {module} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+proc; opt_clean; memory -nomap; async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
+"""
+
+
+def prove_equivalent(out, row):
+    """Prove a surviving mutant's module equal to the original in Yosys."""
+    module = Path(row["file"]).stem
+    script = out / f"{row['id']}_equiv.ys"
+    script.write_text(EQUIV_SCRIPT.format(
+        gold=row["file"], gate=out / row["id"] / row["file"], module=module))
+    result = subprocess.run(["yosys", "-q", "-l", str(out / f"{row['id']}_equiv.log"),
+                             "-s", str(script)], cwd=ROOT, capture_output=True)
+    return result.returncode == 0
+
+
 def report(out):
     status = {}
     for line in (out / "status.txt").read_text().splitlines():
@@ -61,7 +93,12 @@ def report(out):
         print(f"{row['id']:5} {row['unit']:16} {row['kind']:8} {result:12} {row['test']}")
         if result == "killed":
             continue
-        if result == "survived" and row.get("waiver"):
+        if result == "survived" and row.get("waiver", "").startswith("Proved equivalent"):
+            result = "equivalent" if prove_equivalent(out, row) else "proof_failed"
+            print(f"{'':5} {'':16} {'':8} {result}")
+            if result == "equivalent":
+                continue
+        elif result == "survived" and row.get("waiver"):
             waived += 1
             continue
         if result != "line_gone":
