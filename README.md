@@ -67,10 +67,13 @@ with NumPy, SciPy and galois.
 make lint     # Verilator -Wall and slang on both builds
 make elab     # Yosys elaboration checks on both builds
 make test     # unit, model and top-level tests
+make mutants  # the 30 deliberate one-line test bugs of dv/mutants/mutants.csv
+make accuracy # fixed-point against float64 model, 20,000 jobs a rate
+make lengths  # compiled table lengths at the weight limits
 ```
 
 The test command used by continuous integration is `bash .ci/run`, which
-installs the Python packages and runs `make lint elab test`.
+installs the Python packages and runs `make lint elab test mutants`.
 
 ## Measured results
 
