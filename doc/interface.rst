@@ -230,26 +230,36 @@ update is skipped and the hard decisions of P are the leg's solution.
 ---------------------
 
 The iteration section is divided into layers by the LAYER_LAST descriptor
-bit. Layers are processed in table order. Every row of a layer reads the
-posteriors as they stand after all earlier layers, never seeing a write of
-its own layer. When the layer ends, every variable it touched takes
-P_v = sat12(P_v + S_v), where S_v is the exact sum of R'_cv - R_cv over the
-layer's edges of v. Within a layer, rows
-may share variables. Each variable's snapshot is its hard decision at the
-start of the iteration, and a row's parity for convergence is taken over
-snapshots. When every row of an iteration has snapshot parity 0, the
-snapshots are the leg's solution and the leg stops.
+bit. Layers are processed in table order, and the last layer of an
+iteration is followed by the first layer of the next one. Every row of a
+layer reads the posteriors as they stand after all earlier layers, never
+seeing a write of its own layer. For each edge it forms Q = P_v - R_cv and
+q = sat8(Q) and sends R'_cv by section 4.1, and R'_cv becomes the new R_cv.
+When the layer ends, every variable it touched takes P_v = sat12(P_v + S_v),
+where S_v is the exact sum of R'_cv - R_cv over the layer's edges of v.
+Within a layer, rows may share variables. As in flooding, R is 0 in the
+first iteration of every leg.
 
-The layered order is specified here and is not yet built (section 11).
+Each variable's snapshot is its hard decision at the start of the
+iteration, and a row's parity for convergence is the XOR of s_c and the
+snapshots of its variables. When every row of an iteration has snapshot
+parity 0, the iteration has converged and the snapshots are the leg's
+solution. A converged iteration still completes its layer updates, so the
+posteriors at the end of the leg include them.
+
+A table with a single layer decodes the same posteriors as the flooding
+order. It differs only at the end of a converged leg, where flooding skips
+the update of the converged iteration.
 
 4.4 Legs
 --------
 
-A window runs legs l = 0, 1, ... up to LEGS. Leg l runs iterations until it
+A window runs legs l = 0, 1, ... up to LEGS. Leg l runs iterations, in the order set by DEC_MODE.ORDER, until it
 converges or until it has run CAP[l] iterations (a cap of 0 counts as 1).
 The leg's candidate is:
 
-* on convergence, the converged decision (section 4.2), with an unsatisfied
+* on convergence, the converged decision (section 4.2 in flooding order,
+  the snapshots of section 4.3 in layered order), with an unsatisfied
   count of 0;
 * at the cap, the hard decisions of P after the last iteration's update,
   with the unsatisfied count of that decision over every row of the
@@ -262,8 +272,9 @@ candidate with an unsatisfied count of 0 is a satisfying solution.
 
 Leg 0 starts with P_v = lambda_v. When l + 1 < LEGS, leg l + 1 starts with
 the effective prior P_v = sat12(lambda_v + rnd(g_v x (M_v - lambda_v) / 128)),
-where M_v is P_v at the end of leg l (after its last update, or unchanged on
-convergence) and g_v is the memory strength drawn for v (section 4.6).
+where M_v is P_v at the end of leg l (after its last update; in flooding
+order a converged iteration leaves P unchanged, and in layered order it
+completes its layer updates) and g_v is the memory strength drawn for v (section 4.6).
 Messages restart from 0 in every leg.
 
 4.5 Selection
@@ -503,7 +514,7 @@ solution bits of physical IDs 64j .. 64j + 63, bit i for ID 64j + i.
 7.2 Counting
 ------------
 
-ITERATIONS counts flooding iterations run by every leg, including a
+ITERATIONS counts iterations run by every leg, in either order, including a
 converged one. The evaluation pass is not counted. LEGS counts legs run.
 SOLUTIONS counts legs whose candidate was satisfying.
 
@@ -516,11 +527,13 @@ The errors that end a job are listed in the following table.
 CODE   Error           Raised when
 =====  ==============  ======================================================
 1      Bank conflict   An issued segment address breaks the bank rule
-2      Watchdog        An interlock hold lasts longer than 64 cycles
+2      Watchdog        An interlock hold lasts longer than 128 cycles
 3      Framing         Section 2.2
 =====  ==============  ======================================================
 
-On a bank conflict or watchdog error, the segments already issued finish,
+A legal table never holds a read for more than 69 cycles, so the watchdog
+is raised only by a table outside the rules of section 5.4. On a bank
+conflict or watchdog error, the segments already issued finish,
 no later segment is issued, and the record of the window being decoded is
 an error record. On a framing error, windows whose syndrome was complete
 before the error are decoded and reported normally, and the window whose

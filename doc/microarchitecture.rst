@@ -182,3 +182,183 @@ The context store swaps only in a cycle where ``host_swap_req`` is high and
 both are low, and the leg controller never starts a window while
 ``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
 because the dump reads the array that the next capture would overwrite.
+
+5. Layered Order
+================
+
+5.1 Posterior entry state
+-------------------------
+
+In layered order every posterior entry keeps the state listed in the
+following table. Flooding uses P, D, the tag and the snapshot only.
+
+==========  ====  ===========================================================
+Field       Bits  Use
+==========  ====  ===========================================================
+P           12    Posterior after every closed layer
+D           13    Sum of R' - R written so far by the entry's last layer
+COUNT       4     Reads whose write-back has not landed
+OPEN        1     The entry was read in the layer now at HZ
+TAG         2     Iteration of the entry's last read
+SNAP        1     Hard decision at the start of that iteration
+==========  ====  ===========================================================
+
+The layer update P = sat12(P + S) of the Interface Specification, section
+4.3, is made lazily. D collects S while the layer's writes land, and the
+first read of the entry by a later layer folds it: the read returns
+sat12(P + D), writes that value back into P and clears D in the same
+cycle. Every later read of the same layer finds OPEN set and returns P,
+so it never sees a write of its own layer. A variable that no later layer
+reads keeps its sum in D until the fold sweep at the end of the leg.
+
+5.2 Read at HZ
+--------------
+
+A segment carries LAYER_START when it is the first address of a leg's
+run, or follows an address with LAYER_LAST. The first address of every
+iteration is therefore a layer start. In the cycle a LAYER_START segment
+passes HZ, every OPEN bit of the array is cleared, and the bits of the
+entries it reads are set. For each entry read by an ITER segment passing
+HZ in layered order:
+
+* the value is P when OPEN is set, and sat12(P + D) otherwise;
+* when OPEN is clear, P takes the value and D is cleared (the fold);
+* OPEN is set and COUNT is incremented;
+* when TAG differs from the current iteration tag, SNAP takes the sign of
+  the value and TAG the current tag.
+
+The bit sent to the checker is SNAP when TAG is current and the sign of
+the value otherwise. In flooding order the value is always P, no fold is
+made and COUNT and OPEN do not move.
+
+5.3 Write-back
+--------------
+
+The OUT queue carries R of every slot in both orders, and OUT forms
+R' - R. At WB the entry adds it to D, and in layered order decrements
+COUNT. P is never written at WB. A read and a write of one entry in the
+same cycle can only belong to the same layer, because the interlock holds
+a read while an earlier layer's write is pending, so the fold and the
+add never meet.
+
+The message store needs no check of its own. A segment of iteration i + 1
+reads the same variables as the same address in iteration i, and the
+iteration wrap is a layer boundary, so the posterior interlock holds the
+read until that address has been written. An invalid slot has no variable,
+but its R is never used.
+
+5.4 Interlock
+-------------
+
+A read waits while an entry it reads has a write pending from an earlier
+layer. With the state above, the entry is busy for a segment G when
+COUNT is not zero and either G carries LAYER_START or OPEN is clear.
+
+The decision is made at PC for the segment that will sit at HZ in the next
+cycle: the PC segment normally, and the HZ segment itself during a stall.
+For each bank of each plane the pre-check takes the entry that G reads
+and computes the state that entry will have in the next cycle:
+
+* COUNT' = COUNT + (the HZ segment reads it and passes) - (WB writes it);
+* OPEN' = (the HZ segment reads it and passes) or (OPEN and not (the HZ
+  segment passes with LAYER_START)).
+
+The bank's term is COUNT' not zero and (G carries LAYER_START or not
+OPEN'). The terms of a plane are ORed into one registered bit, and HZ
+stalls on the OR of the eight plane bits (``vpu_hazard_hz``). During a
+stall no read, no count increment and no clear of OPEN is made. A write
+landing in cycle t frees its entry for a read at HZ in cycle t + 1.
+
+5.5 Issue and iteration control
+-------------------------------
+
+In layered order a leg is one run of the scheduler. ``leg_pass_req``
+with mode ITER starts the run with the leg's cap (``leg_pass_cap``), and
+the scheduler issues the iteration section again and again with no drain
+between iterations or layers. Every segment carries its iteration's
+FIRST_IT bit (the first iteration of the leg), ITER_START on address 0,
+ITER_END on address L_IT - 1 and LAYER_START as above. The write-back
+address counter wraps at L_IT - 1.
+
+The syndrome checker keeps ``chk_iter_fail`` for the iteration whose rows
+are passing RX: it is cleared when a segment with ITER_START passes RX
+and set, two cycles after RX, by any row whose snapshot parity is not 0.
+A toggle bit ``chk_iter_id`` names the iteration it belongs to. When the
+scheduler has issued ITER_END of iteration i:
+
+* if ``chk_iter_fail`` is set for iteration i and i is below the cap, it
+  issues address 0 of iteration i + 1 in the next cycle;
+* otherwise it stops issuing until every row of iteration i has passed
+  the checker, and then goes on (a row failed and i is below the cap),
+  ends the run at the cap (a row failed and i equals the cap), or ends it
+  converged (no row failed).
+
+The wait costs at most the issue-to-checker distance (TF to RX plus two
+cycles, six cycles without holds) and only in an iteration whose early
+rows all passed. No segment of iteration i + 1 is read before the decision,
+so the snapshots of a converged iteration are never overwritten. An abort
+ends the run as in section 2.2. When the run has ended and every issued
+segment has been written, ``sch_pass_done`` pulses with
+``sch_run_iters`` (iterations issued) and ``sch_run_converged``.
+
+5.6 Leg flow
+------------
+
+After the run the leg controller runs, in order: the UPDATE sweep
+(P = sat12(P + D) and D = 0 in every bank, 16 cycles), which folds the
+sums that no read has folded; the CAPTURE, which takes SNAP where TAG is
+current after a converged run and the sign of P everywhere after a run
+that reached its cap; the EVAL pass after a capped run; and the LEG_END
+sweep and selection as in flooding. The iteration count and ITERATIONS
+take ``sch_run_iters``.
+
+5.7 Hold bound and watchdog
+---------------------------
+
+Without holds, a segment k (from 0) of a group whose last segment passes
+HZ in cycle t reaches FN at t + 4, leaves OUT at t + 5 + k, and is written
+at WB in cycle t + 7 + k. A dependent read of a later layer can pass HZ at
+t + 8 + k at the earliest. The table compiler places groups with this
+distance in mind.
+
+The longest hold that a legal table can cause is bounded by the flight
+limit. The segment whose write a read waits for belongs to a group that
+issued completely before the reader, so its group reaches FN at most three
+cycles after the reader first sits at HZ. At most 62 segments are older
+than that segment (64 in flight, less the segment and the reader), and they
+leave OUT one a cycle from the cycle after FN. The write therefore lands no
+later than 3 + 1 + 62 + 2 = 68 cycles after the hold starts, and the read
+passes HZ in the cycle after, so a hold lasts at most 69 cycles. Throttling
+on a full flight adds no time to this bound, because it only stops TF. The
+watchdog limit is 128 cycles, so it fires only for a table that breaks the
+limits of the specification, such as one whose segments conflict in a way
+the bank check cannot see.
+
+5.8 Cases worked through
+------------------------
+
+The cases listed in the following table were worked through the design
+above.
+
+=============================================  ==============================================
+Case                                           Outcome
+=============================================  ==============================================
+Variable read again across a layer boundary    The reader carries LAYER_START or finds OPEN
+                                               clear, so it holds until COUNT is 0, then folds
+Two rows of one layer share a variable         The second read finds OPEN set, reads P and
+                                               never holds; both deltas add into D
+Layer boundary at the iteration wrap           Address 0 carries LAYER_START, so the wrap is
+                                               an ordinary boundary
+One-group layers                               Every group is a layer start and folds what the
+                                               group before it wrote
+One layer for the whole iteration              Holds occur only at the wrap, and the posteriors
+                                               follow the flooding update
+Decision that flips after satisfying           The run stops at the end of the satisfying
+                                               iteration before any read of the next one
+Abort in mid-layer                             The issued segments finish and bring every COUNT
+                                               back to 0; the init sweep clears the rest
+Cap reached while write-back is in flight      The run stops issuing and ends after the last WB;
+                                               the UPDATE sweep starts after that
+Swap requested during a leg                    ``leg_ctx_busy`` covers the run, so the swap
+                                               waits for the window boundary
+=============================================  ==============================================
