@@ -30,20 +30,23 @@ localparam integer LBP_SWEEP_VARS    = 64;
 // Engine pipeline
 // ----------------------------------------------------------------------------
 // Segments between HZ and WB at any time never exceed this depth
-localparam integer LBP_FLIGHT_DEPTH  = 64;
-localparam integer LBP_FLIGHT_W      = 6;
-localparam integer LBP_MAX_ROW_SEGS  = 32;
-localparam integer LBP_WATCHDOG_HOLD = 64;
+localparam integer LBP_FLIGHT_DEPTH    = 64;
+localparam integer LBP_FLIGHT_W        = 6;
+localparam integer LBP_MAX_ROW_SEGS    = 32;
+localparam integer LBP_WATCHDOG_HOLD   = 128;
 
 // Pipeline control word carried with every segment
-localparam integer LBP_CTL_W         = 8;
-localparam integer LBP_CTL_MODE_LSB  = 0;
-localparam integer LBP_CTL_FIRST_IT  = 2;
-localparam integer LBP_CTL_GRP_FIRST = 3;
-localparam integer LBP_CTL_GRP_LAST  = 4;
-localparam integer LBP_CTL_PASS_LAST = 5;
-localparam integer LBP_CTL_LAYER_END = 6;
-localparam integer LBP_CTL_FLOODING  = 7;
+localparam integer LBP_CTL_W           = 11;
+localparam integer LBP_CTL_MODE_LSB    = 0;
+localparam integer LBP_CTL_FIRST_IT    = 2;
+localparam integer LBP_CTL_GRP_FIRST   = 3;
+localparam integer LBP_CTL_GRP_LAST    = 4;
+localparam integer LBP_CTL_PASS_LAST   = 5;
+localparam integer LBP_CTL_LAYER_END   = 6;
+localparam integer LBP_CTL_FLOODING    = 7;
+localparam integer LBP_CTL_ITER_START  = 8;
+localparam integer LBP_CTL_ITER_END    = 9;
+localparam integer LBP_CTL_LAYER_START = 10;
 
 // Pass modes
 localparam [1:0] LBP_MODE_ITER       = 2'd0;
