@@ -78,3 +78,42 @@ The findings of the second review are listed in the following table.
                                                                  bits XORs the masks. The commit section keeps
                                                                  only fold rows.
 ====  ==============================================  =========  ==============================================  ==============================================
+
+4. Layered Order Review
+=======================
+
+The layered order of the Microarchitecture, section 5, was reviewed before
+its RTL by a reviewer who read only the requirements and that section.
+The findings are listed in the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     The first read of a new layer sees the OPEN     Critical   Reads of a LAYER_START segment use OPEN and     Unit test emem_vpu (layer start fold); case
+      bit left by the layer before, so it neither                not LAYER_START for the value and the fold.     layered_single_layer
+      folds nor sees that layer's update. With one
+      layer an iteration, address 0 reads the prior
+      forever.
+2     A conflict stops the issue inside a group, so   Critical   Already handled: the youngest issued segment    Unit test engine_ctrl (abort in a layered
+      the group never reaches FN and the pass never              closes its group and the pass, and the          run); case bank_conflict_abort:layered
+      ends. A conflicting segment leaves a COUNT                 interlock is off after the stop. Written into
+      that never returns to 0.                                   section 2.2; the INIT sweep clears COUNT.
+3     LAYER_LAST inside a group makes the next        Serious    LAYER_LAST counts only with GROUP_LAST (also    Unit test engine_ctrl (LAYER_LAST inside a
+      segment wait for a write that needs the                    in the Interface Specification, section 5.4).   group)
+      segment itself.
+4     A table without LAYER_LAST on its last          Serious    The scheduler raises LAYER_START on address 0   Unit test engine_ctrl (wrap without
+      address makes the wrap no boundary, so R is                of every iteration.                             LAYER_LAST)
+      read before its write.
+5     The iteration flag of an earlier run is taken   Serious    sch_pass_start clears the flag and its          Unit test engine_ctrl (short run after a
+      for the first iteration of a short run, so a               iteration name.                                 failed run); case layered_flip_after_satisfy
+      satisfying iteration is passed over.
+6     A failure of iteration i - 1 set two cycles     Serious    Results carry their iteration, and the set and  Unit test engine_ctrl (late failure at the
+      after RX lands after the flag moved to                     the change of iteration happen in one stage.    wrap)
+      iteration i.
+7     The tag origin is not defined, so a tag can     Serious    INIT sets every tag and the current tag to 0,   Unit test emem_vpu (tags across legs); case
+      look current across legs or after INIT.                    and the current tag cycles 1 to 3.              multi_leg_strengths:layered
+8     At full size a random code allows only one to   Serious    Budget written into section 5.7. The compiler   make perf
+      three layers within 128 cycles.                            picks the layer count against it.
+9     Field names of section 2.2 and section 5        Minor      One set of names, listed in section 2.2.        Document only
+      differ.
+====  ==============================================  =========  ==============================================  ==============================================

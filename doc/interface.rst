@@ -384,7 +384,10 @@ GROUP_FIRST to the next GROUP_LAST, 1 to 32 addresses long, and holds one
 row per lane. All rows of a group start and end together, and shorter rows
 are padded with empty segments. Every section starts with GROUP_FIRST and
 ends with GROUP_LAST. LAYER_LAST is set on the last address of each layer
-and on the last address of the iteration section.
+and on the last address of the iteration section. A layer therefore holds
+whole row groups. The block ignores LAYER_LAST on an address without
+GROUP_LAST, and always ends a layer at the last address of the iteration
+section.
 
 The 128-bit segment word has the fields in the following table.
 

@@ -67,7 +67,11 @@ WB     OUT+2     Posterior bank write (D in flooding), message store write
 The scheduler is the only owner of pipeline position. For each stage X it
 drives ``sch_valid_X`` and ``sch_ctl_X``, the control word of the segment in
 that stage, with the fields of ``lbp_defs.vh``: mode (ITER, EVAL, OUTPUT),
-FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END and FLOODING. The
+FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END, FLOODING, ITER_START,
+ITER_END and LAYER_START. LAYER_END is the descriptor's LAYER_LAST bit,
+taken only on an address that also has GROUP_LAST. ITER_START and ITER_END
+mark addresses 0 and L_IT - 1 of an ITER pass, and LAYER_START marks
+ITER_START and every address after a LAYER_END (section 5.2). The
 group bits of ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``,
 and every later control word is registered. ``sch_addr_hz`` and
 ``sch_addr_wb`` carry the segment address.
@@ -95,7 +99,10 @@ section) or ``cmt_pass_req`` (mode OUTPUT over the commit section).
 after the last WB, and for bit modes three cycles after the last RX. A
 bank conflict (``emem_conflict``) or a watchdog stops the issue, lets the
 issued segments finish, and ends the pass with ``sch_pass_abort`` and
-``sch_abort_code``.
+``sch_abort_code``. In the cycle after the stop, the youngest issued
+segment is marked GRP_LAST and PASS_LAST, so a group cut short still
+reaches FN and drains. From the stop on, the interlock no longer stalls,
+so no issued segment can wait for a write that will never come.
 
 2.3 Data between units
 ----------------------
@@ -189,8 +196,10 @@ because the dump reads the array that the next capture would overwrite.
 5.1 Posterior entry state
 -------------------------
 
-In layered order every posterior entry keeps the state listed in the
-following table. Flooding uses P, D, the tag and the snapshot only.
+The posterior banks are flip-flop arrays, so an entry can be read,
+folded and written back in one cycle while another entry of the bank takes
+a write-back. In layered order every posterior entry keeps the state listed
+in the following table. Flooding uses P, D, the tag and the snapshot only.
 
 ==========  ====  ===========================================================
 Field       Bits  Use
@@ -214,15 +223,21 @@ reads keeps its sum in D until the fold sweep at the end of the leg.
 5.2 Read at HZ
 --------------
 
-A segment carries LAYER_START when it is the first address of a leg's
-run, or follows an address with LAYER_LAST. The first address of every
-iteration is therefore a layer start. In the cycle a LAYER_START segment
-passes HZ, every OPEN bit of the array is cleared, and the bits of the
-entries it reads are set. For each entry read by an ITER segment passing
-HZ in layered order:
+A segment carries LAYER_START when it is address 0 of the iteration
+section, or when the address before it carries LAYER_END. The scheduler
+raises it on address 0 whatever the table says, so the iteration wrap is
+always a layer boundary. LAYER_LAST on an address without GROUP_LAST is
+ignored, because a boundary inside a group would make a segment wait for
+a write that needs the segment itself to reach FN.
 
-* the value is P when OPEN is set, and sat12(P + D) otherwise;
-* when OPEN is clear, P takes the value and D is cleared (the fold);
+In the cycle a LAYER_START segment passes HZ, every OPEN bit of the array
+is cleared, and the bits of the entries it reads are set. The segment
+itself must see the cleared bits, so its reads use the effective bit
+OPEN_EFF = OPEN and not LAYER_START. For each entry read by an ITER segment
+passing HZ in layered order:
+
+* the value is P when OPEN_EFF is set, and sat12(P + D) otherwise;
+* when OPEN_EFF is clear, P takes the value and D is cleared (the fold);
 * OPEN is set and COUNT is incremented;
 * when TAG differs from the current iteration tag, SNAP takes the sign of
   the value and TAG the current tag.
@@ -230,6 +245,17 @@ HZ in layered order:
 The bit sent to the checker is SNAP when TAG is current and the sign of
 the value otherwise. In flooding order the value is always P, no fold is
 made and COUNT and OPEN do not move.
+
+The current tag and every TAG are set to 0 by the INIT sweep. Each
+ITER_START that passes HZ advances the current tag through 1, 2, 3, 1 and
+so on, in both orders and across legs, so it is never 0 after INIT and
+differs between consecutive iterations. A variable held by any row is read
+in every iteration, so its TAG is either current or one behind, and a
+variable held by no row keeps TAG 0 and is never current.
+
+A segment never reads one variable twice, because two lanes naming the
+same variable name the same bank of the same plane, which is a bank
+conflict.
 
 5.3 Write-back
 --------------
@@ -280,14 +306,19 @@ FIRST_IT bit (the first iteration of the leg), ITER_START on address 0,
 ITER_END on address L_IT - 1 and LAYER_START as above. The write-back
 address counter wraps at L_IT - 1.
 
-The syndrome checker keeps ``chk_iter_fail`` for the iteration whose rows
-are passing RX: it is cleared when a segment with ITER_START passes RX
-and set, two cycles after RX, by any row whose snapshot parity is not 0.
-A toggle bit ``chk_iter_id`` names the iteration it belongs to. When the
-scheduler has issued ITER_END of iteration i:
+The syndrome checker keeps ``chk_iter_fail`` and ``chk_iter_id``. Every
+row result carries the parity of its iteration within the run, taken from
+the ITER_START segments that have passed RX. Two cycles after RX, a result
+of the iteration named by ``chk_iter_id`` sets ``chk_iter_fail`` when the
+row's snapshot parity is not 0, and a result of the next iteration replaces
+both, so the set and the change of iteration happen in the same stage.
+``sch_pass_start`` clears ``chk_iter_fail`` and sets ``chk_iter_id`` to
+name no iteration of the new run, so the result of an earlier run, EVAL
+pass or window is never charged to the new one. When the scheduler has
+issued ITER_END of iteration i:
 
-* if ``chk_iter_fail`` is set for iteration i and i is below the cap, it
-  issues address 0 of iteration i + 1 in the next cycle;
+* if ``chk_iter_id`` names iteration i, ``chk_iter_fail`` is set and i is
+  below the cap, it issues address 0 of iteration i + 1 in the next cycle;
 * otherwise it stops issuing until every row of iteration i has passed
   the checker, and then goes on (a row failed and i is below the cap),
   ends the run at the cap (a row failed and i equals the cap), or ends it
@@ -296,8 +327,12 @@ scheduler has issued ITER_END of iteration i:
 The wait costs at most the issue-to-checker distance (TF to RX plus two
 cycles, six cycles without holds) and only in an iteration whose early
 rows all passed. No segment of iteration i + 1 is read before the decision,
-so the snapshots of a converged iteration are never overwritten. An abort
-ends the run as in section 2.2. When the run has ended and every issued
+so the snapshots of a converged iteration are never overwritten. The cap
+counts iterations from 1, as in flooding, and ``sch_run_iters`` includes a
+converged iteration. An abort ends the run as in section 2.2. The segment
+that conflicts can leave a COUNT that no write brings back, and the
+interlock is off until the pass ends, so the window's error record and the
+next window's INIT sweep follow without a hold. When the run has ended and every issued
 segment has been written, ``sch_pass_done`` pulses with
 ``sch_run_iters`` (iterations issued) and ``sch_run_converged``.
 
@@ -307,10 +342,12 @@ segment has been written, ``sch_pass_done`` pulses with
 After the run the leg controller runs, in order: the UPDATE sweep
 (P = sat12(P + D) and D = 0 in every bank, 16 cycles), which folds the
 sums that no read has folded; the CAPTURE, which takes SNAP where TAG is
-current after a converged run and the sign of P everywhere after a run
-that reached its cap; the EVAL pass after a capped run; and the LEG_END
-sweep and selection as in flooding. The iteration count and ITERATIONS
-take ``sch_run_iters``.
+current and the sign of P elsewhere after a converged run, and the sign of
+P everywhere after a run that reached its cap; the EVAL pass after a capped
+run; and the LEG_END sweep and selection as in flooding. The iteration
+count and ITERATIONS take ``sch_run_iters``. ``leg_ctx_busy`` stays high
+from the take of the window to its report, so a swap cannot land between
+the run and LEG_END.
 
 5.7 Hold bound and watchdog
 ---------------------------
@@ -320,6 +357,16 @@ HZ in cycle t reaches FN at t + 4, leaves OUT at t + 5 + k, and is written
 at WB in cycle t + 7 + k. A dependent read of a later layer can pass HZ at
 t + 8 + k at the earliest. The table compiler places groups with this
 distance in mind.
+
+A layer boundary therefore costs up to n + 6 cycles of holds when the
+first group of the new layer reads a variable written by the last group
+(of n segments) of the layer before. In a random code at the large build's
+maximum size every group holds about 17 % of the variables, so every pair
+of groups shares some, and no order hides a boundary. The 24,576 edges need
+at least 96 addresses, so an iteration takes about L_IT + 10 x (layers)
+cycles, and the 128-cycle target allows one to three layers there. In a
+windowed code, rows of round r share variables only with rounds r - 1 to
+r + 1, so layers of rounds taken out of order cost no holds at all.
 
 The longest hold that a legal table can cause is bounded by the flight
 limit. The segment whose write a read waits for belongs to a group that
@@ -355,8 +402,9 @@ One layer for the whole iteration              Holds occur only at the wrap, and
                                                follow the flooding update
 Decision that flips after satisfying           The run stops at the end of the satisfying
                                                iteration before any read of the next one
-Abort in mid-layer                             The issued segments finish and bring every COUNT
-                                               back to 0; the init sweep clears the rest
+Abort in mid-layer                             The youngest segment closes its group, the
+                                               interlock is off, every issued segment drains,
+                                               and the next INIT sweep clears COUNT and OPEN
 Cap reached while write-back is in flight      The run stops issuing and ends after the last WB;
                                                the UPDATE sweep starts after that
 Swap requested during a leg                    ``leg_ctx_busy`` covers the run, so the swap
