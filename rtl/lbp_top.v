@@ -721,6 +721,8 @@ module lbp_top (
       .sel_best_weight  (sel_best_weight),
       .cmt_pass_req     (cmt_pass_req),
       .sch_pass_done    (sch_pass_done),
+      .sch_pass_abort   (sch_pass_abort),
+      .sch_abort_code   (sch_abort_code),
       .cmt_ctx_busy     (cmt_ctx_busy),
       .cmt_obs_rd       (cmt_obs_rd),
       .cmt_obs_step     (cmt_obs_step),

@@ -21,6 +21,8 @@ module lbp_commit (
     sel_best_weight,
     cmt_pass_req,
     sch_pass_done,
+    sch_pass_abort,
+    sch_abort_code,
     cmt_ctx_busy,
     cmt_obs_rd,
     cmt_obs_step,
@@ -112,6 +114,8 @@ module lbp_commit (
   input wire [LBP_WEIGHT_W-1:0] sel_best_weight;
   output wire cmt_pass_req;
   input wire sch_pass_done;
+  input wire sch_pass_abort;
+  input wire [LBP_ERR_CODE_W-1:0] sch_abort_code;
   output wire cmt_ctx_busy;
   output wire cmt_obs_rd;
   output wire [LBP_SWEEP_W-1:0] cmt_obs_step;
@@ -164,6 +168,8 @@ module lbp_commit (
   reg                       cmt_obs_valid_x1;
   wire                      cmt_accept;
   wire                      cmt_pass_needed;
+  wire                      cmt_pass_end;
+  wire                      cmt_pass_abort;
   wire                      cmt_obs_pending;
   wire [       LBP_OBS-1:0] cmt_flips;
   wire                      cmt_front_done;
@@ -235,6 +241,8 @@ module lbp_commit (
   // applied either.
   assign cmt_accept      = leg_win_done & ~cmt_front_valid_q;
   assign cmt_pass_needed = ~leg_win_error & ~leg_win_last & (ctx_l_cm != {LCM_W{1'b0}});
+  assign cmt_pass_end    = cmt_pass_wait_q & ~cmt_pass_req_q & sch_pass_done;
+  assign cmt_pass_abort  = cmt_pass_end & sch_pass_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,12 +281,19 @@ module lbp_commit (
         cmt_pass_ran_q     <= cmt_pass_needed;
       end else if (cmt_handoff) begin
         cmt_front_valid_q <= 1'b0;
+      end else if (cmt_pass_abort) begin
+        // A conflict or watchdog in the OUTPUT pass turns the window into
+        // the job's error record, so its partial fold is never applied
+        cmt_front_error_q <= 1'b1;
+        cmt_front_last_q  <= 1'b1;
+        cmt_front_code_q  <= sch_abort_code;
+        cmt_pass_ran_q    <= 1'b0;
       end
 
       // Fold pass
       if (cmt_accept) begin
         cmt_pass_wait_q <= cmt_pass_needed;
-      end else if (sch_pass_done && !cmt_pass_req_q) begin
+      end else if (cmt_pass_end) begin
         cmt_pass_wait_q <= 1'b0;
       end
 
@@ -286,6 +301,8 @@ module lbp_commit (
       if (cmt_accept) begin
         cmt_sweep_on_q   <= ~leg_win_error;
         cmt_sweep_step_q <= {LBP_SWEEP_W{1'b0}};
+      end else if (cmt_pass_abort) begin
+        cmt_sweep_on_q <= 1'b0;
       end else if (cmt_sweep_on_q) begin
         cmt_sweep_on_q   <= cmt_sweep_step_q != STEP_LAST;
         cmt_sweep_step_q <= cmt_sweep_step_q + STEP_ONE;
@@ -311,9 +328,10 @@ module lbp_commit (
   assign cmt_handoff = cmt_front_done & (cmt_rec_state_q == REC_IDLE);
 
   // Context reads: the summary cycle samples L_CM, then the OUTPUT pass
-  // and the sweep, up to the cycle in which the last sweep word returns
-  assign cmt_ctx_busy = leg_win_done | (cmt_front_valid_q & ~cmt_front_error_q &
-      (cmt_pass_req_q | cmt_pass_wait_q | cmt_sweep_on_q | cmt_obs_valid_x1));
+  // and the sweep, up to the cycle in which the last sweep word returns.
+  // A sweep cut by an aborted pass still has its last word returning.
+  assign cmt_ctx_busy = leg_win_done | cmt_obs_valid_x1 | (cmt_front_valid_q & ~cmt_front_error_q &
+      (cmt_pass_req_q | cmt_pass_wait_q | cmt_sweep_on_q));
   assign cmt_pass_req = cmt_pass_req_q;
   assign cmt_obs_rd = cmt_sweep_on_q;
   assign cmt_obs_step = cmt_sweep_step_q;

@@ -44,6 +44,8 @@ module tb_commit;
     int windows;
     int error_win;
     int error_code;
+    int abort_win;
+    int abort_code;
     int l_cm;
     bit all_commit;
     bit no_commit;
@@ -73,6 +75,8 @@ module tb_commit;
   logic [          LBP_WEIGHT_W-1:0] sel_best_weight = '0;
   logic                              cmt_pass_req;
   logic                              sch_pass_done = 1'b0;
+  logic                              sch_pass_abort = 1'b0;
+  logic [        LBP_ERR_CODE_W-1:0] sch_abort_code = '0;
   logic                              cmt_ctx_busy;
   logic                              cmt_obs_rd;
   logic [           LBP_SWEEP_W-1:0] cmt_obs_step;
@@ -123,6 +127,8 @@ module tb_commit;
       .sel_best_weight  (sel_best_weight),
       .cmt_pass_req     (cmt_pass_req),
       .sch_pass_done    (sch_pass_done),
+      .sch_pass_abort   (sch_pass_abort),
+      .sch_abort_code   (sch_abort_code),
       .cmt_ctx_busy     (cmt_ctx_busy),
       .cmt_obs_rd       (cmt_obs_rd),
       .cmt_obs_step     (cmt_obs_step),
@@ -222,6 +228,8 @@ module tb_commit;
   bit                 window_error;
   bit                 window_last;
   bit                 window_pass;
+  bit                 window_abort;
+  bit                 abort_seen;
   bit                 pass_seen;
   bit                 pass_done_seen;
   int                 obs_reads;
@@ -248,6 +256,10 @@ module tb_commit;
   int                 n_last_flag_differs;
   int                 n_stall_cycles;
   int                 n_error_behind_record;
+  int                 n_abort;
+  int                 n_abort_mid_sweep;
+  int                 n_abort_after_sweep;
+  int                 n_stray_pass_ends;
   int                 n_resets;
   int                 n_jobs_done;
   int                 n_first_cycle_starts;
@@ -275,12 +287,13 @@ module tb_commit;
 
   function automatic string where();
     return $sformatf(
-        "phase %0d job %0d (id %04h, dump %0b, L_CM %0d) window %0d",
+        "phase %0d job %0d (id %04h, dump %0b, L_CM %0d, pass abort in %0d) window %0d",
         phase,
         job_index,
         job.id,
         job.dump,
         job.l_cm,
+        job.abort_win,
         window
     );
   endfunction
@@ -366,10 +379,15 @@ module tb_commit;
   // --------------------------------------------------------------------------
   // Scheduler: OUTPUT pass requests
   // --------------------------------------------------------------------------
+  // The pass of the planned window ends with an abort. While the leg
+  // controller decodes, passes of its own end too, some aborted, and the
+  // commit unit must ignore them.
   initial
     forever begin
       @(posedge clk);
-      sch_pass_done <= 1'b0;
+      sch_pass_done  <= 1'b0;
+      sch_pass_abort <= 1'b0;
+      sch_abort_code <= 4'($urandom);
       if (!rst_n) begin
         pass_pending <= 1'b0;
         pass_open <= 1'b0;
@@ -385,7 +403,16 @@ module tb_commit;
           end else begin
             sch_pass_done <= 1'b1;
             pass_pending  <= 1'b0;
+            if (window_abort) begin
+              sch_pass_abort <= 1'b1;
+              sch_abort_code <= 4'(job.abort_code);
+            end
           end
+        end else if ((leg_state == L_IDLE || leg_state == L_DECODE || leg_state == L_CAPTURE) &&
+                     $urandom_range(99) < 5) begin
+          sch_pass_done  <= 1'b1;
+          sch_pass_abort <= 1'($urandom);
+          n_stray_pass_ends++;
         end
         if (sch_pass_done) pass_open <= 1'b0;
         if ((pass_pending || pass_open) && !cmt_ctx_busy) begin
@@ -517,16 +544,18 @@ module tb_commit;
     beat2 = '0;
     beat0[LBP_REC_JOB_LSB+:16] = 16'(job.id);
     beat0[LBP_REC_WIN_LSB+:16] = 16'(window);
-    if (window_error) begin
+    if (window_error || window_abort) begin
+      // An aborted OUTPUT pass replaces the window's record by the error record
       beat0[LBP_REC_ERR_BIT] = 1'b1;
       beat0[LBP_REC_LAST_BIT] = 1'b1;
-      beat2[LBP_REC_CODE_LSB+:4] = 4'(job.error_code);
+      beat2[LBP_REC_CODE_LSB+:4] = 4'(window_error ? job.error_code : job.abort_code);
       record.beats = '{beat0, 64'd0, beat2};
       record.converged = 1'b0;
       record.failed = 1'b0;
       record.legs = 0;
       record.iters = 0;
       n_error++;
+      if (window_abort) n_abort++;
     end else begin
       beat0[LBP_REC_CONV_BIT] = unsat == 0;
       beat0[LBP_REC_FAIL_BIT] = unsat != 0;
@@ -572,6 +601,12 @@ module tb_commit;
           pass_seen = 1'b1;
           n_pass++;
         end
+        if (cmt_obs_rd && abort_seen) fail(where(), "no sweep step after the aborted pass", "a step");
+        if (sch_pass_done && pass_seen && !pass_done_seen && sch_pass_abort) begin
+          abort_seen = 1'b1;
+          if (obs_reads < STEPS) n_abort_mid_sweep++;
+          else n_abort_after_sweep++;
+        end
         if (sch_pass_done) pass_done_seen = 1'b1;
         if (cmt_obs_rd) begin
           if (int'(cmt_obs_step) != obs_reads || window_error) begin
@@ -595,7 +630,7 @@ module tb_commit;
         if (cmt_win_release) begin
           if (release_seen) fail(where(), "one release", "a second one");
           release_seen = 1'b1;
-          if (!window_error) begin
+          if (!window_error && !window_abort) begin
             if (obs_reads != STEPS) begin
               fail(where(), $sformatf("%0d sweep steps before release", STEPS), $sformatf(
                    "%0d", obs_reads));
@@ -610,6 +645,7 @@ module tb_commit;
               fail(where(), "error window released with the job end and no fold", $sformatf(
                    "job done %0b fold %0b", cmt_job_done, cmt_fold_apply));
             end
+            if (window_abort && !abort_seen) fail(where(), "release after the aborted pass", "before");
           end
         end
 
@@ -634,11 +670,13 @@ module tb_commit;
               window_error = window == job.error_win;
               window_last  = window == job.windows - 1;
               window_pass  = !window_error && !window_last && job.l_cm != 0;
+              window_abort = window_pass && window == job.abort_win;
               if (!window_error && window_last) n_pass_skip_last++;
               if (!window_error && !window_last && job.l_cm == 0) n_pass_skip_lcm++;
               if (window_error) begin
                 pass_seen = 1'b0;
                 pass_done_seen = 1'b0;
+                abort_seen = 1'b0;
                 obs_reads = 0;
                 release_seen = 1'b0;
                 send_summary();
@@ -664,10 +702,11 @@ module tb_commit;
             end else begin
               pass_seen = 1'b0;
               pass_done_seen = 1'b0;
+              abort_seen = 1'b0;
               obs_reads = 0;
               release_seen = 1'b0;
               send_summary();
-              leg_state <= L_RELEASE;
+              leg_state <= window_abort ? L_JOB_END : L_RELEASE;
             end
           end
 
@@ -686,20 +725,21 @@ module tb_commit;
 
           L_JOB_END: begin
             if (cmt_job_done) begin
+              bit job_error;
+              int job_code;
               if (records.size() != 0 || summaries.size() != 0) begin
                 fail(where(), "job end after its last record", $sformatf(
                      "%0d records outstanding", records.size()));
               end
-              if (cmt_job_error != window_error ||
-                (window_error && int'(cmt_job_err_code) != job.error_code)) begin
-                fail(where(), $sformatf(
-                     "job end error %0b code %0d", window_error, window_error ? job.error_code : 0),
+              job_error = window_error || window_abort;
+              job_code  = window_error ? job.error_code : window_abort ? job.abort_code : 0;
+              if (cmt_job_error != job_error || (job_error && int'(cmt_job_err_code) != job_code)) begin
+                fail(where(), $sformatf("job end error %0b code %0d", job_error, job_code),
                      $sformatf("error %0b code %0d", cmt_job_error, cmt_job_err_code));
               end
-              if (job.dump && dump_reads != STEPS * (window_error ? window : window + 1)) begin
-                fail(where(), $sformatf(
-                     "%0d dump reads", STEPS * (window_error ? window : window + 1)), $sformatf(
-                     "%0d", dump_reads));
+              if (job.dump && dump_reads != STEPS * (job_error ? window : window + 1)) begin
+                fail(where(), $sformatf("%0d dump reads", STEPS * (job_error ? window : window + 1)),
+                     $sformatf("%0d", dump_reads));
               end
               if (!release_seen) fail(where(), "a release of the last window", "none");
               n_jobs_done++;
@@ -729,6 +769,13 @@ module tb_commit;
       plan.error_win = ($urandom_range(3) == 0) ? pick(0, plan.windows - 1) : -1;
       plan.error_code = pick(1, 3);
       plan.l_cm = ($urandom_range(3) == 0) ? 0 : pick(1, 300);
+      // A conflict or watchdog in the OUTPUT pass of a window before the last
+      plan.abort_win = -1;
+      plan.abort_code = pick(1, 2);
+      if (plan.windows > 1 && plan.l_cm != 0 && $urandom_range(2) == 0) begin
+        plan.abort_win = pick(0, plan.windows - 2);
+        if (plan.error_win >= 0 && plan.error_win <= plan.abort_win) plan.abort_win = -1;
+      end
       plan.all_commit = $urandom_range(5) == 0;
       plan.no_commit = !plan.all_commit && $urandom_range(5) == 0;
       jobs.push_back(plan);
@@ -799,11 +846,17 @@ module tb_commit;
     if (n_error_behind_record == 0) begin
       fail("error windows", "an error summary while a record leaves", "0");
     end
+    if (n_abort_mid_sweep == 0 || n_abort_after_sweep == 0 || n_stray_pass_ends == 0) begin
+      fail("aborted OUTPUT passes", "aborts during and after the sweep, and stray pass ends",
+           $sformatf("%0d, %0d, %0d", n_abort_mid_sweep, n_abort_after_sweep, n_stray_pass_ends));
+    end
 
     $display("records: %0d converged, %0d failed, %0d error, %0d with dump", n_converged, n_failed,
              n_error, n_dump_records);
     $display("OUTPUT passes %0d, skipped on last %0d, skipped on L_CM 0 %0d", n_pass,
              n_pass_skip_last, n_pass_skip_lcm);
+    $display("aborted OUTPUT passes %0d (%0d during the sweep, %0d after), stray pass ends %0d",
+             n_abort, n_abort_mid_sweep, n_abort_after_sweep, n_stray_pass_ends);
     $display("shortest time from a summary to its first record beat %0d cycles (%0d steps)",
              record_latency_min, STEPS);
     $display("stall cycles %0d, last windows with a differing flip word %0d, resets %0d",
