@@ -147,6 +147,7 @@ module lbp_top (
   wire                       ing_win_error;
   wire [LBP_CHECKS-1:0]      ing_syndrome;
   wire                       ing_win_complete;
+  wire [31:0]                ing_win_age;
   wire                       ing_in_stall;
   wire [6:0]                 ing_backlog;
 
@@ -310,6 +311,7 @@ module lbp_top (
       .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
       .ing_win_complete   (ing_win_complete),
+      .ing_win_age        (ing_win_age),
       .ing_in_stall       (ing_in_stall),
       .ing_backlog        (ing_backlog),
       .sch_hold_cycle     (sch_hold_cycle),
@@ -452,6 +454,7 @@ module lbp_top (
       .ing_win_error    (ing_win_error),
       .ing_syndrome     (ing_syndrome),
       .ing_win_complete (ing_win_complete),
+      .ing_win_age      (ing_win_age),
       .ing_in_stall     (ing_in_stall),
       .ing_backlog      (ing_backlog)
   );

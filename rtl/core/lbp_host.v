@@ -49,6 +49,7 @@ module lbp_host (
     ctx_geom_match,
     ctx_swap_done,
     ing_win_complete,
+    ing_win_age,
     ing_in_stall,
     ing_backlog,
     sch_hold_cycle,
@@ -118,6 +119,7 @@ module lbp_host (
   input wire ctx_geom_match;
   input wire ctx_swap_done;
   input wire ing_win_complete;
+  input wire [31:0] ing_win_age;
   input wire ing_in_stall;
   input wire [6:0] ing_backlog;
   input wire sch_hold_cycle;
@@ -600,6 +602,7 @@ module lbp_host (
       .stat_latch       (job_end2_q),
       .stat_job_id      (job_id_q),
       .ing_win_complete (ing_win_complete),
+      .ing_win_age      (ing_win_age),
       .ing_in_stall     (ing_in_stall),
       .sch_hold_cycle   (sch_hold_cycle),
       .cmt_win_done     (cmt_win_done),

@@ -10,6 +10,7 @@ module lbp_host_stats (
     input  wire        stat_latch,
     input  wire [15:0] stat_job_id,
     input  wire        ing_win_complete,
+    input  wire [31:0] ing_win_age,
     input  wire        ing_in_stall,
     input  wire        sch_hold_cycle,
     input  wire        cmt_win_done,
@@ -52,10 +53,20 @@ module lbp_host_stats (
   // Window timestamps
   // --------------------------------------------------------------------------
   // A window can complete while older records are still leaving, so the
-  // completion cycles wait in a small queue until their record ends. The
-  // queue is emptied when a job ends, which drops windows whose record an
-  // error replaced.
+  // acceptance cycles of the windows' last beats wait in a small queue until
+  // their record ends. The ingest reports how long before the complete
+  // pulse that beat was accepted. The queue is emptied when a job ends,
+  // which drops windows whose record an error replaced.
+  //
+  // The age is registered before use to keep its subtraction out of the
+  // ring read path. Both ends of a latency are then taken one cycle late:
+  // the queue holds the cycle after the acceptance, and the pop comes with
+  // cmt_win_done, one cycle after the last record beat. A whole decode lies
+  // between a window's complete pulse and its record, so its push always
+  // comes first.
   reg  [        31:0] ts_cycle_q;
+  reg                 ts_complete_q;
+  reg  [        31:0] ts_age_q;
   reg  [        31:0] ts_mem_q    [0:TS_DEPTH-1];
   reg  [TS_PTR_W-1:0] ts_wr_ptr_q;
   reg  [TS_PTR_W-1:0] ts_rd_ptr_q;
@@ -65,20 +76,26 @@ module lbp_host_stats (
   reg                 lat_valid_q;
   reg  [        31:0] lat_value_q;
 
-  assign ts_push = ing_win_complete & (ts_count_q != TS_FULL);
+  assign ts_push = ts_complete_q & (ts_count_q != TS_FULL);
   assign ts_pop  = stat_count & cmt_win_done & (ts_count_q != {(TS_PTR_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ts_cycle_q  <= 32'd0;
-      ts_wr_ptr_q <= {TS_PTR_W{1'b0}};
-      ts_rd_ptr_q <= {TS_PTR_W{1'b0}};
-      ts_count_q  <= {(TS_PTR_W + 1) {1'b0}};
-      lat_valid_q <= 1'b0;
-      lat_value_q <= 32'd0;
+      ts_cycle_q    <= 32'd0;
+      ts_complete_q <= 1'b0;
+      ts_age_q      <= 32'd0;
+      ts_wr_ptr_q   <= {TS_PTR_W{1'b0}};
+      ts_rd_ptr_q   <= {TS_PTR_W{1'b0}};
+      ts_count_q    <= {(TS_PTR_W + 1) {1'b0}};
+      lat_valid_q   <= 1'b0;
+      lat_value_q   <= 32'd0;
     end else begin
-      ts_cycle_q  <= ts_cycle_q + 32'd1;
-      lat_valid_q <= ts_pop;
+      ts_cycle_q    <= ts_cycle_q + 32'd1;
+      ts_complete_q <= ing_win_complete;
+      if (ing_win_complete) begin
+        ts_age_q <= ing_win_age;
+      end
+      lat_valid_q   <= ts_pop;
       if (ts_pop) begin
         lat_value_q <= ts_cycle_q - ts_mem_q[ts_rd_ptr_q];
       end
@@ -107,7 +124,7 @@ module lbp_host_stats (
 
   always @(posedge clk) begin
     if (ts_push) begin
-      ts_mem_q[ts_wr_ptr_q] <= ts_cycle_q;
+      ts_mem_q[ts_wr_ptr_q] <= ts_cycle_q - ts_age_q;
     end
   end
 

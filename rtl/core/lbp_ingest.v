@@ -27,6 +27,7 @@ module lbp_ingest (
     ing_win_error,
     ing_syndrome,
     ing_win_complete,
+    ing_win_age,
     ing_in_stall,
     ing_backlog
 );
@@ -51,8 +52,10 @@ module lbp_ingest (
   localparam integer OFFSET_W = LBP_CHECK_W + 1;
   localparam integer WORD_IDX_W = OFFSET_W - SHIFT_W;
   localparam integer BUFFERS = 2;
+  localparam integer STAMP_W = 32;
 
   localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [STAMP_W-1:0] STAMP_ONE = 1;
   localparam [PTR_W-1:0] RING_FULL = {1'b1, {RING_AW{1'b0}}};
   localparam [WIN_W-1:0] WIN_ONE = 1;
   localparam [WIN_W:0] WIN_TWO = 2;
@@ -96,6 +99,7 @@ module lbp_ingest (
   output wire ing_win_error;
   output wire [LBP_CHECKS-1:0] ing_syndrome;
   output wire ing_win_complete;
+  output wire [STAMP_W-1:0] ing_win_age;
   output wire ing_in_stall;
   output wire [PTR_W-1:0] ing_backlog;
 
@@ -118,6 +122,10 @@ module lbp_ingest (
   wire                      ing_discard_step;
   wire                      ing_discard_stop;
   wire [        WORD_W-1:0] ing_ring_data_aw;
+
+  // Acceptance cycle of every beat in the ring
+  reg  [       STAMP_W-1:0] ing_cycle_q;
+  wire [       STAMP_W-1:0] ing_stamp_aw;
 
   // Job
   reg                       ing_job_active_q;
@@ -209,6 +217,29 @@ module lbp_ingest (
       .wr_en  (ing_accept),
       .wr_addr(ing_wr_ptr_q[RING_AW-1:0]),
       .wr_data(s_syn_tdata)
+  );
+
+  // The window latency starts at the port, and a beat can wait in the ring
+  // for a long time, so every beat keeps the cycle of its acceptance.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_cycle_q <= {STAMP_W{1'b0}};
+    end else begin
+      ing_cycle_q <= ing_cycle_q + STAMP_ONE;
+    end
+  end
+
+  lbp_ram_2p #(
+      .WIDTH(STAMP_W),
+      .DEPTH(LBP_RING_BEATS)
+  ) u_stamps (
+      .clk    (clk),
+      .rd_en  (ing_rd_go_rr),
+      .rd_addr(ing_rd_ptr_q[RING_AW-1:0]),
+      .rd_data(ing_stamp_aw),
+      .wr_en  (ing_accept),
+      .wr_addr(ing_wr_ptr_q[RING_AW-1:0]),
+      .wr_data(ing_cycle_q)
   );
 
   // Beat flags
@@ -380,7 +411,10 @@ module lbp_ingest (
     end
   end
 
+  // The age goes with the complete pulse, which falls in the AW cycle of
+  // the window's last beat
   assign ing_win_complete = ing_complete_q;
+  assign ing_win_age      = ing_cycle_q - ing_stamp_aw;
 
   // ==========================================================================
   // RR to AW

@@ -139,6 +139,7 @@ module tb_host;
   logic         cfg_geom_match = 1'b1;
   logic         cfg_ctx_busy = 1'b0;
   logic         eng_win_complete = 1'b0;
+  logic  [31:0] eng_win_age = '0;
   logic         eng_in_stall = 1'b0;
   logic         eng_hold = 1'b0;
   logic         eng_out_stall = 1'b0;
@@ -217,6 +218,7 @@ module tb_host;
       .ctx_geom_match     (cfg_geom_match),
       .ctx_swap_done      (mdl_swap_done),
       .ing_win_complete   (eng_win_complete),
+      .ing_win_age        (eng_win_age),
       .ing_in_stall       (eng_in_stall),
       .ing_backlog        (cfg_backlog),
       .sch_hold_cycle     (eng_hold),
@@ -554,6 +556,7 @@ module tb_host;
   int unsigned eng_completed;
   int unsigned eng_reported;
   int          eng_complete_cycle[$];
+  int          eng_complete_at[$];
   job_stats_t  eng_stats;
   job_stats_t  ended_jobs[$];
   job_desc_t   started_jobs[$];
@@ -571,6 +574,7 @@ module tb_host;
       eng_in_stall      <= 1'b0;
       eng_out_stall     <= 1'b0;
       eng_complete_cycle.delete();
+      eng_complete_at.delete();
     end else begin
       eng_win_complete <= 1'b0;
       eng_win_done     <= 1'b0;
@@ -593,6 +597,7 @@ module tb_host;
         eng_completed = 0;
         eng_reported  = 0;
         eng_complete_cycle.delete();
+        eng_complete_at.delete();
         // The stall inputs driven in the cycle of host_job_start count
         eng_stats = '{id: host_job_id, default: 0};
         eng_stats.holds = eng_hold;
@@ -625,10 +630,19 @@ module tb_host;
         // Windows complete up to eng_ahead_max ahead of their records
         if (eng_completed < eng_windows && eng_completed - eng_reported < eng_ahead_max &&
             int'(eng_completed) != eng_error_window && $urandom_range(99) < eng_rate) begin
+          // The window's last beat was accepted age cycles before the
+          // complete pulse, often long before while it waited in the ring
+          int unsigned age;
+          age = ($urandom_range(3) == 0) ? $urandom_range(100_000, 2) : $urandom_range(40, 2);
           eng_win_complete <= 1'b1;
-          eng_complete_cycle.push_back(cycle + 1);
+          eng_win_age      <= age;
+          eng_complete_cycle.push_back(cycle + 1 - int'(age));
+          eng_complete_at.push_back(cycle + 1);
           eng_completed++;
-        end else if (eng_reported < eng_completed && $urandom_range(99) < eng_rate) begin
+        end else if (eng_reported < eng_completed && cycle - 1 >= eng_complete_at[0] &&
+                     $urandom_range(99) < eng_rate) begin
+          // A record ends at least two cycles after its window completes, as
+          // in the engine, where a whole decode lies between them
           int unsigned legs;
           int unsigned iters;
           bit converged;
@@ -636,7 +650,10 @@ module tb_host;
           legs      = $urandom_range(1, 16);
           iters     = $urandom_range(4095);
           converged = $urandom_range(1);
-          latency   = cycle + 1 - eng_complete_cycle.pop_front();
+          // From the acceptance to the last record beat, one cycle before
+          // cmt_win_done
+          latency   = cycle - eng_complete_cycle.pop_front();
+          void'(eng_complete_at.pop_front());
           eng_win_done      <= 1'b1;
           eng_win_legs      <= 5'(legs);
           eng_win_iters     <= 12'(iters);

@@ -114,6 +114,7 @@ module tb_ingest;
   logic                  ing_win_error;
   logic [LBP_CHECKS-1:0] ing_syndrome;
   logic                  ing_win_complete;
+  logic [          31:0] ing_win_age;
   logic                  ing_in_stall;
   logic [           6:0] ing_backlog;
 
@@ -147,6 +148,7 @@ module tb_ingest;
       .ing_win_error   (ing_win_error),
       .ing_syndrome    (ing_syndrome),
       .ing_win_complete(ing_win_complete),
+      .ing_win_age     (ing_win_age),
       .ing_in_stall    (ing_in_stall),
       .ing_backlog     (ing_backlog)
   );
@@ -202,6 +204,9 @@ module tb_ingest;
   int                      lost_tlast_followers;
   int                      restarts_in_flight;
   int                      ready_latency_min = 1_000_000;
+  int                      age_min = 1_000_000;
+  int                      ages_checked;
+  int                      ages_waited;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -465,6 +470,7 @@ module tb_ingest;
     int    completes;
     bit    ready_seen;
     int    accept_cycle [int];
+    int    release_cycle [int];
     int    limit;
 
     knobs = scenario;
@@ -568,6 +574,32 @@ module tb_ingest;
              "ing_win_ready low after the take", "high");
       end
       check_ready_low = 1'b0;
+
+      // Age of the window's last beat, counted from its acceptance on the
+      // port, whatever time it then spent in the ring
+      if (ing_win_complete) begin
+        int last_beat;
+        int age;
+        last_beat = jobs[current].start + ((completes * jobs[current].c + jobs[current].w) *
+            beats_per_round(jobs[current].r_d)) - 1;
+        if (!accept_cycle.exists(last_beat)) begin
+          fail($sformatf("scenario %s, job %0d window %0d", knobs.name, current, completes),
+               "no complete pulse before the last beat is accepted", "a pulse");
+        end
+        age = scenario_cycle - accept_cycle[last_beat];
+        if (int'(ing_win_age) != age) begin
+          fail($sformatf("scenario %s, job %0d window %0d complete", knobs.name, current, completes),
+               $sformatf("ing_win_age %0d", age), $sformatf("%0d", ing_win_age));
+        end
+        if (age < age_min) age_min = age;
+        // Both buffers were busy: the beat came in before the window two
+        // places earlier was released
+        if (completes >= 2 && release_cycle.exists(completes - 2) &&
+            accept_cycle[last_beat] < release_cycle[completes-2]) begin
+          ages_waited++;
+        end
+        ages_checked++;
+      end
       if (ing_win_complete) completes++;
 
       // ----------------------------------------------------------------------
@@ -707,6 +739,7 @@ module tb_ingest;
               if (u_dut.ing_other_state == 2'd1) fold_races++;
             end
             previous_fold = cmt_fold_apply ? fold : '0;
+            release_cycle[expected_win] = scenario_cycle;
             expected_win++;
             last_progress = scenario_cycle;
             if (taken_last) begin
@@ -778,6 +811,7 @@ module tb_ingest;
           wait_left = pick(0, knobs.take_delay_max);
           previous_fold = '0;
           completes = 0;
+          release_cycle.delete();
           last_progress = scenario_cycle;
         end
       end
@@ -942,6 +976,10 @@ module tb_ingest;
       fail("window latency", "3 cycles from the last beat to ready at best", $sformatf(
            "%0d", ready_latency_min));
     end
+    if (age_min != 2 || ages_waited == 0) begin
+      fail("window age", "2 cycles at best, and last beats held while both buffers were busy",
+           $sformatf("%0d at best, %0d waited", age_min, ages_waited));
+    end
     if (restarts_in_flight == 0) begin
       fail("engine_restart scenarios", "a job start while a beat is written", "0");
     end
@@ -963,6 +1001,8 @@ module tb_ingest;
              full_stall_cycles, resets, lost_tlast_followers);
     $display("job starts with a beat of the ended job in flight %0d", restarts_in_flight);
     $display("shortest latency from a window's last beat to ready %0d cycles", ready_latency_min);
+    $display("window ages checked %0d, shortest %0d cycles, %0d with the last beat held in the ring",
+             ages_checked, age_min, ages_waited);
     $display("TEST PASSED");
     $finish;
   end

@@ -136,6 +136,7 @@ module tb_regmap;
       .ctx_geom_match     (1'b1),
       .ctx_swap_done      (ctx_swap_done),
       .ing_win_complete   (1'b0),
+      .ing_win_age        (32'd0),
       .ing_in_stall       (1'b0),
       .ing_backlog        (ing_backlog),
       .sch_hold_cycle     (1'b0),
