@@ -522,7 +522,9 @@ CODE   Error           Raised when
 
 On a bank conflict or watchdog error, the segments already issued finish,
 no later segment is issued, and the record of the window being decoded is
-an error record. On a framing error, windows whose syndrome was complete
+an error record. This holds for the pass over the commit section as well.
+A conflict found there replaces the record of the window being committed,
+although its legs ended normally, and its fold is not applied. On a framing error, windows whose syndrome was complete
 before the error are decoded and reported normally, and the window whose
 rounds were arriving gets the error record instead. An error record has
 ERROR, LAST and CODE set, JOB_ID and WINDOW filled in, and every other field
@@ -596,9 +598,11 @@ job ends, and JOB_ERROR as well when the job ended with an error. A W1C
 write that meets a new event of the same bit in the same cycle leaves the
 bit set. ERR_STATUS
 bits are sticky and cleared only by writing 1. ERR_FIRST holds the code of
-the first error raised while ERR_STATUS was all zero, and returns to zero
-in the cycle a write leaves ERR_STATUS all zero. Two errors raised in the
-same cycle while ERR_STATUS is zero record the lower bit index.
+the first error raised while ERR_STATUS was all zero. A write that clears
+every bit still set makes ERR_STATUS count as all zero in its own cycle,
+so ERR_FIRST then takes the code of an error raised in that cycle, or zero
+when there is none. Two errors raised in the same cycle while ERR_STATUS
+is zero record the lower bit index.
 
 8.3 Decoder settings
 --------------------
@@ -646,6 +650,10 @@ PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH
 SWAP while a load runs                     The swap is rejected (the shadow is invalid)
 LOAD while a swap is pending               The load is rejected
 W1C write and a new event on one bit       The bit stays set
+Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code
+SWAP and PUSH with no active context       The push is rejected (BAD_DESCRIPTOR) and the
+                                           swap proceeds, because the swap has not yet
+                                           made the shadow active
 Register write while a job runs            Staging and settings registers take the value;
                                            the running job keeps its copy
 Statistics read while a job ends           The read returns the old or the new value of
@@ -662,7 +670,11 @@ Framing error while a window decodes       The decoding window finishes normally
 Statistics count over the job and are copied into the STAT registers when
 a job ends (normally or with an error). The window latency is the number of
 cycles from the acceptance of a window's last syndrome beat to the
-acceptance of the last beat of its record. BACKLOG is live.
+acceptance of the last beat of its record. It includes any time the beat
+waited in the syndrome ring, even before its job started. STAT_LATENCY is
+the largest window latency of the job. A window whose record a framing
+error replaced never received its last beat and has no latency. BACKLOG is
+live.
 
 10. Limits and assumptions
 ==========================

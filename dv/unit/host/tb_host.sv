@@ -1084,6 +1084,21 @@ module tb_host;
     expect_reg(REG_STATUS, 32'h0);
     clear_errors();
 
+    // SWAP and PUSH in one write: the swap is taken first but has not made
+    // the shadow active yet, so the push still finds no active context
+    stimulus = "SWAP and PUSH in one write without an active context";
+    set_shadow_context();
+    stage_job(16'h0103, 16'd1, 32'h1, 1'b0);
+    axil_write(REG_CTRL, CTRL_SWAP | CTRL_PUSH);
+    while (!mdl_swap_done) @(posedge clk);
+    wait_cycles(2);
+    expect_reg(REG_ERR_STATUS, 32'h1 << ERR_BAD_DESC);
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_SWAP_DONE);
+    expect_reg(REG_STATUS, 32'h8);
+    wait_cycles(10);
+    if (started_jobs.size() != 0) fail("no job", "a job started");
+    clear_errors();
+
     stimulus = "push with zero windows";
     set_active_context();
     stage_job(16'h0102, 16'd0, 32'h1, 1'b0);

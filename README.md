@@ -99,11 +99,11 @@ instances themselves were not simulated in RTL.
   timing, coverage, formal and place-and-route flows are not set up yet.
 - The watchdog error cannot be raised in flooding order, so no top-level
   case covers it (the scheduler's unit test does).
-- A bank conflict inside the commit section ends the output pass early, but
-  the window is still reported as a normal record (the commit unit does not
-  see the abort).
-- STAT_LATENCY starts when the ingest reads a window's last beat from its
-  ring, which can be later than the acceptance of that beat on the port.
+- No top-level case breaks the bank rule inside the commit section. The
+  error record that such a conflict must produce is checked by the commit
+  unit test only.
+- The top-level tests print the latency of each window but do not compare
+  STAT_LATENCY with it. The host and ingest unit tests check the parts.
 - In a leg that reaches its cap, the evaluation pass runs after the update
   sweep and before the leg-end sweep instead of beside it, adding about one
   sweep (16 cycles small, 64 large) to the latency of such a leg.
