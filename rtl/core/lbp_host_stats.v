@@ -67,7 +67,7 @@ module lbp_host_stats (
   reg  [        31:0] ts_cycle_q;
   reg                 ts_complete_q;
   reg  [        31:0] ts_age_q;
-  reg  [        31:0] ts_mem_q    [0:TS_DEPTH-1];
+  reg  [        31:0] ts_mem_q      [0:TS_DEPTH-1];
   reg  [TS_PTR_W-1:0] ts_wr_ptr_q;
   reg  [TS_PTR_W-1:0] ts_rd_ptr_q;
   reg  [  TS_PTR_W:0] ts_count_q;
@@ -95,7 +95,7 @@ module lbp_host_stats (
       if (ing_win_complete) begin
         ts_age_q <= ing_win_age;
       end
-      lat_valid_q   <= ts_pop;
+      lat_valid_q <= ts_pop;
       if (ts_pop) begin
         lat_value_q <= ts_cycle_q - ts_mem_q[ts_rd_ptr_q];
       end

@@ -376,6 +376,11 @@ module tb_commit;
     end
   end
 
+  // The leg controller runs passes of its own in these states
+  function automatic bit leg_decoding();
+    return leg_state == L_IDLE || leg_state == L_DECODE || leg_state == L_CAPTURE;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Scheduler: OUTPUT pass requests
   // --------------------------------------------------------------------------
@@ -408,8 +413,7 @@ module tb_commit;
               sch_abort_code <= 4'(job.abort_code);
             end
           end
-        end else if ((leg_state == L_IDLE || leg_state == L_DECODE || leg_state == L_CAPTURE) &&
-                     $urandom_range(99) < 5) begin
+        end else if (leg_decoding() && $urandom_range(99) < 5) begin
           sch_pass_done  <= 1'b1;
           sch_pass_abort <= 1'($urandom);
           n_stray_pass_ends++;
@@ -601,7 +605,8 @@ module tb_commit;
           pass_seen = 1'b1;
           n_pass++;
         end
-        if (cmt_obs_rd && abort_seen) fail(where(), "no sweep step after the aborted pass", "a step");
+        if (cmt_obs_rd && abort_seen)
+          fail(where(), "no sweep step after the aborted pass", "a step");
         if (sch_pass_done && pass_seen && !pass_done_seen && sch_pass_abort) begin
           abort_seen = 1'b1;
           if (obs_reads < STEPS) n_abort_mid_sweep++;
@@ -645,7 +650,8 @@ module tb_commit;
               fail(where(), "error window released with the job end and no fold", $sformatf(
                    "job done %0b fold %0b", cmt_job_done, cmt_fold_apply));
             end
-            if (window_abort && !abort_seen) fail(where(), "release after the aborted pass", "before");
+            if (window_abort && !abort_seen)
+              fail(where(), "release after the aborted pass", "before");
           end
         end
 
@@ -727,6 +733,7 @@ module tb_commit;
             if (cmt_job_done) begin
               bit job_error;
               int job_code;
+              int dumps;
               if (records.size() != 0 || summaries.size() != 0) begin
                 fail(where(), "job end after its last record", $sformatf(
                      "%0d records outstanding", records.size()));
@@ -737,9 +744,9 @@ module tb_commit;
                 fail(where(), $sformatf("job end error %0b code %0d", job_error, job_code),
                      $sformatf("error %0b code %0d", cmt_job_error, cmt_job_err_code));
               end
-              if (job.dump && dump_reads != STEPS * (job_error ? window : window + 1)) begin
-                fail(where(), $sformatf("%0d dump reads", STEPS * (job_error ? window : window + 1)),
-                     $sformatf("%0d", dump_reads));
+              dumps = STEPS * (job_error ? window : window + 1);
+              if (job.dump && dump_reads != dumps) begin
+                fail(where(), $sformatf("%0d dump reads", dumps), $sformatf("%0d", dump_reads));
               end
               if (!release_seen) fail(where(), "a release of the last window", "none");
               n_jobs_done++;
@@ -777,7 +784,7 @@ module tb_commit;
         if (plan.error_win >= 0 && plan.error_win <= plan.abort_win) plan.abort_win = -1;
       end
       plan.all_commit = $urandom_range(5) == 0;
-      plan.no_commit = !plan.all_commit && $urandom_range(5) == 0;
+      plan.no_commit  = !plan.all_commit && $urandom_range(5) == 0;
       jobs.push_back(plan);
     end
     job_index = 0;

@@ -139,7 +139,7 @@ module tb_host;
   logic         cfg_geom_match = 1'b1;
   logic         cfg_ctx_busy = 1'b0;
   logic         eng_win_complete = 1'b0;
-  logic  [31:0] eng_win_age = '0;
+  logic [ 31:0] eng_win_age = '0;
   logic         eng_in_stall = 1'b0;
   logic         eng_hold = 1'b0;
   logic         eng_out_stall = 1'b0;

@@ -580,6 +580,7 @@ module tb_ingest;
       if (ing_win_complete) begin
         int last_beat;
         int age;
+        int blocker;
         last_beat = jobs[current].start + ((completes * jobs[current].c + jobs[current].w) *
             beats_per_round(jobs[current].r_d)) - 1;
         if (!accept_cycle.exists(last_beat)) begin
@@ -588,15 +589,15 @@ module tb_ingest;
         end
         age = scenario_cycle - accept_cycle[last_beat];
         if (int'(ing_win_age) != age) begin
-          fail($sformatf("scenario %s, job %0d window %0d complete", knobs.name, current, completes),
+          fail($sformatf("scenario %s, job %0d window %0d", knobs.name, current, completes),
                $sformatf("ing_win_age %0d", age), $sformatf("%0d", ing_win_age));
         end
         if (age < age_min) age_min = age;
         // Both buffers were busy: the beat came in before the window two
         // places earlier was released
-        if (completes >= 2 && release_cycle.exists(completes - 2) &&
-            accept_cycle[last_beat] < release_cycle[completes-2]) begin
-          ages_waited++;
+        blocker = completes - 2;
+        if (blocker >= 0 && release_cycle.exists(blocker)) begin
+          if (accept_cycle[last_beat] < release_cycle[blocker]) ages_waited++;
         end
         ages_checked++;
       end
@@ -1001,8 +1002,9 @@ module tb_ingest;
              full_stall_cycles, resets, lost_tlast_followers);
     $display("job starts with a beat of the ended job in flight %0d", restarts_in_flight);
     $display("shortest latency from a window's last beat to ready %0d cycles", ready_latency_min);
-    $display("window ages checked %0d, shortest %0d cycles, %0d with the last beat held in the ring",
-             ages_checked, age_min, ages_waited);
+    $display(
+        "window ages checked %0d, shortest %0d cycles, %0d with the last beat held in the ring",
+        ages_checked, age_min, ages_waited);
     $display("TEST PASSED");
     $finish;
   end
