@@ -179,7 +179,15 @@ is accepted. ``cmt_job_done`` ends the job after the last record.
 
 A window that arrives with ``ing_win_error`` is reported at once by an
 error record. A pass that ends with ``sch_pass_abort`` makes the leg
-controller report the window as an error. After an error the job ends, and
+controller report the window as an error. When the aborted pass is the
+commit unit's own OUTPUT pass, the commit unit turns the window's record
+into the error record itself, applies no fold and releases the window with
+the end of the job.
+
+Every ring slot keeps the cycle in which its beat was accepted on the
+port, and the ingest hands the stamp of a window's last beat to the
+statistics as ``ing_win_age`` with the window, so the window latency
+counts the time the beat waited in the ring. After an error the job ends, and
 the ingest discards rounds up to the next job's first beat.
 
 The leg controller and the commit unit raise ``leg_ctx_busy`` and
