@@ -12,7 +12,11 @@ EMPTY_MINIMUM = MSG_MAX * 0.25
 
 
 class FloatArithmetic:
-    """Same legs, caps and strengths as the fixed datapath, in LLR units, unsaturated."""
+    """Same schedules, legs, caps and strengths as the fixed datapath, in LLR units, unsaturated.
+
+    decode_window runs the flooding or the layered schedule of lbp_model with these operations, so both
+    orders read the same layers and make the same convergence decisions as the fixed model.
+    """
     magnitude_start = np.inf
     dtype = np.float64
 
@@ -40,5 +44,5 @@ class FloatArithmetic:
 
 
 def decode_float(rows, syndrome, llr, settings, strengths, counters=None):
-    """Float decode of a batch of windows; llr holds the prior of every physical ID."""
+    """Float decode of a batch of windows in the order of settings; llr holds the prior of every physical ID."""
     return decode_window(rows, syndrome, llr, settings, strengths, FloatArithmetic(settings), counters)

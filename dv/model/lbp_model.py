@@ -241,17 +241,35 @@ class Job:
 
 @dataclass
 class RowSet:
-    """Rows of one section in table order, padded to the longest row."""
+    """Rows of one section in table order, padded to the longest row.
+
+    layers holds the (first, end) row range of every layer of the section in table order.
+    """
     edges: np.ndarray
     mask: np.ndarray
     check: np.ndarray
     weight: np.ndarray
     conflict: bool
     incidence: object = None
+    layers: list = None
+    _layer_sets: list = field(default=None, repr=False, compare=False)
 
     @property
     def count(self):
         return self.edges.shape[0]
+
+    def subset(self, first, end):
+        edges = self.edges[first:end]
+        mask = self.mask[first:end]
+        return RowSet(edges, mask, self.check[first:end], self.weight[first:end], self.conflict,
+                      incidence_of(edges, mask, self.incidence.shape[0]), [(0, end - first)])
+
+    def layer_sets(self):
+        """Row sets of the layers, built once."""
+        if self._layer_sets is None:
+            layers = self.layers if self.layers is not None else [(0, self.count)]
+            self._layer_sets = [self.subset(first, end) for first, end in layers]
+        return self._layer_sets
 
 
 @dataclass
@@ -279,9 +297,17 @@ def image_length(build, l_it, l_cm):
     return HEADER_WORDS + (l_it + l_cm) * build.segment_words + build.steps * 8 + build.steps * 65 + 1
 
 
+def incidence_of(edges, mask, variables):
+    """Sparse map from the padded edge slots of rows to their variables."""
+    flat = np.nonzero(mask.reshape(-1))[0]
+    return sparse.csr_matrix((np.ones(flat.size, dtype=np.int64), (edges.reshape(-1)[flat], flat)),
+                             shape=(variables, mask.size))
+
+
 def _section_rows(build, descriptors, segments, first, last):
-    """Collect rows from segment addresses first..last-1 (segments[a][k] = 128-bit word)."""
+    """Collect rows and layers from segment addresses first..last-1 (segments[a][k] = 128-bit word)."""
     rows = []
+    layer_ends = []
     conflict = False
     group = []
     for address in range(first, last):
@@ -305,6 +331,10 @@ def _section_rows(build, descriptors, segments, first, last):
                         if slot >> 11:
                             edges.append(physical_id(build, plane, (slot >> 4) & (build.banks - 1), slot & 0xF))
                 rows.append(((head >> 96) & 0x3FF, edges))
+
+            # A LAYER_LAST inside a group closes the layer with the group, and the section end closes it too
+            if any(descriptors[member] & DESC_LAYER for member in group) or address == last - 1:
+                layer_ends.append(len(rows))
             group = []
     width = max([len(edges) for _, edges in rows] + [1])
     count = len(rows)
@@ -314,10 +344,9 @@ def _section_rows(build, descriptors, segments, first, last):
         edge_array[index, :len(edges)] = edges
         mask[index, :len(edges)] = True
     check = np.array([check for check, _ in rows], dtype=np.int64)
-    flat = np.nonzero(mask.reshape(-1))[0]
-    incidence = sparse.csr_matrix((np.ones(flat.size, dtype=np.int64), (edge_array.reshape(-1)[flat], flat)),
-                                  shape=(build.vars, count * width))
-    return RowSet(edge_array, mask, check, mask.sum(axis=1), conflict, incidence)
+    layers = [(start, end) for start, end in zip([0] + layer_ends[:-1], layer_ends) if end > start]
+    return RowSet(edge_array, mask, check, mask.sum(axis=1), conflict, incidence_of(edge_array, mask, build.vars),
+                  layers)
 
 
 @dataclass
@@ -476,29 +505,66 @@ def check_node(rows, syndrome, q, arithmetic, counters=None):
     return np.where(rows.mask, message, 0)
 
 
-def flooding_iteration(rows, syndrome, posterior, message, arithmetic, counters=None):
-    """Section 4.2: returns (converged, posterior after the iteration, new messages)."""
+def flooding_update(rows, syndrome, posterior, message, arithmetic, counters=None):
+    """One flooding update of section 4.2 without the convergence skip: (parity, posterior, messages)."""
     read = posterior[:, rows.edges]
     parity = row_parity(rows, syndrome, posterior < 0)
-    converged = ~parity.any(axis=1)
     q = arithmetic.message_input(read, message)
     new_message = check_node(rows, syndrome, q, arithmetic, counters)
     delta = (new_message - message).reshape(posterior.shape[0], -1)
     accumulated = (rows.incidence @ delta.T).T
     updated = arithmetic.add_posterior(posterior, accumulated)
     if counters is not None:
-        live = ~converged
+        live = parity.any(axis=1)
         counters["q_saturated"] = counters.get("q_saturated", 0) + int(
             np.sum((np.abs(read - message) > MSG_MAX) & rows.mask & live[:, None, None]))
         counters["p_saturated"] = counters.get("p_saturated", 0) + int(
             np.sum((np.abs(posterior + accumulated) > POST_MAX) & live[:, None]))
-    return converged, updated, new_message
+    return parity, updated, new_message
+
+
+def flooding_iteration(rows, syndrome, posterior, message, arithmetic, counters=None):
+    """Section 4.2: (converged, decision, posterior after the iteration, new messages).
+
+    A converged iteration skips its update, so its decision is the sign of P as read.
+    """
+    parity, updated, new_message = flooding_update(rows, syndrome, posterior, message, arithmetic, counters)
+    converged = ~parity.any(axis=1)
+    updated = np.where(converged[:, None], posterior, updated)
+    return converged, posterior < 0, updated, new_message
+
+
+def layered_iteration(rows, syndrome, posterior, message, arithmetic, counters=None):
+    """Section 4.3: (converged, snapshots, posterior after every layer, new messages).
+
+    Every row of a layer reads P as left by the earlier layers, and the layer's sums are added at its end.
+    A converged iteration still makes every layer update.
+    """
+    batch = posterior.shape[0]
+    snapshot = posterior < 0
+    converged = ~row_parity(rows, syndrome, snapshot).any(axis=1)
+    posterior = posterior.copy()
+    new_message = message.copy()
+    for layer, (first, end) in zip(rows.layer_sets(), rows.layers or [(0, rows.count)]):
+        read = posterior[:, layer.edges]
+        old = message[:, first:end]
+        q = arithmetic.message_input(read, old)
+        fresh = check_node(layer, syndrome[:, first:end], q, arithmetic, counters)
+        delta = (fresh - old).reshape(batch, -1)
+        total = (layer.incidence @ delta.T).T
+        if counters is not None:
+            counters["q_saturated"] = counters.get("q_saturated", 0) + int(
+                np.sum((np.abs(read - old) > MSG_MAX) & layer.mask))
+            counters["p_saturated"] = counters.get("p_saturated", 0) + int(
+                np.sum(np.abs(posterior + total) > POST_MAX))
+        posterior = arithmetic.add_posterior(posterior, total)
+        new_message[:, first:end] = fresh
+    return converged, snapshot, posterior, new_message
 
 
 SCHEDULES = {
     ORDER_FLOODING: flooding_iteration,
-    # The layered order is not built, so ORDER = 0 decodes in flooding order
-    ORDER_LAYERED: flooding_iteration,
+    ORDER_LAYERED: layered_iteration,
 }
 
 
@@ -508,23 +574,25 @@ SCHEDULES = {
 
 
 def run_leg(rows, syndrome, posterior, cap, arithmetic, schedule, counters=None):
+    """One leg on a batch; posterior is updated in place and ends as M of section 4.4."""
     batch = posterior.shape[0]
     message = np.zeros((batch,) + rows.edges.shape, dtype=arithmetic.dtype)
     iterations = np.zeros(batch, dtype=np.int64)
     converged = np.zeros(batch, dtype=bool)
+    solution = np.zeros(posterior.shape, dtype=bool)
     live = np.arange(batch)
     for iteration in range(1, max(cap, 1) + 1):
         if live.size == 0:
             break
-        done, updated, new_message = schedule(rows, syndrome[live], posterior[live], message[live],
-                                              arithmetic, counters)
+        done, decided, updated, new_message = schedule(rows, syndrome[live], posterior[live], message[live],
+                                                       arithmetic, counters)
         iterations[live] = iteration
         converged[live] = done
-        going = live[~done]
-        posterior[going] = updated[~done]
-        message[going] = new_message[~done]
-        live = going
-    decision = posterior < 0
+        posterior[live] = updated
+        message[live] = new_message
+        solution[live[done]] = decided[done]
+        live = live[~done]
+    decision = np.where(converged[:, None], solution, posterior < 0)
     unsat = np.where(converged, 0, row_parity(rows, syndrome, decision).sum(axis=1))
     return decision, unsat, iterations, converged
 

@@ -11,7 +11,7 @@ import numpy as np
 
 from dv.model import codes, compiler, gf2check, noise
 from dv.model import lbp_model as lbp
-from dv.model.lbp_float import FloatArithmetic
+from dv.model.lbp_float import decode_float
 from dv.model.lbp_model import (SMALL, FixedArithmetic, Job, Model, Settings, check_node, decode_window,
                                 job_beats, parse_image)
 
@@ -115,8 +115,31 @@ def ref_lfsr(seed, window, draws):
     return lanes
 
 
-def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build):
-    """Legs, flooding and selection on Python integers (sections 4.2 to 4.6)."""
+def ref_layered_iteration(rows, layers, syndrome_of_row, posterior, message, settings):
+    """Section 4.3 row by row: (converged, snapshots, posterior after the last layer)."""
+    snapshot = [int(value < 0) for value in posterior]
+    converged = not any(syndrome_of_row[r] ^ (sum(snapshot[v] for v in row) & 1) for r, row in enumerate(rows))
+    posterior = list(posterior)
+    for first, end in layers:
+        layer_sum = {}
+        for r in range(first, end):
+            row = rows[r]
+            q = [ref_sat(posterior[v] - message[r][i], 127) for i, v in enumerate(row)]
+            new = ref_check_node(q, syndrome_of_row[r], settings.norm_a, settings.norm_b)
+            for i, v in enumerate(row):
+                layer_sum[v] = layer_sum.get(v, 0) + new[i] - message[r][i]
+            message[r] = new
+        for v, total in layer_sum.items():
+            posterior[v] = ref_sat(posterior[v] + total, 2047)
+    return converged, snapshot, posterior
+
+
+def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build, layers=None):
+    """Legs, flooding or layered iterations and selection on Python integers (sections 4.2 to 4.6).
+
+    layers gives the (first, end) row range of every layer and selects the layered order.
+    Returns (best, legs, iterations, solutions, M after the last leg run).
+    """
     variables = len(prior)
     lanes = ref_lfsr(seed, window, max(settings.legs - 1, 0) * build.steps)
     ids = lbp.sweep_position_ids(build)
@@ -140,8 +163,15 @@ def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build):
         message = [[0] * len(row) for row in rows]
         converged = False
         cap = max(settings.caps[leg], 1)
+        solution = None
         for iteration in range(1, cap + 1):
             iterations += 1
+            if layers is not None:
+                converged, solution, posterior = ref_layered_iteration(rows, layers, syndrome_of_row, posterior,
+                                                                       message, settings)
+                if converged:
+                    break
+                continue
             parities = [syndrome_of_row[r] ^ (sum(int(posterior[v] < 0) for v in row) & 1)
                         for r, row in enumerate(rows)]
             if not any(parities):
@@ -155,7 +185,7 @@ def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build):
                     delta[v] += new[i] - message[r][i]
                 message[r] = new
             posterior = [ref_sat(posterior[v] + delta[v], 2047) for v in range(variables)]
-        decision = [int(value < 0) for value in posterior]
+        decision = solution if converged and layers is not None else [int(value < 0) for value in posterior]
         unsat = 0 if converged else sum(syndrome_of_row[r] ^ (sum(decision[v] for v in row) & 1)
                                         for r, row in enumerate(rows))
         weight = sum(prior[v] for v in range(variables) if decision[v])
@@ -166,12 +196,58 @@ def ref_decode(rows, syndrome_of_row, prior, settings, seed, window, build):
         memory = posterior
         if solutions >= settings.sol_target:
             break
-    return best, legs, iterations, solutions
+    return best, legs, iterations, solutions, memory
 
 
 def rows_of(context):
     rows = context.iteration
     return [rows.edges[r][rows.mask[r]].tolist() for r in range(rows.count)]
+
+
+def descriptor_index(build, address):
+    return lbp.HEADER_WORDS + address * build.segment_words
+
+
+def image_layers(build, words):
+    """Row ranges of the iteration layers, read from the group markers, ROW_VALID and LAYER_LAST."""
+    l_it = words[2] & 0x1FF
+    layers, rows, first, start = [], 0, 0, 0
+    for address in range(l_it):
+        descriptor = words[descriptor_index(build, address)]
+        if descriptor & lbp.DESC_FIRST:
+            start = address
+        if descriptor & lbp.DESC_LAST:
+            base = descriptor_index(build, start) + 1
+            rows += sum((words[base + 2 * lane + 1] >> 47) & 1 for lane in range(build.lanes))
+        if descriptor & lbp.DESC_LAYER:
+            layers.append((first, rows))
+            first = rows
+    return layers
+
+
+def group_ends(build, words):
+    l_it = words[2] & 0x1FF
+    return [a for a in range(l_it) if words[descriptor_index(build, a)] & lbp.DESC_LAST]
+
+
+def relayer(build, words, ends):
+    """The image with LAYER_LAST on the given iteration addresses only, and a new CRC."""
+    words = list(words)
+    l_it = words[2] & 0x1FF
+    for address in range(l_it):
+        index = descriptor_index(build, address)
+        words[index] = (words[index] & ~lbp.DESC_LAYER) | (lbp.DESC_LAYER if address in ends else 0)
+    words[-1] = lbp.crc32_words(words[:-1])
+    return words
+
+
+def layerings(build, words, seed_name):
+    """Default, single-layer and random layerings of one image, as (label, words)."""
+    ends = group_ends(build, words)
+    rng = codes.rng_for(seed_name)
+    random_ends = [end for end in ends[:-1] if rng.random() < 0.4] + [ends[-1]]
+    return [("default", words), ("single", relayer(build, words, [ends[-1]])),
+            ("random", relayer(build, words, random_ends))]
 
 
 # ============================================================================
@@ -281,8 +357,8 @@ def flooding_legs_selection_against_scalar():
             seed = int(rng.integers(0, 1 << 32))
             result = Model(SMALL).decode(context, settings.latched(), syndrome, seed, trial)
             row_syndrome = [int(syndrome[c]) for c in context.iteration.check]
-            best, legs, iterations, solutions = ref_decode(rows, row_syndrome, context.priors.tolist(),
-                                                           settings.latched(), seed, trial, SMALL)
+            best, legs, iterations, solutions, _ = ref_decode(rows, row_syndrome, context.priors.tolist(),
+                                                              settings.latched(), seed, trial, SMALL)
             check(int(result.unsat[0]) == best[0] and int(result.weight[0]) == best[1],
                   "settings %d trial %d: best (%d, %d) against (%d, %d)"
                   % (index, trial, result.unsat[0], result.weight[0], best[0], best[1]))
@@ -292,9 +368,141 @@ def flooding_legs_selection_against_scalar():
 
 
 @test
+def layered_legs_selection_against_scalar():
+    code, window, compiled, context = hgp_window()
+    rows = rows_of(context)
+    rng = np.random.default_rng(10)
+    cases = [Settings(order=lbp.ORDER_LAYERED),
+             Settings(order=lbp.ORDER_LAYERED, norm_a=13, norm_b=1, legs=3, caps=[2, 3, 4] + [16] * 13,
+                      g_min=-30, g_max=100),
+             Settings(order=lbp.ORDER_LAYERED, norm_a=20, norm_b=3, legs=4, sol_target=3,
+                      caps=[1, 2, 3, 5] + [16] * 12, g_min=0, g_max=127)]
+    for label, words in layerings(SMALL, compiled.words, "selftest_layerings"):
+        layered = parse_image(SMALL, words).context
+        layers = image_layers(SMALL, words)
+        check(layered.iteration.layers == layers, "%s: model layers %s, image layers %s"
+              % (label, layered.iteration.layers[:4], layers[:4]))
+        check(rows_of(layered) == rows, "%s: relayering moved rows" % label)
+        for index, settings in enumerate(cases):
+            for trial in range(4):
+                errors = (rng.random(window.columns) < 0.08).astype(np.int64)
+                raw = (window.h.toarray().astype(np.int64) @ errors) & 1
+                syndrome = np.zeros(1024, dtype=np.uint8)
+                syndrome[:raw.size] = raw
+                seed = int(rng.integers(0, 1 << 32))
+                result = Model(SMALL).decode(layered, settings.latched(), syndrome, seed, trial)
+                row_syndrome = [int(syndrome[c]) for c in layered.iteration.check]
+                best, legs, iterations, solutions, _ = ref_decode(rows, row_syndrome, layered.priors.tolist(),
+                                                                  settings.latched(), seed, trial, SMALL, layers)
+                where = "%s settings %d trial %d" % (label, index, trial)
+                check((int(result.unsat[0]), int(result.weight[0])) == best[:2],
+                      "%s: best (%d, %d) against %s" % (where, result.unsat[0], result.weight[0], best[:2]))
+                check(result.decision[0].astype(int).tolist() == best[2], "%s: decision differs" % where)
+                check((int(result.legs[0]), int(result.iterations[0]), int(result.solutions[0]))
+                      == (legs, iterations, solutions), "%s: legs, iterations or solutions differ" % where)
+
+
+def leg_from(rows, syndromes, start, cap, settings, order):
+    posterior = start.copy()
+    decision, unsat, iterations, converged = lbp.run_leg(rows, syndromes, posterior, cap, FixedArithmetic(settings),
+                                                         lbp.SCHEDULES[order])
+    return decision, unsat, iterations, converged, posterior
+
+
+@test
+def single_layer_matches_flooding_except_memory():
+    code, window, compiled, context = bb72_window()
+    words = relayer(SMALL, compiled.words, [group_ends(SMALL, compiled.words)[-1]])
+    single = parse_image(SMALL, words).context
+    check(len(single.iteration.layers) == 1, "the table has more than one layer")
+    rng = np.random.default_rng(11)
+
+    # One leg: every record field and the dump agree
+    for trial in range(4):
+        sample = noise.sample_job(code.hz, code.lz, window, 3, 0.008, 0.008, rng)
+        beats = job_beats(sample.rounds, window.r_d)
+        records = []
+        for order in (lbp.ORDER_FLOODING, lbp.ORDER_LAYERED):
+            job = Job(1, 3, trial, True, Settings(order=order, caps=[6] + [16] * 15), single)
+            records.append([r.beats() for r in Model(SMALL).run([job], beats)[0].records])
+        check(records[0] == records[1], "trial %d: one-leg records differ between the orders" % trial)
+
+    # Leg by leg: same candidate, and M differs by the update of a converged iteration only
+    rows = single.iteration
+    syndromes = []
+    for _ in range(80):
+        sample = noise.sample_job(code.hz, code.lz, window, 1, 0.008, 0.008, rng)
+        bits = np.zeros(1024, dtype=np.uint8)
+        bits[:window.rows] = sample.rounds.reshape(-1)
+        syndromes.append(bits[rows.check])
+    syndromes = np.array(syndromes)
+    settings = Settings().latched()
+    start = np.repeat(single.priors[None, :], len(syndromes), axis=0).astype(np.int64)
+    flood = leg_from(rows, syndromes, start, 8, settings, lbp.ORDER_FLOODING)
+    layer = leg_from(rows, syndromes, start, 8, settings, lbp.ORDER_LAYERED)
+    for item, name in zip(range(4), ("decision", "unsatisfied count", "iterations", "convergence")):
+        check(np.array_equal(flood[item], layer[item]), "the %s differs between the orders" % name)
+    converged = flood[3]
+    check(converged.any() and (~converged).any(), "the windows do not both converge and reach the cap")
+    check(np.array_equal(flood[4][~converged], layer[4][~converged]), "M differs after a leg at its cap")
+    arithmetic = FixedArithmetic(settings)
+    moved = 0
+    for index in np.nonzero(converged)[0]:
+        posterior = start[index:index + 1].copy()
+        message = np.zeros((1,) + rows.edges.shape, dtype=np.int64)
+        for step in range(int(flood[2][index])):
+            check(np.array_equal(posterior[0], flood[4][index]) == (step == flood[2][index] - 1),
+                  "window %d: flooding M is not P before the converged iteration" % index)
+            _, posterior, message = lbp.flooding_update(rows, syndromes[index:index + 1], posterior, message,
+                                                        arithmetic)
+        check(np.array_equal(posterior[0], layer[4][index]),
+              "window %d: layered M is not P after the converged iteration's update" % index)
+        moved += int(not np.array_equal(layer[4][index], flood[4][index]))
+    check(moved > 0, "no converged leg changes P in its last update")
+
+
+@test
+def decision_flip_after_satisfying_is_reported():
+    code, window, compiled, context = bb72_window()
+    rows = context.iteration
+    settings = Settings(order=lbp.ORDER_LAYERED).latched()
+
+    def draw(rng):
+        syndromes = []
+        for _ in range(200):
+            sample = noise.sample_job(code.hz, code.lz, window, 1, 0.012, 0.012, rng)
+            bits = np.zeros(1024, dtype=np.uint8)
+            bits[:window.rows] = sample.rounds.reshape(-1)
+            syndromes.append(bits)
+        start = np.repeat(context.priors[None, :], len(syndromes), axis=0).astype(np.int64)
+        decision, unsat, iterations, converged, memory = leg_from(
+            rows, np.array(syndromes)[:, rows.check], start, 16, settings, lbp.ORDER_LAYERED)
+        found = np.nonzero(converged & (iterations >= 2) & np.any(decision != (memory < 0), axis=1))[0]
+        return syndromes[found[0]] if found.size else None
+
+    syndrome = None
+    for index in range(20):
+        syndrome = draw(codes.rng_for("layered_flip_after_satisfying/%d" % index))
+        if syndrome is not None:
+            break
+    check(syndrome is not None, "no draw of layered_flip_after_satisfying flips after satisfying")
+    row_syndrome = [int(syndrome[c]) for c in rows.check]
+    best, legs, iterations, solutions, memory = ref_decode(rows_of(context), row_syndrome, context.priors.tolist(),
+                                                           settings, 0, 0, SMALL, image_layers(SMALL, compiled.words))
+    after = [int(value < 0) for value in memory]
+    check(best[0] == 0 and iterations >= 2 and after != best[2], "the reference does not show the flip")
+    result = Model(SMALL).decode(context, settings, syndrome, 0, 0)
+    check(int(result.unsat[0]) == 0 and result.decision[0].astype(int).tolist() == best[2],
+          "the model does not report the satisfying snapshots")
+    check(int(result.iterations[0]) == iterations, "iteration count differs")
+    bits = result.decision[0].astype(np.int64)
+    parity = (syndrome[rows.check].astype(np.int64) + (bits[rows.edges] * rows.mask).sum(axis=1)) & 1
+    check(not parity.any(), "the reported decision does not satisfy the syndrome")
+
+
+@test
 def batch_equals_single_decodes():
     code, window, compiled, context = bb72_window()
-    settings = Settings(legs=2, caps=[4, 6] + [16] * 14, g_min=-20, g_max=80).latched()
     rng = np.random.default_rng(4)
     rows = context.iteration
     syndromes = []
@@ -304,13 +512,16 @@ def batch_equals_single_decodes():
         bits[:window.rows] = sample.rounds.reshape(-1)
         syndromes.append(bits[rows.check])
     syndromes = np.array(syndromes)
-    strengths = np.stack([lbp.memory_strengths(SMALL, settings, 9, 0)] * len(syndromes))
-    batch = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
-    for index in range(len(syndromes)):
-        one = decode_window(rows, syndromes[index:index + 1], context.priors, settings, strengths[:1],
-                            FixedArithmetic(settings))
-        check(np.array_equal(one.decision[0], batch.decision[index]) and one.iterations[0] == batch.iterations[index],
-              "batch entry %d differs from its single decode" % index)
+    for order in (lbp.ORDER_FLOODING, lbp.ORDER_LAYERED):
+        settings = Settings(order=order, legs=2, caps=[4, 6] + [16] * 14, g_min=-20, g_max=80).latched()
+        strengths = np.stack([lbp.memory_strengths(SMALL, settings, 9, 0)] * len(syndromes))
+        batch = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
+        for index in range(len(syndromes)):
+            one = decode_window(rows, syndromes[index:index + 1], context.priors, settings, strengths[:1],
+                                FixedArithmetic(settings))
+            check(np.array_equal(one.decision[0], batch.decision[index])
+                  and one.iterations[0] == batch.iterations[index],
+                  "order %d: batch entry %d differs from its single decode" % (order, index))
 
 
 # ============================================================================
@@ -591,7 +802,6 @@ def gf2check_passes_model_and_catches_faults():
 @test
 def float_and_fixed_agree_when_easy():
     code, window, compiled, context = bb72_window(p=0.001)
-    settings = Settings().latched()
     rng = np.random.default_rng(8)
     rows = context.iteration
     syndromes = []
@@ -604,10 +814,13 @@ def float_and_fixed_agree_when_easy():
     strengths = np.zeros((len(syndromes), 0, SMALL.vars), dtype=np.int64)
     llr = np.zeros(SMALL.vars)
     llr[compiled.column_ids] = window.llr
-    fixed = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
-    real = decode_window(rows, syndromes, llr, settings, strengths, FloatArithmetic(settings))
-    check(np.all(fixed.unsat == 0) and np.all(real.unsat == 0), "an easy window fails")
-    check(np.array_equal(fixed.decision, real.decision), "fixed and float decisions differ on easy windows")
+    for order in (lbp.ORDER_FLOODING, lbp.ORDER_LAYERED):
+        settings = Settings(order=order).latched()
+        fixed = decode_window(rows, syndromes, context.priors, settings, strengths, FixedArithmetic(settings))
+        real = decode_float(rows, syndromes, llr, settings, strengths)
+        check(np.all(fixed.unsat == 0) and np.all(real.unsat == 0), "order %d: an easy window fails" % order)
+        check(np.array_equal(fixed.decision, real.decision),
+              "order %d: fixed and float decisions differ on easy windows" % order)
 
 
 def main():
