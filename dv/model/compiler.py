@@ -37,6 +37,7 @@ class Compiled:
     padding_groups: int = 0
     row_segments: object = None
     shared_groups: int = 0
+    layer_sizes: list = None
 
     def inverse(self):
         """Column of every physical ID, -1 where the ID is unused."""
@@ -686,10 +687,12 @@ def bank_rule_holds(slots, bank):
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
                    inject_conflict=False, attempts=2, plane_hint=None, plane_budget=None, enforce_limits=True,
-                   bank_budget=None):
+                   bank_budget=None, layers=None):
     """Compile a window into a table image for a build.
 
     groups, when given, fixes the iteration row groups and their order (lists of row indices).
+    layers is None for the default policy, "groups" for one layer a group, "single" for one layer
+    an iteration, or the number of groups of each layer in table order.
     """
     rng = codes.rng_for("compile:" + seed_name)
     matrix = sparse.csr_matrix(window.h)
@@ -720,12 +723,15 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
         raise ValueError("table needs %d + %d addresses" % (result["l_it"], result["l_cm"]))
     if inject_conflict:
         _inject_conflict(result, build)
+    result["layer_last"] = layer_ends(layers, result["iteration_groups"])
     fits = result["l_it"] <= build.iter_addresses and result["l_it"] + result["l_cm"] <= build.total_addresses
     words = _image(build, window, result) if fits else []
     compiled = Compiled(build, words, result["ids"], result["l_it"], result["l_cm"], result["iteration_segments"],
                         result["commit_segments"], result["padding"])
     compiled.row_segments = result["row_segments"]
     compiled.shared_groups = result["shared_groups"]
+    ends = sorted(result["layer_last"])
+    compiled.layer_sizes = [int(end - start) for start, end in zip([-1] + ends[:-1], ends)]
     return compiled
 
 
@@ -806,6 +812,20 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
             "row_segments": np.array(segments[:first_fold]), "shared_groups": shared}
 
 
+def layer_ends(layers, group_count):
+    """Indices of the iteration groups that end a layer."""
+    if group_count == 0:
+        return set()
+    if layers is None or layers == "groups":
+        return set(range(group_count))
+    if layers == "single":
+        return {group_count - 1}
+    sizes = [int(size) for size in layers]
+    if any(size < 1 for size in sizes) or sum(sizes) != group_count:
+        raise ValueError("layer sizes %s do not cover %d groups" % (sizes, group_count))
+    return set(np.cumsum(sizes) - 1)
+
+
 def _inject_conflict(result, build):
     """Point one slot at the bank of another lane's slot of the same plane."""
     for g in range(result["iteration_groups"]):
@@ -833,7 +853,7 @@ def _image(build, window, result):
         iteration = g < result["iteration_groups"]
         for t in range(slots.shape[0]):
             descriptor = (DESC_FIRST if t == 0 else 0) | (DESC_LAST if t == slots.shape[0] - 1 else 0)
-            if iteration and t == slots.shape[0] - 1:
+            if iteration and t == slots.shape[0] - 1 and g in result["layer_last"]:
                 descriptor |= DESC_LAYER
             words.append(descriptor)
             for lane in range(build.lanes):
