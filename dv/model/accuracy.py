@@ -7,6 +7,7 @@ import multiprocessing
 import os
 import sys
 import time
+from dataclasses import replace
 
 import numpy as np
 
@@ -19,6 +20,8 @@ RATIO = 1.15
 ALLOWANCE = 3
 REQUIRED_INSTANCES = 20000
 DEFAULT_RATES = (0.01, 0.015, 0.02)
+ORDERS = {"flooding": lbp.ORDER_FLOODING, "layered": lbp.ORDER_LAYERED}
+ORDER_NAMES = {value: name for name, value in ORDERS.items()}
 
 _SETUP = {}
 
@@ -28,13 +31,15 @@ _SETUP = {}
 # ============================================================================
 
 
-def setup(code_name, w, c, windows, settings, seed_name):
+def setup(code_name, w, c, windows, settings, seed_name, orders):
     build = lbp.SMALL
     code = codes.named_code(code_name, seed_name + "/code")
     reference = noise.build_window(code.hz, code.lz, w, c, 0.004, 0.004)
+
+    # The compiler's default layering, one layer a row group
     compiled = compiler.compile_window(build, reference, seed_name + "/table")
     _SETUP.update(build=build, code=code, compiled=compiled, w=w, c=c, windows=windows, settings=settings,
-                  seed_name=seed_name)
+                  seed_name=seed_name, orders=orders)
 
 
 def tables_for(rate):
@@ -72,28 +77,37 @@ def run_chunk(task):
     rows = context.iteration
 
     failures = {}
-    for name, arithmetic, prior in (("fixed", FixedArithmetic(settings), context.priors),
-                                    ("float", FloatArithmetic(settings), llr)):
+    for order in _SETUP["orders"]:
+        for name, arithmetic, prior in (("fixed", FixedArithmetic(settings), context.priors),
+                                        ("float", FloatArithmetic(settings), llr)):
+            failures[order, name] = decode_jobs(context, rows, prior, replace(settings, order=order), arithmetic,
+                                                rounds, truth, seeds, window, windows, obs_bits, build)
+    return rate, count, failures
+
+
+def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds, window, windows, obs_bits,
+                build):
+    """Logical failures of a batch of jobs decoded window by window with folds."""
+    count = rounds.shape[0]
+    fold = np.zeros((count, 1024), dtype=np.uint8)
+    flips = np.zeros((count, 64), dtype=np.int64)
+    for w in range(windows):
+        raw = rounds[:, w * window.c:w * window.c + window.w].reshape(count, -1)
+        syndrome = fold.copy()
+        syndrome[:, :raw.shape[1]] ^= raw
+        strengths = np.stack([memory_strengths(build, settings, seed, w) for seed in seeds])
+        result = decode_window(rows, syndrome[:, rows.check], prior, settings, strengths, arithmetic)
+        decision = result.decision
+        last = w == windows - 1
+        selected = decision if last else decision & context.commit[None, :]
+        flips ^= (selected.astype(np.int64) @ obs_bits) & 1
         fold = np.zeros((count, 1024), dtype=np.uint8)
-        flips = np.zeros((count, 64), dtype=np.int64)
-        for w in range(windows):
-            raw = rounds[:, w * window.c:w * window.c + window.w].reshape(count, -1)
-            syndrome = fold.copy()
-            syndrome[:, :raw.shape[1]] ^= raw
-            strengths = np.stack([memory_strengths(build, settings, seed, w) for seed in seeds])
-            result = decode_window(rows, syndrome[:, rows.check], prior, settings, strengths, arithmetic)
-            decision = result.decision
-            last = w == windows - 1
-            selected = decision if last else decision & context.commit[None, :]
-            flips ^= (selected.astype(np.int64) @ obs_bits) & 1
-            fold = np.zeros((count, 1024), dtype=np.uint8)
-            if not last and context.fold.count:
-                bits = decision[:, context.fold.edges] & context.fold.mask
-                parity = (bits.sum(axis=2) & 1).astype(np.uint8)
-                for index, check in enumerate(context.fold.check):
-                    fold[:, check] ^= parity[:, index]
-        failures[name] = int(np.sum(np.any(flips != truth, axis=1)))
-    return rate, count, failures["fixed"], failures["float"]
+        if not last and context.fold.count:
+            bits = decision[:, context.fold.edges] & context.fold.mask
+            parity = (bits.sum(axis=2) & 1).astype(np.uint8)
+            for index, check in enumerate(context.fold.check):
+                fold[:, check] ^= parity[:, index]
+    return int(np.sum(np.any(flips != truth, axis=1)))
 
 
 # ============================================================================
@@ -115,35 +129,43 @@ def main(argv=None):
     parser.add_argument("--chunk", type=int, default=250)
     parser.add_argument("--workers", type=int, default=os.cpu_count())
     parser.add_argument("--seed", default="accuracy")
+    parser.add_argument("--orders", nargs="+", choices=sorted(ORDERS), default=["flooding", "layered"])
     args = parser.parse_args(argv)
 
     instances = 300 if args.small else args.instances
+    orders = [ORDERS[name] for name in args.orders]
     settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0)
     start = time.time()
-    setup(args.code, args.w, args.c, args.windows, settings, args.seed)
+    setup(args.code, args.w, args.c, args.windows, settings, args.seed, orders)
+    layers = len(_SETUP["compiled"].group_segments)
     print("code %s, window W=%d C=%d, %d windows a job, %d jobs a rate, LEGS=%d CAP=%d, A=%d B=%d"
           % (args.code, args.w, args.c, args.windows, instances, args.legs, args.cap, settings.norm_a,
              settings.norm_b))
+    print("table L_IT=%d, %d row groups, layered order with the compiler's default of one layer a group"
+          % (_SETUP["compiled"].l_it, layers))
 
     tasks = []
     for rate in args.rates:
         for chunk, first in enumerate(range(0, instances, args.chunk)):
             tasks.append((rate, chunk, min(args.chunk, instances - first)))
-    totals = {rate: [0, 0, 0] for rate in args.rates}
+    jobs = {rate: 0 for rate in args.rates}
+    totals = {(rate, order, name): 0 for rate in args.rates for order in orders for name in ("fixed", "float")}
     with multiprocessing.get_context("fork").Pool(args.workers) as pool:
-        for rate, count, fixed, real in pool.imap_unordered(run_chunk, tasks):
-            totals[rate][0] += count
-            totals[rate][1] += fixed
-            totals[rate][2] += real
+        for rate, count, failures in pool.imap_unordered(run_chunk, tasks):
+            jobs[rate] += count
+            for (order, name), value in failures.items():
+                totals[rate, order, name] += value
 
     verdict = True
-    print("%-8s %9s %9s %9s %9s  %s" % ("p=q", "jobs", "fixed", "float", "limit", "result"))
-    for rate in args.rates:
-        count, fixed, real = totals[rate]
-        limit = RATIO * real + ALLOWANCE
-        ok = fixed <= limit
-        verdict &= ok
-        print("%-8g %9d %9d %9d %9.2f  %s" % (rate, count, fixed, real, limit, "pass" if ok else "FAIL"))
+    print("%-9s %-8s %9s %9s %9s %9s  %s" % ("order", "p=q", "jobs", "fixed", "float", "limit", "result"))
+    for order in orders:
+        for rate in args.rates:
+            fixed, real = totals[rate, order, "fixed"], totals[rate, order, "float"]
+            limit = RATIO * real + ALLOWANCE
+            ok = fixed <= limit
+            verdict &= ok
+            print("%-9s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], rate, jobs[rate], fixed, real, limit,
+                                                      "pass" if ok else "FAIL"))
     if instances < REQUIRED_INSTANCES:
         print("note: %d jobs a rate is below the %d of the accuracy target, so this run is not the target's "
               "measurement" % (instances, REQUIRED_INSTANCES))
