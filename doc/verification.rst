@@ -18,9 +18,10 @@ The Python tools are listed in the following table.
 ==============  ============================================================
 File            Content
 ==============  ============================================================
-lbp_model.py    Bit-exact model: image parsing and load errors, framing,
-                window assembly and folds, flooding iterations, legs,
-                memory strengths, selection, commit and record beats
+lbp_model.py    Bit-exact model: image parsing, layers and load errors,
+                framing, window assembly and folds, flooding and layered
+                iterations, legs, memory strengths, selection, commit and
+                record beats
 lbp_float.py    Float64 arithmetic of the same schedule, unsaturated, with
                 normalization A / 16 and offset B / 4 in LLR units
 codes.py        Hypergraph products, bivariate-bicycle codes, random sparse
@@ -31,14 +32,28 @@ compiler.py     Physical numbering, plane balancing, row groups, the search
                 table image
 gf2check.py     H e = s, unsatisfied count, weight and observable flips of
                 every reported solution (galois, SciPy sparse)
-cases.py        Top-level case directories from ``dv/tests/cases``
+cases.py        Top-level case directories from ``dv/tests/cases`` and
+                their order variants
+cases_layered   Case families of the layered order
 accuracy.py     Fixed-point against float64 logical failure counts
 selftest.py     Fast self-checks of the models
 ==============  ============================================================
 
-The model has one function per decoding order. Only the flooding order is
-built, so ORDER = 0 is modelled as flooding, as the specification states.
-The layered order will be added as a second schedule function.
+The model has one function per decoding order, and DEC_MODE.ORDER selects
+it. The flooding function adds every posterior update at the end of the
+iteration and skips the update of a converged iteration. The layered
+function splits the iteration section into layers at LAYER_LAST, as the
+loader reads it, and runs them in table order. Every row of a layer reads P
+as the earlier layers left it, and each layer adds its exact sums at its end,
+so rows of one layer that share a variable both read the old value. The
+convergence decision uses the signs of P at the start of the iteration, which
+are also the reported solution, and a converged iteration still makes its
+layer updates, so the next leg mixes them in. Both functions decode a batch
+of windows with NumPy, and the float64 model runs the same functions with its
+own arithmetic.
+
+The specification does not say what a LAYER_LAST inside a row group means.
+The model ends the layer with that group. No compiled table places one there.
 
 2. Case Generation
 ==================
@@ -59,6 +74,22 @@ A case that searches for an instance with a property (a leg that ends at its
 cap, a window that needs a second leg) derives its sub-seeds from the named
 seed, so the same instance is found on every run. A case that cannot meet
 its condition fails generation and is never skipped.
+
+A case name followed by ``:layered`` (for example
+``phenom_random_a:layered``) generates the case with DEC_MODE.ORDER = 0 in
+every settings entry it holds. A search for an instance with a property then
+runs in layered order, so the variant may hold another instance than the
+flooding case. Generation fails when a job of the variant is pushed in the
+other order. ``dv/scripts/run_case.sh`` accepts the same name and writes the
+case to ``build/cases/<case>.layered``. The swap case compiles its second
+table with the row groups of the first, in the same order, because layers
+follow the groups and the swap can take effect at any window boundary of the
+running job.
+
+.. code-block:: sh
+
+   PYTHONPATH=. python3 -m dv.model.cases phenom_random_a:layered build/cases/phenom_random_a.layered
+   bash dv/scripts/run_case.sh phenom_random_a:layered small
 
 Every clean job ends with a poll of STATUS until the block is idle, reads of
 STAT_JOB, STAT_WINDOWS, STAT_ITERS, STAT_LEGS, STAT_SAT and STAT_FAIL
@@ -142,7 +173,8 @@ mixed_segments                 Row groups of 4, 1, 4, 3, 2 and 1 segments, and t
 shared_variable_group          Every row group holds detector j of two consecutive         2.1
                                rounds, which share the measurement column of j, so each
                                group places shared variables at different addresses.
-                               Decoded in flooding order
+                               Decoded in flooding order, and in layered order by its
+                               variant (section 3.4)
 equal_minima                   All priors equal, so min1 equals min2, with two             ..
                                normalization settings
 prior_zero_saturated           Priors of 0, +127 and -127 in the table, A = 31, B = 15,    ..
@@ -178,10 +210,55 @@ large_smoke                    Large build, 4,096 variables and 1,024 checks, on
                                that converges and one 16-iteration leg that does not
 =============================  ==========================================================  ======
 
+3.4 Layered Order
+-----------------
+
+Every decoding case of sections 3.1 and 3.2 also runs in layered order as a
+variant (section 2), on the compiler's default layering of one layer for each
+row group. The variants in ``dv/tests/top_cases.txt`` are the following:
+zero_syndrome, single_error_commit, single_error_buffer, single_error_fold,
+single_error_last_buffer, single_error_last_buffer_one, phenom_random_a,
+phenom_random_b, phenom_random_hgp, phenom_random_sparse, fold_job,
+backpressure, flooding_sequence, multi_leg_strengths, cap_satisfying,
+cap_one_capture, dense_observables, unsatisfiable, row_weight_1_32,
+row_weight_single_group, weight_limit_rows, mixed_segments,
+shared_variable_group, equal_minima, prior_zero_saturated,
+posterior_saturation, swap_in_flight and large_smoke (large build).
+
+The directed cases of the layered order are listed in the following table.
+All use the small build and the [[72,12,6]] code, and each generator fails
+when its table or its records do not show the condition.
+
+=============================  ==========================================================  ======
+Case                           Checks                                                      Review
+=============================  ==========================================================  ======
+layered_shared_rows            Layers of two row groups that each pair detector j of two   ..
+                               consecutive rounds, so rows share variables inside a group
+                               and across the groups of a layer
+layered_boundary_read          One-group layers of the same detectors in consecutive       ..
+                               rounds. A variable at the last address of a layer is read
+                               at the first address of the next, so the read must hold
+                               for the write
+layered_boundary_wrap          Two-group layers whose last group shares variables with     ..
+                               the group at address 0, so the iteration wrap is a
+                               dependent layer boundary, in legs of more than one
+                               iteration
+layered_one_group              The compiler's layering made explicit, one layer for each   ..
+                               row group, with three legs and SOL_TARGET of 2
+layered_single_layer           One layer for the whole iteration. One-leg records equal    ..
+                               those of the flooding order, and a three-leg job, in which
+                               a converged leg is followed by another, differs from
+                               flooding through M
+layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at iteration  1.6
+                               2 or later while the updates of that iteration flip a
+                               decision, found from a named seed. The snapshots are
+                               reported
+=============================  ==========================================================  ======
+
 4. Model Self-Checks
 ====================
 
-``PYTHONPATH=. python3 -m dv.model.selftest`` runs in about 20 seconds and
+``PYTHONPATH=. python3 -m dv.model.selftest`` runs in about 25 seconds and
 ends with a line of the form ``N passed, M failed``. It exits non-zero on any
 failure. Its checks are listed in the following table.
 
@@ -196,7 +273,20 @@ lfsr_and_strength_mapping                    LFSR draws against a scalar referen
 settings_registers_and_latching              Register packing, SOL_TARGET and CAP rules
 flooding_legs_selection_against_scalar       Whole windows against a scalar integer reference of
                                              flooding, legs, strengths and selection
-batch_equals_single_decodes                  Batched decoding equals decoding one window at a time
+layered_legs_selection_against_scalar        Whole windows in layered order against a scalar per-row
+                                             reference, on the compiler's layers, one layer and a random
+                                             layering of one table, with the layers read from the image
+                                             words by the test
+single_layer_matches_flooding_except_memory  On a one-layer table, one-leg records equal the flooding
+                                             records. Leg by leg the candidates are equal, M is equal after
+                                             a leg at its cap, and after a leg that converges at iteration
+                                             k, M is P after k flooding updates where flooding keeps k - 1
+decision_flip_after_satisfying_is_reported   A window found from the seed layered_flip_after_satisfying
+                                             converges at iteration 2 or later while its updates flip a
+                                             decision, and the model reports the satisfying snapshots of
+                                             the scalar reference
+batch_equals_single_decodes                  Batched decoding equals decoding one window at a time, in
+                                             both orders
 zero_syndrome_converges                      One iteration, no flips, LAST on the last record only
 single_errors_corrected                      Every single data and measurement error of a BB code
                                              window, in four regions of a 3-window job
@@ -215,7 +305,8 @@ loader_errors                                Header fields, LOAD_WORDS, prior -1
 framing_errors                               Lost TLAST, extra TLAST and early TUSER outcomes
 gf2check_passes_model_and_catches_faults     Model records pass, and wrong flips, unsatisfied count,
                                              weight or solution bits fail
-float_and_fixed_agree_when_easy              Same decisions on 60 windows at p = q = 0.001
+float_and_fixed_agree_when_easy              Same decisions on 60 windows at p = q = 0.001, in both
+                                             orders
 ===========================================  ============================================================
 
 5. Accuracy
@@ -365,16 +456,15 @@ The following table lists what is not yet checked and why.
 =========================================  ====================================================
 Item                                       Reason
 =========================================  ====================================================
-Layered order, snapshot convergence        Not built (section 11 of the specification)
+Layered cases on the RTL                   The cases of section 3.4 were generated and checked
+                                           with the model and the GF(2) check only. They were
+                                           not run on the RTL, whose layered order was not built
 Watchdog abort (code 2)                    Flooding has no interlock, so no case can hold
 Throughput of a layered iteration          Needs the layered order. The compiled iteration
                                            sections at large-build full size already take 120
                                            to 128 addresses (section 6)
-Holds between consecutive groups           Needs the layered order
 Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of
                                            windows, iterations, legs and outcomes are read
 Bank conflict in the commit section        The model raises it only in a non-last window;
                                            no case places one there
-Shared variables in layered order          shared_variable_group runs in flooding order only,
-                                           because the layered order is not built
 =========================================  ====================================================

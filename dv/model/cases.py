@@ -781,9 +781,13 @@ def family_swap(case, definition):
     code = make_code(definition)
     window = make_window(definition, code)
     first = compile_for(case, window, definition["seeds"]["compile"])
-    second = compile_for(case, window, definition["seeds"]["compile"] + "/second")
-    require(not np.array_equal(first.column_ids, second.column_ids), "both tables place columns alike")
     settings = make_settings(definition.get("settings"))
+    options = {}
+    if settings.order == lbp.ORDER_LAYERED:
+        # Layers follow the row groups, so the second table keeps the groups of the first, in order
+        options["groups"] = iteration_groups(parse_image(case.build, first.words).context)
+    second = compile_for(case, window, definition["seeds"]["compile"] + "/second", **options)
+    require(not np.array_equal(first.column_ids, second.column_ids), "both tables place columns alike")
     require(settings.legs == 1, "the swap case needs one leg so that both tables decode alike")
     rng = codes.rng_for(definition["seeds"]["noise"])
     context_first = standard_start(case, "first", first.words)
@@ -828,6 +832,20 @@ def family_swap(case, definition):
     require([r.beats() for r in on_first.records] != [r.beats() for r in outcomes[0].records],
             "the dump does not tell the two tables apart")
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
+
+
+def iteration_groups(context):
+    """CHECK of every row of every iteration group, in table order."""
+    groups, start = [], 0
+    build = context.build
+    for address in range(context.l_it):
+        if context.descriptors[address] & lbp.DESC_FIRST:
+            start = address
+        if context.descriptors[address] & lbp.DESC_LAST:
+            base = lbp.HEADER_WORDS + start * build.segment_words + 1
+            heads = [context.words[base + 2 * lane + 1] >> 32 for lane in range(build.lanes)]
+            groups.append([int(head & 0x3FF) for head in heads if (head >> 15) & 1])
+    return groups
 
 
 def family_bank_conflict(case, definition):
@@ -1193,7 +1211,7 @@ def family_shared_variable_group(case, definition):
             require(len({member for member, _ in places}) == len(places),
                     "a shared variable sits twice at one address")
     settings = make_settings(definition.get("settings"))
-    require(settings.order == lbp.ORDER_FLOODING, "the case runs in flooding order")
+    require(settings.order == definition.get("order", lbp.ORDER_FLOODING), "the case runs in another order")
     case.comment("%d groups, %d variables shared inside a group" % (len(shared), sum(map(len, shared))))
     rng = codes.rng_for(definition["seeds"]["noise"])
     samples = [sample(code, window, definition["windows"], definition["p"], definition["p"], rng)
@@ -1212,6 +1230,9 @@ def case_tables(name, definition):
     """(label, window, seed name, compile options) of every table a case compiles."""
     family = definition["family"]
     seeds = definition.get("seeds", {})
+    from dv.model import cases_layered
+    if family in cases_layered.FAMILIES:
+        return cases_layered.case_tables(name, definition)
     if family == "row_weight":
         h = weight_matrix(definition)
         code = codes.explicit_code(h, "row_weight")
@@ -1290,13 +1311,52 @@ def definitions(root=CASE_ROOT):
     return found
 
 
+# ============================================================================
+# Order variants
+# ============================================================================
+
+VARIANTS = {"layered": lbp.ORDER_LAYERED}
+
+
+def registered_families():
+    from dv.model import cases_layered
+    families = dict(FAMILIES)
+    families.update(cases_layered.FAMILIES)
+    return families
+
+
+def with_order(definition, order):
+    """The definition with DEC_MODE.ORDER set in every settings entry it holds."""
+    variant = json.loads(json.dumps(definition))
+    variant["order"] = order
+    variant["settings"] = dict(variant.get("settings") or {}, order=order)
+    if "settings_list" in variant:
+        variant["settings_list"] = [dict(values, order=order) for values in variant["settings_list"]]
+    return variant
+
+
+def mode_writes(case):
+    return [int(line.split()[2], 16) for line in case.script
+            if line.startswith("write %03x " % lbp.REG_DEC_MODE)]
+
+
 def generate(name, directory, root=CASE_ROOT):
+    """Generate a case, or with name:variant the case in another decoding order."""
     table = definitions(root)
-    if name not in table:
-        raise CaseError("unknown case %s" % name)
-    definition = table[name]
+    base, _, variant = name.partition(":")
+    if base not in table:
+        raise CaseError("unknown case %s" % base)
+    if variant and variant not in VARIANTS:
+        raise CaseError("unknown order variant %s" % variant)
+    definition = table[base]
+    if variant:
+        definition = with_order(definition, VARIANTS[variant])
     case = Case(name, definition)
-    FAMILIES[definition["family"]](case, definition)
+    registered_families()[definition["family"]](case, definition)
+    if variant:
+        modes = mode_writes(case)
+        require(modes and all(mode & 1 == VARIANTS[variant] for mode in modes),
+                "a job of the %s variant is pushed in another order" % variant)
     failures = case.gf2_failures()
     if failures:
         raise CaseError("GF(2) check: " + "; ".join(failures[:5]))
@@ -1336,4 +1396,6 @@ def main(argv=None):
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Run from the package module, so that the case families of other modules share its classes
+    from dv.model import cases
+    sys.exit(cases.main())

@@ -2,14 +2,16 @@
 # ============================================================================
 # run_case.sh : generate one top-level case and run it
 # ============================================================================
-# Usage: run_case.sh <case_name> [small|large] [seed_name]
+# Usage: run_case.sh <case_name>[:layered] [small|large] [seed_name]
+# A name with :layered generates the case with DEC_MODE.ORDER = 0 into
+# build/cases/<case_name>.layered.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 name=$1
 build=${2:-small}
 seed=${3:-baseline}
-dir=build/cases/$name
+dir=build/cases/${name//:/.}
 
 # A hand-written case is a committed directory; any other is generated
 rm -rf "$dir"
