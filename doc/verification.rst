@@ -258,7 +258,7 @@ layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at 
 4. Model Self-Checks
 ====================
 
-``PYTHONPATH=. python3 -m dv.model.selftest`` runs in about 25 seconds and
+``PYTHONPATH=. python3 -m dv.model.selftest`` runs in about 30 seconds and
 ends with a line of the form ``N passed, M failed``. It exits non-zero on any
 failure. Its checks are listed in the following table.
 
@@ -319,25 +319,33 @@ the fixed-point count is at most 1.15 times the float count plus 3.
 
 The measurement uses the [[72,12,6]] bivariate-bicycle code under
 phenomenological noise with p = q, windows of W = 6 and C = 3 rounds, jobs
-of 3 windows, a final round without measurement errors, and the register
-defaults (flooding, A = 12, B = 0, one leg of 16 iterations). The float
-model takes the unquantized LLRs as priors. The error rates are 0.01, 0.015
-and 0.02, where the float failure rate is about 1 %, 8 % and 20 %.
+of 3 windows, a final round without measurement errors, A = 12, B = 0 and
+one leg of 16 iterations. The jobs are decoded in both orders, each order by
+both models. The layered order uses the compiler's default layering, one
+layer for each of the table's 27 row groups. The float model takes the
+unquantized LLRs as priors. The error rates are 0.01, 0.015 and 0.02.
 
-``make accuracy`` runs 20,000 jobs at each rate. ``python3 -m
-dv.model.accuracy --small`` runs 300 jobs at each rate for CI, and its
-verdict is not the target's measurement.
+``make accuracy`` runs 20,000 jobs at each rate, with the same instances for
+every order and model. ``python3 -m dv.model.accuracy --small`` runs 300
+jobs at each rate for CI, and its verdict is not the target's measurement.
+The counts do not depend on the number of worker processes.
 
 The counts of one run of the ``make accuracy`` command are given in the
-following table. Every rate meets the target.
+following table. Every rate meets the target in both orders.
 
-=========  ========  =============  =============  ========
-p = q      Jobs      Fixed failed   Float failed   Limit
-=========  ========  =============  =============  ========
-0.010      20,000    456            451            521.65
-0.015      20,000    1,499          1,499          1,726.85
-0.020      20,000    3,557          3,527          4,059.05
-=========  ========  =============  =============  ========
+=========  =========  ========  =============  =============  ========
+Order      p = q      Jobs      Fixed failed   Float failed   Limit
+=========  =========  ========  =============  =============  ========
+Flooding   0.010      20,000    456            451            521.65
+Flooding   0.015      20,000    1,499          1,499          1,726.85
+Flooding   0.020      20,000    3,557          3,527          4,059.05
+Layered    0.010      20,000    259            262            304.30
+Layered    0.015      20,000    1,006          1,007          1,161.05
+Layered    0.020      20,000    2,618          2,592          2,983.80
+=========  =========  ========  =============  =============  ========
+
+The layered order fails about 25 % to 45 % less often than the flooding
+order at these rates, in both models.
 
 6. Compiled Lengths
 ===================
