@@ -332,8 +332,8 @@ def _section_rows(build, descriptors, segments, first, last):
                             edges.append(physical_id(build, plane, (slot >> 4) & (build.banks - 1), slot & 0xF))
                 rows.append(((head >> 96) & 0x3FF, edges))
 
-            # A LAYER_LAST inside a group closes the layer with the group, and the section end closes it too
-            if any(descriptors[member] & DESC_LAYER for member in group) or address == last - 1:
+            # LAYER_LAST counts only on the group's last address, and the section end closes a layer
+            if descriptors[address] & DESC_LAYER or address == last - 1:
                 layer_ends.append(len(rows))
             group = []
     width = max([len(edges) for _, edges in rows] + [1])
