@@ -1269,6 +1269,9 @@ FAMILIES = {
     "shared_variable_group": family_shared_variable_group,
 }
 
+from dv.model import cases_errors  # noqa: E402  (families of errors, resets and the regression)
+FAMILIES.update(cases_errors.FAMILIES)
+
 
 # ============================================================================
 # Definitions and command line

@@ -5,7 +5,8 @@
 #
 # Usage: dv/scripts/run_top.sh <case_dir> [small|large] [seed_name]
 #        dv/scripts/run_top.sh --build-only [small|large]
-# LBP_MAX_CYCLES overrides the cycle watchdog (default 2000000).
+# LBP_MAX_CYCLES overrides the cycle watchdog (default 2000000), and
+# LBP_BUILD_JOBS the number of build jobs (default: every core).
 # The log of a case under build/ is written beside the case directory, and
 # the log of any other case under build/top_<build>/logs/.
 
@@ -60,7 +61,7 @@ if [[ ! -x $binary ]] || changed "$binary"; then
   echo "building $build testbench in $build_dir"
   rm -f "$binary" "$failed_stamp"
   if ! verilator --binary --timing --assert -Wall -Wno-fatal \
-      --x-assign unique --x-initial unique -j "$(nproc)" \
+      --x-assign unique --x-initial unique -j "${LBP_BUILD_JOBS:-$(nproc)}" \
       --top-module tb_top -Mdir "$build_dir/obj" \
       -f "$file_list" > "$build_dir/build.log" 2>&1; then
     touch "$failed_stamp"

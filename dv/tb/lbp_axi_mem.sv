@@ -51,6 +51,8 @@ module lbp_axi_mem (
   logic [63:0] burst_start[$];
   int          beat_index = 0;
 
+  longint      hold_at = -1;
+  bit          hold_released = 1'b0;
   longint      bursts_served = 0;
   longint      beats_served = 0;
   longint      unplaced_reads = 0;
@@ -59,6 +61,21 @@ module lbp_axi_mem (
   function automatic void place(input logic [31:0] address, input logic [63:0] data);
     if (address[2:0] != 3'd0) fail($sformatf("memory: image address %08h not aligned", address));
     words[longint'(address[31:3])] = data;
+  endfunction
+
+  // The beat of the given index (counted over every beat served) waits
+  // until release_hold, and is then offered at the next edge without a gap
+  function automatic void hold_at_beat(input longint beat);
+    hold_at = beat;
+  endfunction
+
+  function automatic void release_hold();
+    hold_at       = -1;
+    hold_released = 1'b1;
+  endfunction
+
+  function automatic bit on_hold();
+    return hold_at >= 0 && beats_served >= hold_at;
   endfunction
 
   function automatic void mark_error(input logic [31:0] address);
@@ -93,6 +110,8 @@ module lbp_axi_mem (
         burst_beats.delete();
         burst_start.delete();
         beat_index = 0;
+        hold_at = -1;
+        hold_released = 1'b0;
         arready <= 1'b0;
         rvalid  <= 1'b0;
       end else begin
@@ -120,8 +139,9 @@ module lbp_axi_mem (
         // Next beat, in burst order, after the burst latency and a random gap
         holding = rvalid && !rready;
         if (!holding) begin
-          if (burst_beats.size() != 0 && cycle >= burst_start[0] &&
-              $urandom_range(99) >= GAP_PERCENT) begin
+          if (burst_beats.size() != 0 && cycle >= burst_start[0] && !on_hold() &&
+              (hold_released || $urandom_range(99) >= GAP_PERCENT)) begin
+            hold_released = 1'b0;
             address = 32'(burst_address[0] + 8 * longint'(beat_index));
             word = longint'(address[31:3]);
             if (words.exists(word)) begin

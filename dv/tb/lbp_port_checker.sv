@@ -90,6 +90,57 @@ module lbp_port_checker (
               SYNC_CYCLES);
 
   // --------------------------------------------------------------------------
+  // First transfers after reset
+  // --------------------------------------------------------------------------
+  // A transfer offered at the first edge after rst_n rises must be accepted
+  // once the ready rises, at most four cycles after the release, plus
+  // FIRST_ACCESS_SLACK cycles of ordinary slave latency. An empty ring keeps
+  // s_syn_tready high, so it has no slack.
+  localparam int RESET_READY_EDGES  = 4;
+  localparam int FIRST_ACCESS_SLACK = 3;
+
+  int  edges_since_release;
+  bit  first_offered[4];
+  bit  first_accepted[4];
+  logic [3:0] offered_now;
+  logic [3:0] accepted_now;
+
+  assign offered_now  = {s_syn_tvalid, s_axil_awvalid, s_axil_wvalid, s_axil_arvalid};
+  assign accepted_now = {s_syn_tvalid && s_syn_tready, s_axil_awvalid && s_axil_awready,
+                         s_axil_wvalid && s_axil_wready, s_axil_arvalid && s_axil_arready};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_release <= 0;
+      for (int index = 0; index < 4; index++) begin
+        first_offered[index]  <= 1'b0;
+        first_accepted[index] <= 1'b0;
+      end
+    end else begin
+      edges_since_release <= edges_since_release + 1;
+      for (int index = 0; index < 4; index++) begin
+        if (edges_since_release == 0) first_offered[index] <= offered_now[3-index];
+        if (accepted_now[3-index] && !first_accepted[index]) begin
+          first_accepted[index] <= 1'b1;
+          if (reset_seen && (edges_since_release == 0 || first_offered[index])) begin
+            $display("port checker: first transfer after reset on channel %0d accepted at edge %0d",
+                     index, edges_since_release + 1);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < 4; index++) begin : g_first_access
+    localparam int LIMIT = (index == 0) ? RESET_READY_EDGES : RESET_READY_EDGES + FIRST_ACCESS_SLACK;
+    a_first_access : assert property (@(posedge clk) disable iff (!rst_n)
+        reset_seen && first_offered[index] && !first_accepted[index] && !accepted_now[3-index] |->
+            edges_since_release < LIMIT)
+    else $error("transfer offered in the first cycle after reset (channel %0d: syndrome, AW, W, AR) not accepted within %0d cycles",
+                index, LIMIT);
+  end
+
+  // --------------------------------------------------------------------------
   // Outstanding transfers
   // --------------------------------------------------------------------------
   logic aw_accept;

@@ -237,9 +237,10 @@ module tb_top;
   );
 
   lbp_res_sink u_sink (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tready(m_res_tready)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .record_accept(m_res_tvalid && m_res_tready && m_res_tlast),
+      .tready       (m_res_tready)
   );
 
   lbp_scoreboard u_scoreboard (
@@ -401,6 +402,26 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
+  // Interrupt watch and sweeps
+  // --------------------------------------------------------------------------
+  // irq_low_seen records a low irq at any edge since the last timed write.
+  // A sweep collects one classified read a step; SWEEP_IRQ_LOW marks a step
+  // in which irq was seen low.
+  localparam logic [31:0] SWEEP_IRQ_LOW = 32'h8000_0000;
+
+  logic [63:0] irq_low_cycle = '0;
+  logic [63:0] watch_start = '1;
+  logic [31:0] sweep_values[$];
+
+  always @(posedge clk) begin
+    if (!irq) irq_low_cycle <= cycle;
+  end
+
+  function automatic bit irq_low_seen();
+    return irq_low_cycle >= watch_start && watch_start != '1;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Script commands
   // --------------------------------------------------------------------------
   function automatic bit arguments_ok(input word_list_t words, input int count);
@@ -431,8 +452,98 @@ module tb_top;
                    address, data, limit, expected, mask));
   endtask
 
+  task automatic command_read_either(input logic [11:0] address, input logic [31:0] first,
+                                     input logic [31:0] second, input logic [31:0] mask);
+    logic [31:0] data;
+    u_axil.read(address, data);
+    if ((data & mask) != (first & mask) && (data & mask) != (second & mask)) begin
+      fail($sformatf("read %03h: data %08h, expected %08h or %08h under mask %08h", address, data,
+                     first, second, mask));
+    end
+  endtask
+
+  // A write and a read started together, each channel at once
+  task automatic command_write_read(input logic [11:0] write_address, input logic [31:0] data,
+                                    input logic [11:0] read_address, input logic [31:0] expected,
+                                    input logic [31:0] mask);
+    logic [31:0] value;
+    u_axil.next_at_once();
+    fork
+      u_axil.write(write_address, data, 4'hf);
+      u_axil.read(read_address, value);
+    join
+    if ((value & mask) != (expected & mask)) begin
+      fail($sformatf("read %03h: data %08h, expected %08h under mask %08h", read_address, value,
+                     expected, mask));
+    end
+  endtask
+
+  // A register write started write_delay cycles after the command, and the
+  // sink or memory hold released release_delay cycles after the command
+  task automatic command_timed_write(input logic [11:0] address, input logic [31:0] data,
+                                     input int write_delay, input int release_delay,
+                                     input string target);
+    fork
+      begin
+        repeat (write_delay) @(posedge clk);
+        watch_start = cycle + 1;
+        u_axil.next_at_once();
+        u_axil.write(address, data, 4'hf);
+      end
+      begin
+        repeat (release_delay) @(posedge clk);
+        if (target == "sink") u_sink.release_hold();
+        else u_mem.release_hold();
+      end
+    join
+  endtask
+
+  task automatic command_sweep_read(input logic [11:0] address, input logic [31:0] mask);
+    logic [31:0] data;
+    logic [31:0] value;
+    u_axil.read(address, data);
+    value = (data & mask & ~SWEEP_IRQ_LOW) | (irq_low_seen() ? SWEEP_IRQ_LOW : 32'd0);
+    $display("[%0d] sweep step %0d: %08h", cycle, sweep_values.size(), value);
+    sweep_values.push_back(value);
+  endtask
+
+  // The steps must read as one or more of early, then one or more of meet,
+  // then one or more of late, so the sweep crosses the event and holds a
+  // step in which the two met.
+  function automatic void sweep_check(input logic [31:0] early, input logic [31:0] meet,
+                                      input logic [31:0] late);
+    int phase = 0;
+    int counts[3] = '{0, 0, 0};
+    string text = "";
+    foreach (sweep_values[index]) text = {text, $sformatf(" %08h", sweep_values[index])};
+    foreach (sweep_values[index]) begin
+      logic [31:0] value = sweep_values[index];
+      if (phase == 0 && value == early) counts[0]++;
+      else if (phase <= 1 && value == meet) begin
+        phase = 1;
+        counts[1]++;
+      end else if (value == late) begin
+        phase = 2;
+        counts[2]++;
+      end else begin
+        fail($sformatf("sweep step %0d reads %08h, out of order (early %08h, meet %08h, late %08h):%s",
+                       index, value, early, meet, late, text));
+        return;
+      end
+    end
+    if (counts[0] == 0 || counts[1] == 0 || counts[2] == 0) begin
+      fail($sformatf("sweep saw %0d early, %0d meet and %0d late steps:%s", counts[0], counts[1],
+                     counts[2], text));
+    end
+    $display("[%0d] sweep:%s", cycle, text);
+    sweep_values.delete();
+  endfunction
+
   task automatic run_line(input word_list_t words, input string line);
     logic [63:0] value[3];
+    logic [63:0] data_mask;
+    logic [63:0] data_expected;
+    longint      second_count;
     longint      count;
     bit          ok;
     string       command = words[0];
@@ -508,6 +619,82 @@ module tb_top;
       if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
       else if (command == "stall_src") u_source.set_stall(int'(count));
       else u_sink.set_stall(int'(count));
+
+    end else if (command == "read_either") begin
+      ok = arguments_ok(words, 4) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 32, value[2]) &&
+          parse_hex_width(words[4], 32, data_mask);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_read_either(value[0][11:0], value[1][31:0], value[2][31:0], data_mask[31:0]);
+
+    end else if (command == "write_read") begin
+      ok = arguments_ok(words, 5) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 12, value[2]) &&
+          parse_hex_width(words[4], 32, data_expected) && parse_hex_width(words[5], 32, data_mask);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_write_read(value[0][11:0], value[1][31:0], value[2][11:0], data_expected[31:0],
+                              data_mask[31:0]);
+
+    end else if (command == "timed_write") begin
+      ok = arguments_ok(words, 5) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_decimal(words[3], count) &&
+          parse_decimal(words[4], second_count) && (words[5] == "sink" || words[5] == "mem");
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_timed_write(value[0][11:0], value[1][31:0], int'(count),
+                               int'(second_count), words[5]);
+
+    end else if (command == "sweep_read") begin
+      ok = arguments_ok(words, 2) && parse_hex_width(words[1], 12, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_sweep_read(value[0][11:0], value[1][31:0]);
+
+    end else if (command == "sweep_check") begin
+      ok = arguments_ok(words, 3) && parse_hex_width(words[1], 32, value[0]) &&
+          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 32, value[2]);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else sweep_check(value[0][31:0], value[1][31:0], value[2][31:0]);
+
+    end else if (command == "hold_sink") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_sink.hold_after_records(count);
+
+    end else if (command == "release_sink") begin
+      if (!arguments_ok(words, 0)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_sink.release_hold();
+
+    end else if (command == "wait_res_valid") begin
+      if (!arguments_ok(words, 0)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else while (!m_res_tvalid) @(posedge clk);
+
+    end else if (command == "mem_hold") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_mem.hold_at_beat(u_mem.beats_served + count);
+
+    end else if (command == "wait_mem_beats") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else begin
+        count += u_mem.beats_served;
+        while (u_mem.beats_served < count) @(posedge clk);
+      end
+
+    end else if (command == "wait_accepted") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else begin
+        count += u_source.accepted;
+        while (u_source.accepted < count) @(posedge clk);
+      end
+
+    end else if (command == "pending") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else if (longint'(u_source.pending()) != count) begin
+        fail($sformatf("%0d syndrome beats pending, expected %0d", u_source.pending(), count));
+      end
 
     end else begin
       fail($sformatf("script: unknown command '%s'", trim_end(line)));
