@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths mutants clean
+        lengths mutants clean regress-long accuracy-rtl
 
 all: lint elab test
 
@@ -48,6 +48,17 @@ test-top:
 
 accuracy:
 	PYTHONPATH=. $(PYTHON) -m dv.model.accuracy --instances 20000
+
+# Outside CI: several thousand random windows, and accuracy instances in RTL
+REGRESS_SEEDS   ?= 200
+ACCURACY_ORDERS ?= flooding layered
+ACCURACY_JOBS   ?= 500
+
+regress-long:
+	@bash dv/scripts/run_regress.sh long $(REGRESS_SEEDS) small
+
+accuracy-rtl:
+	@bash dv/scripts/run_regress.sh accuracy "$(ACCURACY_ORDERS)" $(ACCURACY_JOBS)
 
 lengths:
 	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build small

@@ -409,7 +409,7 @@ module tb_top;
   // in which irq was seen low.
   localparam logic [31:0] SWEEP_IRQ_LOW = 32'h8000_0000;
 
-  logic [63:0] irq_low_cycle = '0;
+  logic [63:0] irq_low_cycle;
   logic [63:0] watch_start = '1;
   logic [31:0] sweep_values[$];
 
@@ -498,11 +498,18 @@ module tb_top;
     join
   endtask
 
-  task automatic command_sweep_read(input logic [11:0] address, input logic [31:0] mask);
+  // The first register in bits 15:0 and the second, when given, in bits
+  // 30:16. Bit 31 of the first mask asks for SWEEP_IRQ_LOW.
+  task automatic command_sweep_read(input logic [11:0] address, input logic [31:0] mask,
+                                    input bit two, input logic [11:0] second_address,
+                                    input logic [31:0] second_mask);
     logic [31:0] data;
+    logic [31:0] second = '0;
     logic [31:0] value;
     u_axil.read(address, data);
-    value = (data & mask & ~SWEEP_IRQ_LOW) | (irq_low_seen() ? SWEEP_IRQ_LOW : 32'd0);
+    if (two) u_axil.read(second_address, second);
+    value = (data & mask & 32'h0000_ffff) | (((second & second_mask) << 16) & 32'h7fff_0000) |
+        ((mask[31] && irq_low_seen()) ? SWEEP_IRQ_LOW : 32'd0);
     $display("[%0d] sweep step %0d: %08h", cycle, sweep_values.size(), value);
     sweep_values.push_back(value);
   endtask
@@ -644,10 +651,16 @@ module tb_top;
                                int'(second_count), words[5]);
 
     end else if (command == "sweep_read") begin
-      ok = arguments_ok(words, 2) && parse_hex_width(words[1], 12, value[0]) &&
-          parse_hex_width(words[2], 32, value[1]);
+      ok = (arguments_ok(words, 2) || arguments_ok(words, 4)) &&
+          parse_hex_width(words[1], 12, value[0]) && parse_hex_width(words[2], 32, value[1]);
+      value[2]  = '0;
+      data_mask = '0;
+      if (ok && words.size() == 5) begin
+        ok = parse_hex_width(words[3], 12, value[2]) && parse_hex_width(words[4], 32, data_mask);
+      end
       if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
-      else command_sweep_read(value[0][11:0], value[1][31:0]);
+      else command_sweep_read(value[0][11:0], value[1][31:0], words.size() == 5, value[2][11:0],
+                              data_mask[31:0]);
 
     end else if (command == "sweep_check") begin
       ok = arguments_ok(words, 3) && parse_hex_width(words[1], 32, value[0]) &&
@@ -672,6 +685,10 @@ module tb_top;
       ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
       if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
       else u_mem.hold_at_beat(u_mem.beats_served + count);
+
+    end else if (command == "release_mem") begin
+      if (!arguments_ok(words, 0)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_mem.release_hold();
 
     end else if (command == "wait_mem_beats") begin
       ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
