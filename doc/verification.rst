@@ -67,6 +67,46 @@ names the build that the case needs. ``latency.txt`` is written only when
 every record of the case belongs to a complete window. Its beat indices
 count every syndrome beat queued in the case from zero.
 
+2.1 Script Commands
+-------------------
+
+The testbench runs ``script.txt`` line by line. Its commands are listed in
+the following table. Addresses and data are hexadecimal, counts decimal.
+
+=================================================  ==========================================================
+Command                                            Action
+=================================================  ==========================================================
+write A D [S]                                      AXI4-Lite write with strobes S (default F)
+read A D M                                         Read, fail unless the data equals D under mask M
+read_either A D1 D2 M                              Read, fail unless the data equals D1 or D2 under M
+poll A D M N                                       Read until the data equals D under M, at most N reads
+write_read A D RA RD RM                            A write and a read started together, every channel at
+                                                   once
+timed_write A D W R sink|mem                       Write started W cycles after the command, the sink or
+                                                   memory hold released R cycles after it
+mem F A / memerr A                                 Place an image, mark a word to return SLVERR
+mem_hold N / release_mem                           Hold the N-th memory beat from now, offer it at the next
+                                                   edge once released
+wait_mem_beats N                                   Wait for N more memory beats
+stream F / wait_stream / wait_accepted N           Queue syndrome beats, wait until all or N more are taken
+pending N                                          Fail unless N syndrome beats wait in the source
+expect F / wait_records N                          Queue expected records, wait for N records in all
+hold_sink N / release_sink / wait_res_valid        TREADY low once N records have been taken in all
+stall_src P / stall_sink P                         Random stalls of P percent
+irq V                                              Fail unless the irq pin is V
+sweep_read A M [A2 M2]                             Classify one sweep step (bit 31 of M adds a low irq seen
+                                                   since the last timed write)
+sweep_check E S L                                  Fail unless the steps read E, then S, then L, each at
+                                                   least once
+idle N / reset N                                   Wait N cycles, assert rst_n for N cycles
+=================================================  ==========================================================
+
+The port checker asserts that no port accepts or offers a transfer while
+``rst_n`` is low and at the first two edges after it rises, and that a
+transfer offered in the first cycle after reset is taken at most four
+cycles after the release (s_syn_tready, which an empty ring holds high) or
+seven cycles after it (AW, W and AR).
+
 3. Top-Level Cases
 ==================
 
@@ -178,6 +218,120 @@ large_smoke                    Large build, 4,096 variables and 1,024 checks, on
                                that converges and one 16-iteration leg that does not
 =============================  ==========================================================  ======
 
+3.4 Requests That Meet, Resets and Swaps
+----------------------------------------
+
+The cases of ``dv/tests/cases/errors.json`` are listed in the following
+table. All use the small build and check the host registers, ERR_FIRST
+and the irq pin against a register model in ``dv/model/regress.py`` at
+every quiet point.
+
+===========================  ==============================================================
+Case                         Checks
+===========================  ==============================================================
+queue_full_race              Rounds of an unpushed job in BACKLOG, four jobs queued behind
+                             a job short of rounds, QUEUE_FULL with the queue unchanged, a
+                             push written as the held last record of the running job is
+                             released, then the same descriptor again (one of the two
+                             fits), BAD_DESCRIPTOR for JOB_WINDOWS of zero with ERR_FIRST
+                             kept, statistics after a normal end, JOB_DONE on the pin
+ring_full_before_push        75 beats for five jobs not yet pushed: 64 taken, 11 wait at
+                             the source, BACKLOG reads 64, then every job decodes
+stat_read_at_job_end         STAT_* read 24 times as the held last record of a job leaves;
+                             each read returns the old or the new value
+ctrl_requests_meet           LOAD, SWAP and PUSH in one write with no context
+                             (BAD_DESCRIPTOR and SWAP_REJECTED in one cycle, ERR_FIRST 5),
+                             LOAD and SWAP in one write (the load goes first, the swap is
+                             rejected), a swap with no job running, LOAD, SWAP and PUSH
+                             during a held load (three rejections, ERR_FIRST 5), a swap to
+                             a table of another W that stays pending until the job ends,
+                             LOAD and SWAP rejected while it is pending, a job pushed
+                             meanwhile decoding on the new table, a CRC error, a framing
+                             error job after a normal one (statistics of an error end),
+                             and the pin for LOAD_DONE, SWAP_DONE, LOAD_ERROR, JOB_DONE and
+                             JOB_ERROR with and without IRQ_ENABLE
+conflict_commit_section      A commit-section bank conflict in a 3-window job must give an
+                             error record with CODE 1 at window 0, then a 1-window job on
+                             the same table, which has no fold, decodes normally
+w1c_meets_load_done          25 loads whose last beat is released at 12 cycles before to
+                             12 cycles after a W1C of LOAD_DONE. Steps must read, in
+                             order, irq low then set again, irq never low with the bit
+                             set (the meeting cycle), then cleared
+w1c_meets_crc_error          The same sweep for a W1C of ERR_STATUS.CRC against a CRC
+                             error, with ERR_FIRST naming HEADER before each step. The
+                             meeting step must keep CRC set and ERR_FIRST at 6
+reset_in_load_burst          Reset after 300 beats of a load
+reset_in_decode              Reset 150 cycles after the last beat of a decoding job
+reset_in_result_stall        Reset while a record waits on a held sink
+reset_in_syndrome_beats      Reset after 5 beats of a job, with 40 % source stalls
+swap_at_window_boundary      Five swaps in one 8-window job, each written as the held
+                             record of a window is released 0, 1, 2, 3 or 5 cycles later,
+                             and the other table reloaded while the job decodes
+===========================  ==============================================================
+
+Each reset case asserts ``rst_n`` for 3 cycles with the sink held, then
+offers a syndrome stream, an AXI4-Lite write and read, and a ready sink in
+the first cycle after the release. It reads the reset values and decodes a
+job from the beats that waited in the ring against the model.
+
+A swap or push cannot be placed in the same cycle as a window boundary or
+a job start from the ports, because the internal latency is not
+specified. The testbench places them as close as it can: the request is
+written at once and the held record, whose departure starts the next
+window or job, is released a few cycles later. The swap cases use two
+tables that decode the job alike, so the records do not depend on the
+window where the swap lands, and the dump of the next job shows which
+table is active. The race of a push with a job start is resolved by a
+second push of the same descriptor, so exactly one enters the queue. These
+cases check the outcome, not the order within one cycle.
+
+3.5 Random Regression
+---------------------
+
+``dv/model/regress.py`` draws a case from a named seed. Its draws are
+listed in the following table.
+
+==================  ==================================================================
+Draw                Values
+==================  ==================================================================
+Code                Hypergraph product (3x6 to 5x10 classical seeds), two-block
+                    quasi-cyclic [[72,12,6]] (and [[144,12,12]] in the large build),
+                    random sparse checks (32x64 to 100x200, 2-beat rounds)
+Window              W from 1 or 2 to the build's limit, C from 1 to W - 1, 20 % of
+                    tables without measurement errors (C up to W)
+Tables              One or two per seed; the second is loaded while a run decodes,
+                    then swapped in with no job running
+Settings            ORDER from the seed, A 9..16 (20 %: 0..31), B 0..2 (20 %: 0..15),
+                    LEGS 1..6, caps 0..16, G_MIN and G_MAX (10 %: G_MAX < G_MIN),
+                    SOL_TARGET 1..LEGS (30 %: 0..17)
+Error rate          p = q of 0.001 to 0.015
+Runs                1 to 4 jobs of 1 to 5 windows, dump on 30 % of jobs, a framing
+                    fault on 12 % of the jobs that are not last in their run
+Stalls              Source 0, 20, 50 or 80 %, sink 0, 30, 60 or 85 %
+Host                IRQ_ENABLE, W1C clears of IRQ_STATUS and ERR_STATUS
+Mid-job reads       In 70 % of runs the sink is held after the first record of a
+                    job of three or more windows, and STATUS, STAT_*, IRQ_STATUS,
+                    ERR_STATUS, ERR_FIRST, the irq pin and the settings registers are
+                    read. Settings are rewritten there when it is the last job
+==================  ==================================================================
+
+After every run the case checks every record, STATUS, the statistics,
+IRQ_STATUS, ERR_STATUS, ERR_FIRST and the irq pin against the model.
+
+The seeds of ``make test`` are the ``regress_*`` entries of
+``dv/tests/cases/regress.json``, listed in ``dv/tests/top_cases.txt`` in
+one block per order. The layered block writes ORDER = 0 to DEC_MODE, which
+decodes in flooding order in the model and the RTL until the layered
+order is built, and can be switched off as a block. The seeds run 331
+windows in the small build (16 seeds) and 12 in the large build (2
+seeds). The 16 small seeds took 88 s on 6 parallel jobs with the testbench
+already built, measured by running them through ``dv/scripts/run_case.sh``.
+
+``make regress-long`` runs 200 seeds of 24 windows (``REGRESS_SEEDS``)
+through ``dv/scripts/run_regress.sh``, alternating the orders, and prints
+the windows run. A failing seed becomes a named entry of ``regress.json``
+with a note of what it found.
+
 4. Model Self-Checks
 ====================
 
@@ -247,6 +401,35 @@ p = q      Jobs      Fixed failed   Float failed   Limit
 0.015      20,000    1,499          1,499          1,726.85
 0.020      20,000    3,557          3,527          4,059.05
 =========  ========  =============  =============  ========
+
+5.1 Accuracy Instances in RTL
+-----------------------------
+
+``make accuracy-rtl`` runs the first two chunks of 250 jobs of every error
+rate of the accuracy run through the RTL, drawn exactly as
+``dv/model/accuracy.py`` draws them (same code, table, priors, seeds and
+settings), and compares every record with the bit-exact model.
+``ACCURACY_ORDERS`` names the orders (both by default) and ``ACCURACY_JOBS``
+the jobs a rate (500 by default). Each chunk is one case of
+``dv/scripts/run_regress.sh`` on the small build.
+
+The flooding part was run once, with ``make accuracy-rtl
+ACCURACY_ORDERS=flooding``. Its results are listed in the following
+table. Every record of the 4,500 windows matched the model, so the RTL's
+logical failures equal the model's. The float64 column comes from
+``accuracy.run_chunk`` on the same jobs.
+
+=========  ====  =========================  =============  ===============
+p = q      Jobs  Records matched            Fixed failed   Float64 failed
+=========  ====  =========================  =============  ===============
+0.010      500   1,500 of 1,500             9              9
+0.015      500   1,500 of 1,500             42             41
+0.020      500   1,500 of 1,500             102            100
+=========  ====  =========================  =============  ===============
+
+The run took 2 minutes 45 seconds with 4 parallel cases. The layered part
+has not been run. It is meaningful once the layered order is built, because
+ORDER = 0 decodes in flooding order until then.
 
 6. Compiled Lengths
 ===================
@@ -373,8 +556,13 @@ Throughput of a layered iteration          Needs the layered order. The compiled
 Holds between consecutive groups           Needs the layered order
 Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of
                                            windows, iterations, legs and outcomes are read
-Bank conflict in the commit section        The model raises it only in a non-last window;
-                                           no case places one there
+Bank conflict in the commit section        conflict_commit_section places one and fails: the
+                                           RTL reports a normal record for window 0
+Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
+SWAP and window boundary                   outcomes are checked, not the order
+Next capture waits for a held record       Internal; seen only as records that stay in order
+                                           under held and stalled sinks
+ERR_FIRST when a W1C meets a new error     w1c_meets_crc_error fails (section 3.4)
 Shared variables in layered order          shared_variable_group runs in flooding order only,
                                            because the layered order is not built
 =========================================  ====================================================

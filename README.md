@@ -69,6 +69,8 @@ make elab     # Yosys elaboration checks on both builds
 make test     # unit, model and top-level tests
 make mutants  # the 30 deliberate one-line test bugs of dv/mutants/mutants.csv
 make accuracy # fixed-point against float64 model, 20,000 jobs a rate
+make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL, each order
+make regress-long  # 200 random regression seeds, about 4,800 windows
 make lengths  # compiled table lengths at the weight limits
 ```
 
@@ -101,7 +103,11 @@ instances themselves were not simulated in RTL.
   case covers it (the scheduler's unit test does).
 - A bank conflict inside the commit section ends the output pass early, but
   the window is still reported as a normal record (the commit unit does not
-  see the abort).
+  see the abort). Case conflict_commit_section fails for this.
+- Where a W1C write of ERR_STATUS.CRC meets a new CRC error, no cycle keeps
+  CRC set with ERR_FIRST unchanged (case w1c_meets_crc_error).
+- The order within one cycle of a push and a job start, or of a swap and a
+  window boundary, cannot be placed from the ports and is not checked.
 - STAT_LATENCY starts when the ingest reads a window's last beat from its
   ring, which can be later than the acceptance of that beat on the port.
 - In a leg that reaches its cap, the evaluation pass runs after the update
