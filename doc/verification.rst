@@ -267,6 +267,9 @@ reset_in_syndrome_beats      Reset after 5 beats of a job, with 40 % source stal
 swap_at_window_boundary      Five swaps in one 8-window job, each written as the held
                              record of a window is released 0, 1, 2, 3 or 5 cycles later,
                              and the other table reloaded while the job decodes
+framing_one_beat_*           One-beat rounds: TLAST lost on the first beat of a job, TLAST
+                             lost on round 3, TUSER missing on the first beat. The job
+                             queued behind the broken one must decode normally
 ===========================  ==============================================================
 
 Each reset case asserts ``rst_n`` for 3 cycles with the sink held, then
@@ -329,8 +332,15 @@ already built, measured by running them through ``dv/scripts/run_case.sh``.
 
 ``make regress-long`` runs 200 seeds of 24 windows (``REGRESS_SEEDS``)
 through ``dv/scripts/run_regress.sh``, alternating the orders, and prints
-the windows run. A failing seed becomes a named entry of ``regress.json``
-with a note of what it found.
+the windows run. Every seed runs the testbench with the seed name
+``baseline``, because with other names the random initial state can leave
+the internal reset low without a falling edge, and the ingest checker's
+reset assertion then fails at the first edge of the power-on reset. A
+failing seed becomes a named entry of ``regress.json`` and of
+``top_cases.txt``, with a note of what it found. Seed
+``long_small_layered_35`` found the framing fault that
+regress_small_layered_first_beat_framing and
+framing_one_beat_first_lost_tlast keep.
 
 4. Model Self-Checks
 ====================

@@ -1212,6 +1212,8 @@ def case_tables(name, definition):
     """(label, window, seed name, compile options) of every table a case compiles."""
     family = definition["family"]
     seeds = definition.get("seeds", {})
+    if family == "regress":
+        return []
     if family == "row_weight":
         h = weight_matrix(definition)
         code = codes.explicit_code(h, "row_weight")

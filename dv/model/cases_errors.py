@@ -643,6 +643,40 @@ def family_swap_boundary(case, definition):
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
 
 
+# ============================================================================
+# Framing with one-beat rounds
+# ============================================================================
+
+
+def family_framing_one_beat(case, definition):
+    """A framing fault in a job of one-beat rounds, then a clean job queued behind it."""
+    setup = Setup(case, definition)
+    require(setup.window.r_d <= 64, "the rounds must be one beat long")
+    host = HostState()
+    context = load(case, host, "main", setup.compiled.words)
+    clear_all(case, host)
+    case.settings(setup.settings)
+    jobs, beat_lists = jobs_of(case, setup, context, 2, definition["windows"])
+    broken = list(beat_lists[0])
+    position = definition["fault_round"]
+    tuser, tlast, data = broken[position]
+    if definition["fault"] == "lost_tlast":
+        broken[position] = (tuser, 0, data)
+    elif definition["fault"] == "missing_tuser":
+        broken[position] = (0, tlast, data)
+    else:
+        raise base().CaseError("unknown fault %s" % definition["fault"])
+    outcomes = case.run_jobs(jobs, [broken, beat_lists[1]], setup.window, setup.compiled)
+    require(outcomes[0].records[-1].error and not outcomes[1].records[-1].error,
+            "the first job alone must end with an error")
+    for index, job in enumerate(jobs):
+        case.push(job)
+        case.expect("job%d" % index, outcomes[index].records)
+    case.stream("broken", broken)
+    case.stream("clean", beat_lists[1])
+    end_of_jobs(case, host, outcomes)
+
+
 def require(condition, text):
     if not condition:
         raise base().CaseError(text)
@@ -658,5 +692,6 @@ FAMILIES = {
     "w1c_error": family_w1c_error,
     "reset_point": family_reset_point,
     "swap_boundary": family_swap_boundary,
+    "framing_one_beat": family_framing_one_beat,
 }
 FAMILIES.update(regress.FAMILIES)

@@ -24,7 +24,7 @@ if [[ $mode == long ]]; then
     (( 10#$index % 2 )) && order=layered
     name=long_${build}_${order}_$index
     echo "PYTHONPATH=. python3 -m dv.model.regress seed $name $out/$name --build $build --order $order" \
-      "--windows 24 > $out/$name.gen.log 2>&1 && bash dv/scripts/run_top.sh $out/$name $build $name" \
+      "--windows 24 > $out/$name.gen.log 2>&1 && bash dv/scripts/run_top.sh $out/$name $build baseline" \
       >> "$out/jobs.txt"
   done
 elif [[ $mode == accuracy ]]; then
