@@ -222,9 +222,10 @@ large_smoke                    Large build, 4,096 variables and 1,024 checks, on
 ----------------------------------------
 
 The cases of ``dv/tests/cases/errors.json`` are listed in the following
-table. All use the small build and check the host registers, ERR_FIRST
-and the irq pin against a register model in ``dv/model/regress.py`` at
-every quiet point.
+table. All use the small build. Their generators are in
+``dv/model/cases_errors.py``. At the quiet points of a case, the host
+registers, ERR_FIRST and the irq pin are checked against the register
+state that ``dv/model/regress.py`` keeps (class HostState).
 
 ===========================  ==============================================================
 Case                         Checks
@@ -337,10 +338,13 @@ the windows run. Every seed runs the testbench with the seed name
 the internal reset low without a falling edge, and the ingest checker's
 reset assertion then fails at the first edge of the power-on reset. A
 failing seed becomes a named entry of ``regress.json`` and of
-``top_cases.txt``, with a note of what it found. Seed
-``long_small_layered_35`` found the framing fault that
-regress_small_layered_first_beat_framing and
-framing_one_beat_first_lost_tlast keep.
+``top_cases.txt``, with a note of what it found. One run of ``make regress-long REGRESS_SEEDS=60`` ran 1,494 windows in 5
+minutes 16 seconds with 3 parallel cases. 58 seeds passed. Seeds
+``long_small_layered_35`` and ``long_small_flooding_28`` found one framing
+fault, which regress_small_layered_first_beat_framing,
+regress_small_flooding_first_beat_framing and
+framing_one_beat_first_lost_tlast keep. The full 200 seeds have not been
+run.
 
 4. Model Self-Checks
 ====================
