@@ -298,9 +298,9 @@ listed in the following table.
 ==================  ==================================================================
 Draw                Values
 ==================  ==================================================================
-Code                Hypergraph product (3x6 to 5x10 classical seeds), two-block
-                    quasi-cyclic [[72,12,6]] (and [[144,12,12]] in the large build),
-                    random sparse checks (32x64 to 100x200, 2-beat rounds)
+Code                Hypergraph products of random 3x6 to 5x10 classical codes,
+                    two-block quasi-cyclic [[72,12,6]] (and [[144,12,12]] in the large
+                    build), random sparse checks of 32x64 to 100x200 (2-beat rounds)
 Window              W from 1 or 2 to the build's limit, C from 1 to W - 1, 20 % of
                     tables without measurement errors (C up to W)
 Tables              One or two per seed; the second is loaded while a run decodes,
@@ -328,8 +328,11 @@ one block per order. The layered block writes ORDER = 0 to DEC_MODE, which
 decodes in flooding order in the model and the RTL until the layered
 order is built, and can be switched off as a block. The seeds run 331
 windows in the small build (16 seeds) and 12 in the large build (2
-seeds). The 16 small seeds took 88 s on 6 parallel jobs with the testbench
-already built, measured by running them through ``dv/scripts/run_case.sh``.
+seeds), and two more seeds keep a failure of the long regression. The 35
+top-level cases of sections 3.4 and 3.5 took 1 minute 54 seconds on 8
+parallel jobs (4 minutes 35 seconds of CPU), generation included and both
+testbenches already built, when run through ``dv/scripts/run_case.sh``.
+The two large-build seeds are the longest, at 55 and 30 seconds.
 
 ``make regress-long`` runs 200 seeds of 24 windows (``REGRESS_SEEDS``)
 through ``dv/scripts/run_regress.sh``, alternating the orders, and prints

@@ -9,9 +9,6 @@ from dv.model import lbp_model as lbp
 from dv.model.lbp_model import CTRL_LOAD, CTRL_PUSH, CTRL_SWAP, Job, Model, job_beats, parse_image
 from dv.model.regress import ERR_MASK, IRQ_MASK, HostState, check_host
 
-POLL_READS = 200000
-IRQ_BITS = (lbp.IRQ_JOB_DONE, lbp.IRQ_JOB_ERROR, lbp.IRQ_LOAD_DONE, lbp.IRQ_LOAD_ERROR, lbp.IRQ_SWAP_DONE)
-
 
 def base():
     # The case module imports this one, so it is imported here, at run time

@@ -10,7 +10,7 @@ import numpy as np
 
 from dv.model import codes, compiler, noise
 from dv.model import lbp_model as lbp
-from dv.model.lbp_model import CTRL_LOAD, CTRL_PUSH, CTRL_SWAP, Job, Model, Settings, job_beats, parse_image
+from dv.model.lbp_model import CTRL_SWAP, Job, Settings, job_beats, parse_image
 
 ERR_MASK = 0x7FF
 IRQ_MASK = 0x1F
