@@ -108,6 +108,14 @@ instances themselves were not simulated in RTL.
   CRC set with ERR_FIRST unchanged (case w1c_meets_crc_error).
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
+- When the first beat of a job with one-beat rounds lacks TLAST, that job
+  ends with a framing error as it should, but the job queued behind it also
+  ends with a framing error record at window 0 (cases
+  framing_one_beat_first_lost_tlast and regress_small_*_first_beat_framing).
+- With a testbench seed name other than baseline, the random initial state
+  can leave the internal reset low without a falling edge, and the ingest
+  checker's reset assertion fails at the first power-on edge. Top-level runs,
+  the long regression included, use the baseline seed.
 - STAT_LATENCY starts when the ingest reads a window's last beat from its
   ring, which can be later than the acceptance of that beat on the port.
 - In a leg that reaches its cap, the evaluation pass runs after the update
