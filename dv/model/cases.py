@@ -1233,6 +1233,8 @@ def case_tables(name, definition):
     from dv.model import cases_layered
     if family in cases_layered.FAMILIES:
         return cases_layered.case_tables(name, definition)
+    if family == "regress":
+        return []
     if family == "row_weight":
         h = weight_matrix(definition)
         code = codes.explicit_code(h, "row_weight")
@@ -1289,6 +1291,9 @@ FAMILIES = {
     "weight_limit_rows": family_weight_limit_rows,
     "shared_variable_group": family_shared_variable_group,
 }
+
+from dv.model import cases_errors  # noqa: E402  (families of errors, resets and the regression)
+FAMILIES.update(cases_errors.FAMILIES)
 
 
 # ============================================================================

@@ -69,6 +69,8 @@ make elab     # Yosys elaboration checks on both builds
 make test     # unit, model and top-level tests
 make mutants  # the 30 deliberate one-line test bugs of dv/mutants/mutants.csv
 make accuracy # fixed-point against float64 model, 20,000 jobs a rate
+make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL, each order
+make regress-long  # 200 random regression seeds, about 4,800 windows
 make lengths  # compiled table lengths at the weight limits
 ```
 
@@ -99,11 +101,20 @@ instances themselves were not simulated in RTL.
   timing, coverage, formal and place-and-route flows are not set up yet.
 - The watchdog error cannot be raised in flooding order, so no top-level
   case covers it (the scheduler's unit test does).
-- No top-level case breaks the bank rule inside the commit section. The
-  error record that such a conflict must produce is checked by the commit
-  unit test only.
 - The top-level tests print the latency of each window but do not compare
   STAT_LATENCY with it. The host and ingest unit tests check the parts.
+- Where a W1C write of ERR_STATUS.CRC meets a new CRC error, no cycle keeps
+  CRC set with ERR_FIRST unchanged (case w1c_meets_crc_error).
+- The order within one cycle of a push and a job start, or of a swap and a
+  window boundary, cannot be placed from the ports and is not checked.
+- When the first beat of a job with one-beat rounds lacks TLAST, that job
+  ends with a framing error as it should, but the job queued behind it also
+  ends with a framing error record at window 0 (cases
+  framing_one_beat_first_lost_tlast and regress_small_*_first_beat_framing).
+- With a testbench seed name other than baseline, the random initial state
+  can leave the internal reset low without a falling edge, and the ingest
+  checker's reset assertion fails at the first power-on edge. Top-level runs,
+  the long regression included, use the baseline seed.
 - In a leg that reaches its cap, the evaluation pass runs after the update
   sweep and before the leg-end sweep instead of beside it, adding about one
   sweep (16 cycles small, 64 large) to the latency of such a leg.
