@@ -491,10 +491,11 @@ def family_w1c_error(case, definition):
         case.line("idle 40")
         case.line("sweep_read %03x 0000000f %03x %08x" % (lbp.REG_ERR_FIRST, lbp.REG_ERR_STATUS, crc_bit))
         case.poll(lbp.REG_STATUS, 0, lbp.STATUS_LOAD_BUSY)
-    case.comment("ERR_FIRST | ERR_STATUS << 16. early: ERR_STATUS passed through zero and CRC is first; "
-                 "meet: never zero, CRC set and HEADER stays first; late: cleared to zero")
-    case.line("sweep_check %08x %08x %08x" % (crc_bit << 16 | (lbp.ERR_CRC + 1), crc_bit << 16 | (lbp.ERR_HEADER + 1),
-                                              0))
+    # A write that clears every set bit makes ERR_STATUS count as zero in its
+    # own cycle, so at the meeting step CRC stays set and becomes the first
+    # error, which reads the same as a step where the write came first
+    case.comment("ERR_FIRST | ERR_STATUS << 16. early and meet: CRC set and first; late: cleared to zero")
+    case.line("sweep_check %08x none %08x" % (crc_bit << 16 | (lbp.ERR_CRC + 1), 0))
 
 
 # ============================================================================

@@ -516,17 +516,19 @@ module tb_top;
 
   // The steps must read as one or more of early, then one or more of meet,
   // then one or more of late, so the sweep crosses the event and holds a
-  // step in which the two met.
+  // step in which the two met. Where the meeting step reads the same as an
+  // early one, the caller passes no meet value and two phases are checked.
   function automatic void sweep_check(input logic [31:0] early, input logic [31:0] meet,
-                                      input logic [31:0] late);
+                                      input logic [31:0] late, input bit meet_seen = 1'b1);
     int phase = 0;
     int counts[3] = '{0, 0, 0};
+    if (!meet_seen) counts[1] = 1;
     string text = "";
     foreach (sweep_values[index]) text = {text, $sformatf(" %08h", sweep_values[index])};
     foreach (sweep_values[index]) begin
       logic [31:0] value = sweep_values[index];
       if (phase == 0 && value == early) counts[0]++;
-      else if (phase <= 1 && value == meet) begin
+      else if (meet_seen && phase <= 1 && value == meet) begin
         phase = 1;
         counts[1]++;
       end else if (value == late) begin
@@ -664,9 +666,10 @@ module tb_top;
 
     end else if (command == "sweep_check") begin
       ok = arguments_ok(words, 3) && parse_hex_width(words[1], 32, value[0]) &&
-          parse_hex_width(words[2], 32, value[1]) && parse_hex_width(words[3], 32, value[2]);
+          (words[2] == "none" || parse_hex_width(words[2], 32, value[1])) &&
+          parse_hex_width(words[3], 32, value[2]);
       if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
-      else sweep_check(value[0][31:0], value[1][31:0], value[2][31:0]);
+      else sweep_check(value[0][31:0], value[1][31:0], value[2][31:0], words[2] != "none");
 
     end else if (command == "hold_sink") begin
       ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
