@@ -522,8 +522,8 @@ module tb_top;
                                       input logic [31:0] late, input bit meet_seen = 1'b1);
     int phase = 0;
     int counts[3] = '{0, 0, 0};
-    if (!meet_seen) counts[1] = 1;
     string text = "";
+    if (!meet_seen) counts[1] = 1;
     foreach (sweep_values[index]) text = {text, $sformatf(" %08h", sweep_values[index])};
     foreach (sweep_values[index]) begin
       logic [31:0] value = sweep_values[index];

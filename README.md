@@ -103,8 +103,6 @@ instances themselves were not simulated in RTL.
   case covers it (the scheduler's unit test does).
 - The top-level tests print the latency of each window but do not compare
   STAT_LATENCY with it. The host and ingest unit tests check the parts.
-- Where a W1C write of ERR_STATUS.CRC meets a new CRC error, no cycle keeps
-  CRC set with ERR_FIRST unchanged (case w1c_meets_crc_error).
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
 - When the first beat of a job with one-beat rounds lacks TLAST, that job
