@@ -160,6 +160,7 @@ module lbp_ingest (
   wire                      ing_win_end_rr;
   wire                      ing_job_end_rr;
   wire                      ing_frame_err_rr;
+  wire                      ing_keep_rr;
   wire [         PTR_W-1:0] ing_rd_ptr_inc_rr;
   wire [         PTR_W-1:0] ing_next_base_rr;
   wire [         PTR_W-1:0] ing_rd_ptr_new_rr;
@@ -259,9 +260,12 @@ module lbp_ingest (
   assign ing_discard_stop = ing_discard_q & ing_tail_avail & ing_tail_user;
 
   // Release point
+  // A faulty beat is dropped with its job, except a TUSER beat that came
+  // after the first, which starts the next job. The first beat of a job
+  // carries TUSER as well, so the discard would stop on it.
   always @(*) begin
     if (ing_rd_go_rr && ing_frame_err_rr) begin
-      ing_tail_next = ing_rd_ptr_q;
+      ing_tail_next = ing_keep_rr ? ing_rd_ptr_q : ing_rd_ptr_inc_rr;
     end else if (ing_rd_go_rr && ing_win_end_rr) begin
       ing_tail_next = ing_rd_ptr_new_rr;
     end else if (ing_discard_step) begin
@@ -336,6 +340,7 @@ module lbp_ingest (
   assign ing_last_rr = ing_ring_last_q[ing_rd_ptr_q[RING_AW-1:0]];
   assign ing_beat_last_rr = ing_rd_beat_q == ing_job_beat_last_q;
   assign ing_frame_err_rr = (ing_user_rr != ing_rd_fresh_q) | (ing_last_rr != ing_beat_last_rr);
+  assign ing_keep_rr = ing_user_rr & ~ing_rd_fresh_q;
 
   // Position
   assign ing_round_commit_rr = ing_beat_last_rr & (ing_rd_round_q + ROUND_ONE == ing_job_c_q);

@@ -35,6 +35,7 @@ module tb_ingest;
     FRAME_TUSER_MID,
     FRAME_EXTRA_TUSER,
     FRAME_MISSING_TUSER,
+    FRAME_FIRST_TLAST,
     FRAME_GARBAGE,
     FRAME_KINDS
   } frame_e;
@@ -80,6 +81,7 @@ module tb_ingest;
     int     start_delay_max;
     int     reset_at;
     int     rd_fixed;
+    bit     one_beat;
     int     nw_max;
     int     restart_pct;
   } knobs_t;
@@ -202,6 +204,7 @@ module tb_ingest;
   int                      frame_hits                    [FRAME_KINDS];
   int                      rd_hits                       [ RD_CHOICES];
   int                      lost_tlast_followers;
+  int                      first_tlast_followers;
   int                      restarts_in_flight;
   int                      ready_latency_min = 1_000_000;
   int                      age_min = 1_000_000;
@@ -233,6 +236,7 @@ module tb_ingest;
       FRAME_TUSER_MID:     return "tuser_mid";
       FRAME_EXTRA_TUSER:   return "extra_tuser";
       FRAME_MISSING_TUSER: return "missing_tuser";
+      FRAME_FIRST_TLAST:   return "first_tlast";
       FRAME_GARBAGE:       return "garbage";
       default:             return "none";
     endcase
@@ -263,6 +267,7 @@ module tb_ingest;
     int beats;
     int w_max;
     job.r_d = (knobs.rd_fixed != 0) ? knobs.rd_fixed : RD_LIST[$urandom_range(RD_CHOICES-1)];
+    if (knobs.one_beat) job.r_d = RD_LIST[$urandom_range(2)];
     for (int index = 0; index < RD_CHOICES; index++) begin
       if (RD_LIST[index] == job.r_d) rd_hits[index]++;
     end
@@ -326,6 +331,9 @@ module tb_ingest;
       FRAME_MISSING_TUSER: begin
         stream[first].user = 1'b0;
       end
+      FRAME_FIRST_TLAST: begin
+        stream[first].last = ~stream[first].last;
+      end
       FRAME_GARBAGE: begin
         repeat (pick(
             1, 5
@@ -348,8 +356,9 @@ module tb_ingest;
   // Reference model of the stream rules
   // --------------------------------------------------------------------------
   // Each job reads its beats in order from where the previous one left off.
-  // After an error the next job starts at the next TUSER beat, which for an
-  // error found on a TUSER beat is that beat itself.
+  // After an error the next job starts at the next TUSER beat. A faulty beat
+  // belongs to the failed job unless it is a TUSER beat after the first, so
+  // the search starts past a faulty first beat and at a faulty later one.
   function automatic void run_model();
     int pos;
     bit discard;
@@ -414,6 +423,7 @@ module tb_ingest;
         jobs[job_index].complete_max = error_win;
         discard = 1'b1;
         pos = pos + error_at;
+        if (error_at == 0) pos++;
       end else begin
         jobs[job_index].end_kind = END_NORMAL;
         jobs[job_index].offered = jobs[job_index].nw;
@@ -498,6 +508,21 @@ module tb_ingest;
           if (jobs[index+1].end_kind != END_NORMAL) begin
             fail($sformatf("scenario %s model, job %0d", knobs.name, index + 1),
                  "a clean job after a lost TLAST", "an error ending");
+          end
+        end
+      end
+    end
+
+    // Faulty first beat of one-beat rounds: that beat carries TUSER but
+    // belongs to the failed job, so the next job still starts at its own.
+    if (knobs.one_beat && knobs.frame_only == FRAME_FIRST_TLAST) begin
+      for (int index = 0; index + 1 < runnable; index++) begin
+        if (jobs[index].frame == FRAME_FIRST_TLAST && jobs[index + 1].frame == FRAME_NONE &&
+            jobs[index + 1].engine_win < 0) begin
+          first_tlast_followers++;
+          if (jobs[index+1].end_kind != END_NORMAL) begin
+            fail($sformatf("scenario %s model, job %0d", knobs.name, index + 1),
+                 "a clean job after a first beat without TLAST", "an error ending");
           end
         end
       end
@@ -861,6 +886,7 @@ module tb_ingest;
     value.start_delay_max = 12;
     value.reset_at = 0;
     value.rd_fixed = 0;
+    value.one_beat = 1'b0;
     value.nw_max = 6;
     value.restart_pct = 25;
     return value;
@@ -923,6 +949,15 @@ module tb_ingest;
       scenario.jobs_max = 8;
       run_scenario(scenario);
 
+      // TLAST lost on the first beat of one-beat rounds
+      scenario = base_knobs("first_tlast_one_beat");
+      scenario.one_beat = 1'b1;
+      scenario.frame_pct = 50;
+      scenario.frame_only = FRAME_FIRST_TLAST;
+      scenario.jobs_min = 4;
+      scenario.jobs_max = 8;
+      run_scenario(scenario);
+
       // Engine errors that end a job early
       scenario = base_knobs("engine_error");
       scenario.engine_pct = 60;
@@ -972,6 +1007,9 @@ module tb_ingest;
     if (lost_tlast_followers == 0) begin
       fail("lost_tlast_128 scenarios", "a clean job after a lost TLAST", "0");
     end
+    if (first_tlast_followers == 0) begin
+      fail("first_tlast_one_beat scenarios", "a clean job after a first beat without TLAST", "0");
+    end
     if (engine_ends == 0) fail("engine_error scenarios", "an engine error ending", "0");
     if (ready_latency_min != 3) begin
       fail("window latency", "3 cycles from the last beat to ready at best", $sformatf(
@@ -1000,6 +1038,7 @@ module tb_ingest;
         windows_checked, error_windows, engine_ends, folds_applied, fold_races);
     $display("full-ring stall cycles %0d, resets %0d, clean jobs after a lost TLAST %0d",
              full_stall_cycles, resets, lost_tlast_followers);
+    $display("clean jobs after a first beat without TLAST %0d", first_tlast_followers);
     $display("job starts with a beat of the ended job in flight %0d", restarts_in_flight);
     $display("shortest latency from a window's last beat to ready %0d cycles", ready_latency_min);
     $display(
