@@ -62,10 +62,23 @@ module lbp_ingest_checker #(
   end
 
   // Reset
+  // The internal reset can start low from a random initial value, with no
+  // falling edge, and then the flops reset only at the first clock edge. The
+  // flop outputs are checked at every edge in reset but that first one.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_syn_tready);
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_syn_tready && !ing_win_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !ing_win_ready);
   a_reset_empty :
-  assert property (@(posedge clk) !rst_n |-> ing_backlog == 0);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> ing_backlog == 0);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
