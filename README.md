@@ -107,14 +107,14 @@ instances themselves were not simulated in RTL.
   CRC set with ERR_FIRST unchanged (case w1c_meets_crc_error).
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
-- When the first beat of a job with one-beat rounds lacks TLAST, that job
-  ends with a framing error as it should, but the job queued behind it also
-  ends with a framing error record at window 0 (cases
-  framing_one_beat_first_lost_tlast and regress_small_*_first_beat_framing).
+- In layered order, case regress_small_layered_first_beat_framing reads
+  fewer legs and iterations than expected in the record of job 0 window 1.
 - With a testbench seed name other than baseline, the random initial state
-  can leave the internal reset low without a falling edge, and the ingest
-  checker's reset assertion fails at the first power-on edge. Top-level runs,
-  the long regression included, use the baseline seed.
+  can leave the internal reset low without a falling edge. The reset
+  assertions of the commit, context store, FIFO, host, loader and register
+  slice checkers are still checked at the first power-on edge, and the
+  commit checker's fails there (seed long_small_flooding_00). Top-level
+  runs, the long regression included, use the baseline seed.
 - In a leg that reaches its cap, the evaluation pass runs after the update
   sweep and before the leg-end sweep instead of beside it, adding about one
   sweep (16 cycles small, 64 large) to the latency of such a leg.
