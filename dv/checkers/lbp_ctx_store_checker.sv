@@ -30,10 +30,21 @@ module lbp_ctx_store_checker (
   assign loader_writes = ldr_shadow_inval || ldr_shadow_set || ldr_geom_wr || ldr_desc_wr ||
       ldr_seg_wr || ldr_prior_wr || ldr_obs_wr;
 
+  // The internal reset can start low at power-on without a falling edge,
+  // and then the flops reset only at the first clock edge, so that edge is
+  // not checked
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  a_reset_quiet : assert property (@(posedge clk) !rst_n |->
+  a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |->
       !ctx_swap_done && !ctx_shadow_valid && !ctx_active_valid);
 
   a_known : assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,8 +29,19 @@ module lbp_fifo_checker #(
     else $error("lbp_fifo DEPTH must be a power of two, at least 2");
   end
 
+  // The internal reset can start low at power-on without a falling edge,
+  // and then the flops reset only at the first clock edge, so that edge is
+  // not checked
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Reset
-  a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid && count == 0);
+  a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |-> !in_ready && !out_valid && count == 0);
 
   // No unknown handshake bits
   a_known : assert property (@(posedge clk) disable iff (!rst_n)

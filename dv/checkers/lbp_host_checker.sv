@@ -57,10 +57,21 @@ module lbp_host_checker #(
   logic job_open;
   logic load_open;
 
+  // The internal reset can start low at power-on without a falling edge,
+  // and then the flops reset only at the first clock edge, so that edge is
+  // not checked
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  a_reset_quiet : assert property (@(posedge clk) !rst_n |->
+  a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !irq && !host_job_start && !host_load_start && !host_swap_req);
 

@@ -53,10 +53,21 @@ module lbp_loader_checker #(
     end
   end
 
+  // The internal reset can start low at power-on without a falling edge,
+  // and then the flops reset only at the first clock edge, so that edge is
+  // not checked
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  a_reset_quiet : assert property (@(posedge clk) !rst_n |->
+  a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |->
       !m_axi_arvalid && !m_axi_rready && !ldr_busy && !ldr_done && !ldr_error &&
       !ldr_shadow_set);
 

@@ -32,8 +32,19 @@ module lbp_reg_slice_checker #(
     end
   end
 
+  // The internal reset can start low at power-on without a falling edge,
+  // and then the flops reset only at the first clock edge, so that edge is
+  // not checked
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Reset
-  a_reset_quiet : assert property (@(posedge clk) !rst_n |-> !s_ready && !m_valid);
+  a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |-> !s_ready && !m_valid);
 
   // No unknown handshake bits
   a_known : assert property (@(posedge clk) disable iff (!rst_n)

@@ -105,12 +105,6 @@ instances themselves were not simulated in RTL.
   STAT_LATENCY with it. The host and ingest unit tests check the parts.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
-- With a testbench seed name other than baseline, the random initial state
-  can leave the internal reset low without a falling edge. The reset
-  assertions of the commit, context store, FIFO, host, loader and register
-  slice checkers are still checked at the first power-on edge, and the
-  commit checker's fails there (seed long_small_flooding_00). Top-level
-  runs, the long regression included, use the baseline seed.
 - In a leg that reaches its cap, the evaluation pass runs after the update
   sweep and before the leg-end sweep instead of beside it, adding about one
   sweep (16 cycles small, 64 large) to the latency of such a leg.
