@@ -160,6 +160,7 @@ module lbp_top (
   wire                       sch_valid_dec;
   wire [LBP_CTL_W-1:0]       sch_ctl_dec;
   wire                       sch_valid_pc;
+  wire [LBP_CTL_W-1:0]       sch_ctl_pc;
   wire                       sch_valid_hz;
   wire [LBP_CTL_W-1:0]       sch_ctl_hz;
   wire [LBP_SEG_ADDR_W-1:0]  sch_addr_hz;
@@ -180,6 +181,8 @@ module lbp_top (
   wire                       sch_pass_done;
   wire                       sch_pass_abort;
   wire [LBP_ERR_CODE_W-1:0]  sch_abort_code;
+  wire [LBP_CAP_W-1:0]       sch_run_iters;
+  wire                       sch_run_converged;
   wire                       sch_hold_cycle;
 
   // --------------------------------------------------------------------------
@@ -211,12 +214,16 @@ module lbp_top (
   wire [LBP_LANES-1:0]       chk_syn_bit_rx;
   wire [LBP_UNSAT_W-1:0]     chk_unsat;
   wire [LBP_CHECKS-1:0]      chk_fold;
+  wire                       chk_iter_fail;
+  wire [LBP_ITER_ID_W-1:0]   chk_iter_id;
 
   wire                       leg_win_take;
   wire                       leg_ctx_busy;
   wire                       leg_pass_req;
   wire [1:0]                 leg_pass_mode;
   wire                       leg_pass_first_iter;
+  wire [LBP_CAP_W-1:0]       leg_pass_cap;
+  wire                       leg_capture_snap;
   wire                       leg_sweep_valid_sw0;
   wire [LBP_SWEEP_OP_W-1:0]  leg_sweep_op_sw0;
   wire [LBP_SWEEP_W-1:0]     leg_sweep_step_sw0;
@@ -468,10 +475,13 @@ module lbp_top (
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
+      .leg_pass_cap       (leg_pass_cap),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
       .vpu_hazard_hz      (vpu_hazard_hz),
+      .chk_iter_fail      (chk_iter_fail),
+      .chk_iter_id        (chk_iter_id),
       .sch_ctx_rd_tf      (sch_ctx_rd_tf),
       .sch_addr_tf        (sch_addr_tf),
       .sch_stall          (sch_stall),
@@ -479,7 +489,7 @@ module lbp_top (
       .sch_valid_dec      (sch_valid_dec),
       .sch_ctl_dec        (sch_ctl_dec),
       .sch_valid_pc       (sch_valid_pc),
-      .sch_ctl_pc         (),
+      .sch_ctl_pc         (sch_ctl_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
       .sch_addr_hz        (sch_addr_hz),
@@ -502,6 +512,8 @@ module lbp_top (
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
       .sch_abort_code     (sch_abort_code),
+      .sch_run_iters      (sch_run_iters),
+      .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
@@ -624,7 +636,9 @@ module lbp_top (
       .vpu_bit_rx        (vpu_bit_rx),
       .chk_syn_bit_rx    (chk_syn_bit_rx),
       .chk_unsat         (chk_unsat),
-      .chk_fold          (chk_fold)
+      .chk_fold          (chk_fold),
+      .chk_iter_fail     (chk_iter_fail),
+      .chk_iter_id       (chk_iter_id)
   );
 
   // ==========================================================================
@@ -635,6 +649,7 @@ module lbp_top (
       .rst_n              (core_rst_n),
       .host_job_start     (host_job_start),
       .host_job_seed      (host_job_seed),
+      .host_cfg_flooding  (host_cfg_flooding),
       .host_cfg_legs      (host_cfg_legs),
       .host_cfg_sol_target(host_cfg_sol_target),
       .host_cfg_gamma_min (host_cfg_gamma_min),
@@ -650,10 +665,13 @@ module lbp_top (
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
+      .leg_pass_cap       (leg_pass_cap),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
       .sch_abort_code     (sch_abort_code),
+      .sch_run_iters      (sch_run_iters),
+      .sch_run_converged  (sch_run_converged),
       .chk_unsat          (chk_unsat),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_op_sw0   (leg_sweep_op_sw0),
@@ -661,6 +679,7 @@ module lbp_top (
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
+      .leg_capture_snap   (leg_capture_snap),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),

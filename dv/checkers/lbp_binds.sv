@@ -167,16 +167,25 @@ bind lbp_sched lbp_sched_checker #(
     .ADDR_W      (LBP_SEG_ADDR_W),
     .CODE_W      (LBP_ERR_CODE_W),
     .PLANES      (LBP_PLANES),
-    .FLIGHT_DEPTH(LBP_FLIGHT_DEPTH)
+    .FLIGHT_DEPTH(LBP_FLIGHT_DEPTH),
+    .CAP_W       (LBP_CAP_W),
+    .SECT_W      (9)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .host_cfg_flooding(host_cfg_flooding),
+    .ctx_l_it      (ctx_l_it),
+    .ctx_l_cm      (ctx_l_cm),
     .leg_pass_req  (leg_pass_req),
     .leg_pass_mode (leg_pass_mode),
+    .leg_pass_cap  (leg_pass_cap),
     .cmt_pass_req  (cmt_pass_req),
     .emem_conflict (emem_conflict),
     .vpu_hazard_hz (vpu_hazard_hz),
+    .chk_iter_fail (chk_iter_fail),
+    .chk_iter_id   (chk_iter_id),
     .sch_ctx_rd_tf (sch_ctx_rd_tf),
+    .sch_addr_tf   (sch_addr_tf),
     .sch_stall     (sch_stall),
     .sch_hold_cycle(sch_hold_cycle),
     .sch_pass_start(sch_pass_start),
@@ -201,6 +210,8 @@ bind lbp_sched lbp_sched_checker #(
     .sch_pass_done (sch_pass_done),
     .sch_pass_abort(sch_pass_abort),
     .sch_abort_code(sch_abort_code),
+    .sch_run_iters (sch_run_iters),
+    .sch_run_converged(sch_run_converged),
     .sch_aborting  (pass_abort_q | fatal_now)
   );
 
@@ -215,7 +226,9 @@ bind lbp_synd_check lbp_synd_check_checker #(
     .sch_valid_rx  (sch_valid_rx),
     .chk_syn_bit_rx(chk_syn_bit_rx),
     .chk_unsat     (chk_unsat),
-    .chk_fold      (chk_fold)
+    .chk_fold      (chk_fold),
+    .chk_iter_fail (chk_iter_fail),
+    .chk_iter_id   (chk_iter_id)
   );
 
 bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
@@ -229,16 +242,19 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .rst_n              (rst_n),
     .host_job_start     (host_job_start),
     .host_swap_req      (host_swap_req),
+    .host_cfg_flooding  (host_cfg_flooding),
     .ing_win_ready      (ing_win_ready),
     .leg_win_take       (leg_win_take),
     .leg_ctx_busy       (leg_ctx_busy),
     .leg_pass_req       (leg_pass_req),
+    .leg_pass_cap       (leg_pass_cap),
     .sch_busy           (sch_busy),
     .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
     .leg_sweep_op_sw0   (leg_sweep_op_sw0),
     .leg_sweep_step_sw0 (leg_sweep_step_sw0),
     .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
     .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+    .leg_capture_snap   (leg_capture_snap),
     .leg_win_start      (leg_win_start),
     .leg_sel_req        (leg_sel_req),
     .cmt_dump_busy      (cmt_dump_busy),

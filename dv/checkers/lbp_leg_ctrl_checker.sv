@@ -13,16 +13,19 @@ module lbp_leg_ctrl_checker #(
     input logic              rst_n,
     input logic              host_job_start,
     input logic              host_swap_req,
+    input logic              host_cfg_flooding,
     input logic              ing_win_ready,
     input logic              leg_win_take,
     input logic              leg_ctx_busy,
     input logic              leg_pass_req,
+    input logic [       7:0] leg_pass_cap,
     input logic              sch_busy,
     input logic              leg_sweep_valid_sw0,
     input logic [  OP_W-1:0] leg_sweep_op_sw0,
     input logic [STEP_W-1:0] leg_sweep_step_sw0,
     input logic              leg_sweep_mix_sw0,
     input logic              leg_sweep_last_sw0,
+    input logic              leg_capture_snap,
     input logic              leg_win_start,
     input logic              leg_sel_req,
     input logic              cmt_dump_busy,
@@ -153,6 +156,15 @@ module lbp_leg_ctrl_checker #(
   a_pass_idle :
   assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> !sch_busy)
   else $error("pass requested while the scheduler is busy");
+
+  a_pass_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> leg_pass_cap != '0)
+  else $error("pass requested with a cap of 0");
+
+  a_capture_snap :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_capture_snap |->
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_CAPTURE && !host_cfg_flooding)
+  else $error("snapshot capture outside a layered capture sweep");
 
   // --------------------------------------------------------------------------
   // Selection

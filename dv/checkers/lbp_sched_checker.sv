@@ -7,16 +7,25 @@ module lbp_sched_checker #(
     parameter int ADDR_W       = 9,
     parameter int CODE_W       = 4,
     parameter int PLANES       = 8,
-    parameter int FLIGHT_DEPTH = 64
+    parameter int FLIGHT_DEPTH = 64,
+    parameter int CAP_W        = 8,
+    parameter int SECT_W       = 9
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              host_cfg_flooding,
+    input logic [SECT_W-1:0] ctx_l_it,
+    input logic [SECT_W-1:0] ctx_l_cm,
     input logic              leg_pass_req,
     input logic [       1:0] leg_pass_mode,
+    input logic [ CAP_W-1:0] leg_pass_cap,
     input logic              cmt_pass_req,
     input logic              emem_conflict,
     input logic [PLANES-1:0] vpu_hazard_hz,
+    input logic              chk_iter_fail,
+    input logic [       1:0] chk_iter_id,
     input logic              sch_ctx_rd_tf,
+    input logic [ADDR_W-1:0] sch_addr_tf,
     input logic              sch_stall,
     input logic              sch_pass_start,
     input logic              sch_valid_dec,
@@ -40,6 +49,8 @@ module lbp_sched_checker #(
     input logic              sch_pass_done,
     input logic              sch_pass_abort,
     input logic [CODE_W-1:0] sch_abort_code,
+    input logic [ CAP_W-1:0] sch_run_iters,
+    input logic              sch_run_converged,
     input logic              sch_hold_cycle,
     input logic              sch_aborting
 );
@@ -48,7 +59,12 @@ module lbp_sched_checker #(
   localparam int CTL_GRP_LAST = 4;
   localparam int CTL_PASS_LAST = 5;
   localparam logic [CTL_W-1:0] CTL_END_MARK = (1 << CTL_GRP_LAST) | (1 << CTL_PASS_LAST);
+  localparam int CTL_GRP_FIRST = 3;
+  localparam int CTL_LAYER_END = 6;
   localparam int CTL_FLOODING = 7;
+  localparam int CTL_ITER_START = 8;
+  localparam int CTL_ITER_END = 9;
+  localparam int CTL_LAYER_START = 10;
   localparam logic [1:0] MODE_ITER = 2'd0;
   localparam logic [1:0] MODE_EVAL = 2'd1;
 
@@ -306,6 +322,136 @@ module lbp_sched_checker #(
       in_flight.size() + int'(sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER) +
       int'(sch_valid_hz && sch_ctl_hz[1:0] == MODE_ITER) <= FLIGHT_DEPTH)
   else $error("more than %0d segments between HZ and WB", FLIGHT_DEPTH);
+
+  // --------------------------------------------------------------------------
+  // Runs of the layered order
+  // --------------------------------------------------------------------------
+  // Issue and write-back are counted per pass. A run goes on to iteration
+  // i + 1 only while iteration i has a failed row on record and is below
+  // the cap, so no segment follows ITER_END of a converged iteration.
+  logic              pass_run;
+  logic [       1:0] pass_mode;
+  int                pass_cap;
+  int                tf_count;
+  int                tf_iter;
+  int                wb_count;
+  int                wb_next;
+  int                l_it;
+  int                l_cm;
+  logic              pass_aborted;
+
+  assign l_it = int'(ctx_l_it);
+  assign l_cm = int'(ctx_l_cm);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_run     <= 1'b0;
+      pass_mode    <= MODE_ITER;
+      pass_cap     <= 1;
+      tf_count     <= 0;
+      tf_iter      <= 0;
+      wb_count     <= 0;
+      wb_next      <= 0;
+      pass_aborted <= 1'b0;
+    end else begin
+      if ((leg_pass_req || cmt_pass_req) && !sch_busy) begin
+        pass_run     <= leg_pass_req && leg_pass_mode == MODE_ITER && !host_cfg_flooding;
+        pass_mode    <= leg_pass_req ? leg_pass_mode : 2'd2;
+        pass_cap     <= (leg_pass_cap == '0) ? 1 : int'(leg_pass_cap);
+        tf_count     <= 0;
+        tf_iter      <= 0;
+        wb_count     <= 0;
+        wb_next      <= 0;
+        pass_aborted <= 1'b0;
+      end else begin
+        if (sch_ctx_rd_tf) begin
+          tf_count <= tf_count + 1;
+          if (int'(sch_addr_tf) == 0) tf_iter <= tf_iter + 1;
+        end
+        if (sch_valid_wb) begin
+          wb_count <= wb_count + 1;
+          wb_next  <= (int'(sch_addr_wb) == l_it - 1) ? 0 : int'(sch_addr_wb) + 1;
+        end
+        if (sch_aborting) pass_aborted <= 1'b1;
+      end
+    end
+  end
+
+  a_run_go_on_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_rd_tf && !sch_pass_start && pass_run && sch_addr_tf == '0 |->
+      chk_iter_fail && chk_iter_id == {1'b1, tf_iter[0]} && tf_iter < pass_cap)
+  else $error("iteration %0d issued after iteration %0d without a recorded failure",
+              tf_iter + 1, tf_iter);
+
+  a_walk_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ctx_rd_tf && !sch_pass_start |-> pass_mode == 2'd2 ?
+      int'(sch_addr_tf) >= l_it && int'(sch_addr_tf) < l_it + l_cm : int'(sch_addr_tf) < l_it)
+  else $error("segment address %0d outside its section", sch_addr_tf);
+
+  a_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && pass_mode == MODE_ITER |-> tf_count == wb_count)
+  else $error("%0d ITER segments issued, %0d written", tf_count, wb_count);
+
+  a_issue_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_mode == MODE_ITER |-> tf_count - wb_count <= FLIGHT_DEPTH)
+  else $error("%0d segments issued and not written", tf_count - wb_count);
+
+  a_wb_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_wb |-> int'(sch_addr_wb) == wb_next && int'(sch_addr_wb) < l_it)
+  else $error("write-back address %0d, expected %0d", sch_addr_wb, wb_next);
+
+  a_run_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && !sch_pass_abort && pass_mode == MODE_ITER |->
+      int'(sch_run_iters) == (pass_run ? tf_iter : 1) &&
+      tf_count == int'(sch_run_iters) * l_it && int'(sch_run_iters) <= pass_cap)
+  else $error("run of %0d iterations issued %0d segments", sch_run_iters, tf_count);
+
+  a_run_capped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && !sch_pass_abort && pass_run && !sch_run_converged |->
+      int'(sch_run_iters) == pass_cap)
+  else $error("run ended unconverged after %0d of %0d iterations", sch_run_iters, pass_cap);
+
+  a_converged_run_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && sch_run_converged |-> pass_run && !sch_pass_abort)
+  else $error("converged flag outside a layered run");
+
+  // Iteration and layer marks at HZ
+  a_iter_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_hz && sch_ctl_hz[1:0] == MODE_ITER |->
+      sch_ctl_hz[CTL_ITER_START] == (sch_addr_hz == '0) &&
+      sch_ctl_hz[CTL_ITER_END] == (int'(sch_addr_hz) == l_it - 1))
+  else $error("iteration marks %02h at address %0d", sch_ctl_hz, sch_addr_hz);
+
+  a_bit_mode_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_hz && sch_ctl_hz[1:0] != MODE_ITER |->
+      !sch_ctl_hz[CTL_ITER_START] && !sch_ctl_hz[CTL_ITER_END] && !sch_ctl_hz[CTL_LAYER_START])
+  else $error("iteration marks on a bit-mode segment");
+
+  a_wrap_layer_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_hz && sch_ctl_hz[CTL_ITER_START] |-> sch_ctl_hz[CTL_LAYER_START])
+  else $error("address 0 without LAYER_START");
+
+  a_layer_end_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_hz && sch_ctl_hz[CTL_LAYER_END] |-> sch_ctl_hz[CTL_GRP_LAST])
+  else $error("LAYER_END inside a group");
+
+  a_layer_start_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_hz && sch_ctl_hz[CTL_LAYER_START] && !sch_ctl_hz[CTL_ITER_START] |->
+      sch_ctl_hz[CTL_GRP_FIRST] || pass_aborted)
+  else $error("LAYER_START inside a group at address %0d", sch_addr_hz);
 
   // --------------------------------------------------------------------------
   // Hold statistics and reset values

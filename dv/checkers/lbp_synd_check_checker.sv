@@ -13,7 +13,9 @@ module lbp_synd_check_checker #(
     input logic               sch_valid_rx,
     input logic [  LANES-1:0] chk_syn_bit_rx,
     input logic [UNSAT_W-1:0] chk_unsat,
-    input logic [ CHECKS-1:0] chk_fold
+    input logic [ CHECKS-1:0] chk_fold,
+    input logic               chk_iter_fail,
+    input logic [        1:0] chk_iter_id
 );
 
   // Cycles seen, read by testbenches to confirm the checker is bound
@@ -58,5 +60,30 @@ module lbp_synd_check_checker #(
       chk_fold
   ))
   else $error("result changed one cycle after a pass start");
+
+  // --------------------------------------------------------------------------
+  // Iteration result
+  // --------------------------------------------------------------------------
+  a_iter_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_start |=> chk_iter_id == 2'b00 && !chk_iter_fail)
+  else $error("iteration result not cleared by a pass start");
+
+  a_iter_fail_named :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_iter_fail |-> chk_iter_id[1])
+  else $error("iteration failure without an iteration");
+
+  // Within an iteration the flag only rises. A pass start aside, the name
+  // moves only to the next iteration.
+  a_iter_fail_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_iter_fail && !sch_pass_start |=> chk_iter_fail || chk_iter_id != $past(chk_iter_id))
+  else $error("iteration failure dropped within its iteration");
+
+  a_iter_name_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_iter_id[1] && !sch_pass_start |=>
+      chk_iter_id == $past(chk_iter_id) || chk_iter_id == {1'b1, !$past(chk_iter_id[0])})
+  else $error("iteration name jumped from %0d to %0d", $past(chk_iter_id), chk_iter_id);
 
 endmodule

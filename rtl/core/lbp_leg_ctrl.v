@@ -7,6 +7,7 @@ module lbp_leg_ctrl (
     rst_n,
     host_job_start,
     host_job_seed,
+    host_cfg_flooding,
     host_cfg_legs,
     host_cfg_sol_target,
     host_cfg_gamma_min,
@@ -22,10 +23,13 @@ module lbp_leg_ctrl (
     leg_pass_req,
     leg_pass_mode,
     leg_pass_first_iter,
+    leg_pass_cap,
     sch_busy,
     sch_pass_done,
     sch_pass_abort,
     sch_abort_code,
+    sch_run_iters,
+    sch_run_converged,
     chk_unsat,
     leg_sweep_valid_sw0,
     leg_sweep_op_sw0,
@@ -33,6 +37,7 @@ module lbp_leg_ctrl (
     leg_sweep_mix_sw0,
     leg_sweep_last_sw0,
     leg_gamma_sw1,
+    leg_capture_snap,
     leg_win_start,
     leg_sel_req,
     leg_sel_unsat,
@@ -102,6 +107,7 @@ module lbp_leg_ctrl (
   input wire rst_n;
   input wire host_job_start;
   input wire [SEED_W-1:0] host_job_seed;
+  input wire host_cfg_flooding;
   input wire [LEG_W-1:0] host_cfg_legs;
   input wire [LEG_W-1:0] host_cfg_sol_target;
   input wire [LBP_GAMMA_W-1:0] host_cfg_gamma_min;
@@ -117,10 +123,13 @@ module lbp_leg_ctrl (
   output wire leg_pass_req;
   output wire [1:0] leg_pass_mode;
   output wire leg_pass_first_iter;
+  output wire [CAP_W-1:0] leg_pass_cap;
   input wire sch_busy;
   input wire sch_pass_done;
   input wire sch_pass_abort;
   input wire [CODE_W-1:0] sch_abort_code;
+  input wire [CAP_W-1:0] sch_run_iters;
+  input wire sch_run_converged;
   input wire [UNSAT_W-1:0] chk_unsat;
   output wire leg_sweep_valid_sw0;
   output wire [OP_W-1:0] leg_sweep_op_sw0;
@@ -128,6 +137,7 @@ module lbp_leg_ctrl (
   output wire leg_sweep_mix_sw0;
   output wire leg_sweep_last_sw0;
   output wire [LBP_SWEEP_VARS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
+  output wire leg_capture_snap;
   output wire leg_win_start;
   output wire leg_sel_req;
   output wire [UNSAT_W-1:0] leg_sel_unsat;
@@ -190,10 +200,12 @@ module lbp_leg_ctrl (
   wire               sweep_last;
   wire               sweep_busy;
   wire               sweep_done;
+  wire               capture_step;
 
-  assign sweep_last = sweep_step_q == sweep_end_q;
-  assign sweep_busy = sweep_active_q | (sweep_drain_q != {DRAIN_W{1'b0}});
-  assign sweep_done = ~sweep_active_q & (sweep_drain_q == DRAIN_ONE);
+  assign sweep_last   = sweep_step_q == sweep_end_q;
+  assign sweep_busy   = sweep_active_q | (sweep_drain_q != {DRAIN_W{1'b0}});
+  assign sweep_done   = ~sweep_active_q & (sweep_drain_q == DRAIN_ONE);
+  assign capture_step = sweep_active_q & (sweep_op_q == LBP_SWEEP_CAPTURE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,6 +342,8 @@ module lbp_leg_ctrl (
         end
       end
 
+      // A flooding pass is one iteration. A layered pass is the leg's whole
+      // run, and its last layer updates are folded by the update sweep.
       ST_ITER: begin
         if (!issued_q) begin
           pass_go      = can_pass;
@@ -340,7 +354,7 @@ module lbp_leg_ctrl (
             report_error = 1'b1;
             report_code  = sch_abort_code;
             state_next   = ST_RELEASE;
-          end else if (chk_unsat == {UNSAT_W{1'b0}}) begin
+          end else if (host_cfg_flooding && chk_unsat == {UNSAT_W{1'b0}}) begin
             state_next = ST_CAPTURE;
           end else begin
             state_next = ST_UPDATE;
@@ -354,7 +368,7 @@ module lbp_leg_ctrl (
           sweep_go_op  = LBP_SWEEP_UPDATE;
           sweep_go_end = STEP_LAST_UPDATE;
         end else if (sweep_done) begin
-          state_next = cap_reached ? ST_CAPTURE : ST_ITER;
+          state_next = (cap_reached || !host_cfg_flooding) ? ST_CAPTURE : ST_ITER;
         end
       end
 
@@ -435,6 +449,7 @@ module lbp_leg_ctrl (
   reg                sel_req_q;
   reg  [        1:0] pass_mode_q;
   reg                pass_first_q;
+  reg  [  CAP_W-1:0] pass_cap_q;
   reg                window_q;
   reg                init_busy_q;
   reg                win_start_q;
@@ -458,6 +473,7 @@ module lbp_leg_ctrl (
       pass_req_q    <= 1'b0;
       pass_mode_q   <= LBP_MODE_ITER;
       pass_first_q  <= 1'b0;
+      pass_cap_q    <= CAP_ONE;
       window_q      <= 1'b0;
       init_busy_q   <= 1'b0;
       win_start_q   <= 1'b0;
@@ -470,6 +486,7 @@ module lbp_leg_ctrl (
       if (pass_go) begin
         pass_mode_q  <= pass_go_mode;
         pass_first_q <= (pass_go_mode == LBP_MODE_ITER) & (leg_iters_q == {CAP_W{1'b0}});
+        pass_cap_q   <= cap_used;
       end
 
       // One pass or sweep per state
@@ -502,10 +519,14 @@ module lbp_leg_ctrl (
         total_iters_q <= {ITER_W{1'b0}};
         converged_q   <= 1'b0;
       end else begin
-        if (state_q == ST_ITER && pass_end && !sch_pass_abort) begin
+        if (state_q == ST_ITER && pass_end && !sch_pass_abort && host_cfg_flooding) begin
           leg_iters_q   <= leg_iters_q + CAP_ONE;
           total_iters_q <= total_iters_q + ITER_ONE;
           converged_q   <= chk_unsat == {UNSAT_W{1'b0}};
+        end else if (state_q == ST_ITER && pass_end && !sch_pass_abort) begin
+          leg_iters_q   <= sch_run_iters;
+          total_iters_q <= total_iters_q + {{(ITER_W - CAP_W) {1'b0}}, sch_run_iters};
+          converged_q   <= sch_run_converged;
         end
         if (state_q == ST_SELECT && sel_done && !stop_legs) begin
           leg_q       <= leg_next;
@@ -528,9 +549,13 @@ module lbp_leg_ctrl (
   assign leg_pass_req        = pass_req_q;
   assign leg_pass_mode       = pass_mode_q;
   assign leg_pass_first_iter = pass_first_q;
+  assign leg_pass_cap        = pass_cap_q;
   assign leg_win_start       = win_start_q;
   assign leg_sel_req         = sel_req_q;
   assign leg_sel_unsat       = sel_unsat_q;
+
+  // A converged layered run captures the snapshots of its last iteration
+  assign leg_capture_snap    = capture_step & converged_q & ~host_cfg_flooding;
 
   // ==========================================================================
   // Window report

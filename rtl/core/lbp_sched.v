@@ -11,10 +11,13 @@ module lbp_sched (
     leg_pass_req,
     leg_pass_mode,
     leg_pass_first_iter,
+    leg_pass_cap,
     cmt_pass_req,
     ctx_desc_dec,
     emem_conflict,
     vpu_hazard_hz,
+    chk_iter_fail,
+    chk_iter_id,
     sch_ctx_rd_tf,
     sch_addr_tf,
     sch_stall,
@@ -45,6 +48,8 @@ module lbp_sched (
     sch_pass_done,
     sch_pass_abort,
     sch_abort_code,
+    sch_run_iters,
+    sch_run_converged,
     sch_hold_cycle
 );
 
@@ -62,6 +67,8 @@ module lbp_sched (
   localparam integer QUEUE_PTR_W = LBP_FLIGHT_W;
   localparam integer COUNT_W = LBP_FLIGHT_W + 1;
   localparam integer HOLD_W = 8;
+  localparam integer CAP_W = LBP_CAP_W;
+  localparam integer ID_W = LBP_ITER_ID_W;
 
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam [QUEUE_PTR_W-1:0] QUEUE_PTR_ONE = 1;
@@ -70,6 +77,7 @@ module lbp_sched (
   localparam [COUNT_W-1:0] COUNT_FULL = LBP_FLIGHT_DEPTH[COUNT_W-1:0];
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_LIMIT = LBP_WATCHDOG_HOLD[HOLD_W-1:0];
+  localparam [CAP_W-1:0] CAP_ONE = 1;
 
   // Marks that close the youngest issued segment on a fatal stop
   localparam [CTL_W-1:0] CTL_END_MARK = (1 << LBP_CTL_GRP_LAST) | (1 << LBP_CTL_PASS_LAST);
@@ -85,10 +93,13 @@ module lbp_sched (
   input wire leg_pass_req;
   input wire [1:0] leg_pass_mode;
   input wire leg_pass_first_iter;
+  input wire [CAP_W-1:0] leg_pass_cap;
   input wire cmt_pass_req;
   input wire [LBP_DESC_W-1:0] ctx_desc_dec;
   input wire emem_conflict;
   input wire [LBP_PLANES-1:0] vpu_hazard_hz;
+  input wire chk_iter_fail;
+  input wire [ID_W-1:0] chk_iter_id;
   output wire sch_ctx_rd_tf;
   output wire [ADDR_W-1:0] sch_addr_tf;
   output wire sch_stall;
@@ -119,6 +130,8 @@ module lbp_sched (
   output wire sch_pass_done;
   output wire sch_pass_abort;
   output wire [CODE_W-1:0] sch_abort_code;
+  output wire [CAP_W-1:0] sch_run_iters;
+  output wire sch_run_converged;
   output wire sch_hold_cycle;
 
   // ==========================================================================
@@ -129,6 +142,7 @@ module lbp_sched (
   reg  [       1:0] pass_mode_q;
   reg               pass_first_q;
   reg               pass_flood_q;
+  reg               pass_run_q;
   reg               pass_abort_q;
   reg  [CODE_W-1:0] pass_code_q;
 
@@ -138,14 +152,19 @@ module lbp_sched (
   wire [ADDR_W-1:0] req_base;
   wire [SECT_W-1:0] req_len;
   wire [ADDR_W-1:0] req_end;
+  wire              req_run;
+  wire [ CAP_W-1:0] req_cap;
 
-  // Leg passes walk the iteration section, commit passes the commit section
+  // Leg passes walk the iteration section, commit passes the commit section.
+  // A layered ITER pass is a run that walks the section up to its cap.
   assign req_any    = leg_pass_req | cmt_pass_req;
   assign req_accept = req_any & ~pass_active_q;
   assign req_mode   = leg_pass_req ? leg_pass_mode : LBP_MODE_OUTPUT;
   assign req_base   = leg_pass_req ? {ADDR_W{1'b0}} : ctx_l_it;
   assign req_len    = leg_pass_req ? ctx_l_it : ctx_l_cm;
   assign req_end    = req_base + req_len - ADDR_ONE;
+  assign req_run    = leg_pass_req & (leg_pass_mode == LBP_MODE_ITER) & ~host_cfg_flooding;
+  assign req_cap    = (leg_pass_cap == {CAP_W{1'b0}}) ? CAP_ONE : leg_pass_cap;
 
   // ==========================================================================
   // Issue, throttle and fatal stop
@@ -162,6 +181,7 @@ module lbp_sched (
   reg                valid_dec_q;
   reg  [  CTL_W-1:0] ctl_dec_q;
   reg  [ ADDR_W-1:0] addr_dec_q;
+  reg                layer_next_q;
   reg                valid_pc_q;
   reg  [  CTL_W-1:0] ctl_pc_q;
   reg  [ ADDR_W-1:0] addr_pc_q;
@@ -170,6 +190,7 @@ module lbp_sched (
   reg  [ ADDR_W-1:0] addr_hz_q;
 
   reg                valid_rx_q;
+  reg  [  CTL_W-1:0] ctl_rx_q;
   reg                valid_cn1_q;
   reg                valid_cn2_q;
   reg  [COUNT_W-1:0] group_segs_q;
@@ -185,8 +206,10 @@ module lbp_sched (
   wire               watchdog_trip;
   wire               conflict_now;
   wire               fatal_now;
+  wire               issue_want;
   wire               issue_go;
   wire               issue_last;
+  wire               iter_mode;
   wire               mark_pc;
   wire               mark_hz;
   wire               mark_rx;
@@ -196,20 +219,70 @@ module lbp_sched (
   wire               mark_tail;
 
   // A segment in an earlier stage than the one named
-  assign younger_hz    = valid_dec_q | valid_pc_q;
-  assign younger_rx    = younger_hz | valid_hz_q;
-  assign younger_cn1   = younger_rx | valid_rx_q;
-  assign younger_cn2   = younger_cn1 | valid_cn1_q;
-  assign younger_fn    = younger_cn2 | valid_cn2_q;
+  assign younger_hz  = valid_dec_q | valid_pc_q;
+  assign younger_rx  = younger_hz | valid_hz_q;
+  assign younger_cn1 = younger_rx | valid_rx_q;
+  assign younger_cn2 = younger_cn1 | valid_cn1_q;
+  assign younger_fn  = younger_cn2 | valid_cn2_q;
 
-  assign flight_full   = flight_count_q == COUNT_FULL;
+  assign flight_full = flight_count_q == COUNT_FULL;
+  assign iter_mode   = pass_mode_q == LBP_MODE_ITER;
 
+  // ==========================================================================
+  // Iteration decision of a layered run
+  // ==========================================================================
+  // After ITER_END of iteration i the run waits at address 0. It goes on at
+  // once when a row of i has already failed in the first cycle of the wait,
+  // and otherwise decides once ITER_END of i has passed the checker, two
+  // cycles after RX. Iteration i is named by {1, i[0]}, and the checker
+  // names no iteration after a pass start. The end marker needs no name of
+  // its own. A stall freezes TF with HZ, so at most five segments follow
+  // ITER_END at TF before its check, and an early go needs an iteration
+  // section of at least six addresses.
+  reg              decide_q;
+  reg              decide_first_q;
+  reg              decided_q;
+  reg  [CAP_W-1:0] run_iters_q;
+  reg  [CAP_W-1:0] run_cap_q;
+  reg              run_converged_q;
+  reg              end_rx1_q;
+  reg              end_rx2_q;
+
+  wire [ ID_W-1:0] iter_id;
+  wire             iter_failed;
+  wire             below_cap;
+  wire             decide_now;
+  wire             run_next;
+  wire             run_end;
+
+  assign iter_id     = {1'b1, run_iters_q[0]};
+  assign iter_failed = chk_iter_fail & (chk_iter_id == iter_id);
+  assign below_cap   = run_iters_q < run_cap_q;
+  assign decide_now  = decide_first_q | decided_q | end_rx2_q;
+  assign run_next    = decide_q & iter_failed & below_cap & decide_now;
+  assign run_end     = decide_q & end_rx2_q & ~(iter_failed & below_cap);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_rx1_q <= 1'b0;
+      end_rx2_q <= 1'b0;
+    end else begin
+      end_rx1_q <= valid_rx_q & (ctl_rx_q[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER) &
+          ctl_rx_q[LBP_CTL_ITER_END];
+      end_rx2_q <= end_rx1_q;
+    end
+  end
+
+  // ==========================================================================
+  // Stall and issue
+  // ==========================================================================
   // The interlock applies in layered order only
   assign interlock     = ~pass_flood_q & valid_hz_q & (|vpu_hazard_hz);
 
   // A hold is an interlock stall or a throttled issue. Once a pass is
   // aborted nothing holds, so every issued segment can drain.
-  assign hold_now      = pass_active_q & ~pass_abort_q & (interlock | (iss_active_q & flight_full));
+  assign issue_want    = iss_active_q & (~decide_q | run_next);
+  assign hold_now      = pass_active_q & ~pass_abort_q & (interlock | (issue_want & flight_full));
   assign watchdog_trip = hold_now & (hold_count_q == HOLD_LIMIT);
   assign conflict_now  = pass_active_q & ~pass_abort_q & emem_conflict & valid_pc_q;
   assign fatal_now     = conflict_now | watchdog_trip;
@@ -218,7 +291,7 @@ module lbp_sched (
   // the conflict or the watchdog in the same cycle. A segment may still be
   // issued in the cycle of the stop.
   assign sch_stall     = interlock & ~pass_abort_q;
-  assign issue_go      = iss_active_q & ~sch_stall & ~flight_full;
+  assign issue_go      = issue_want & ~sch_stall & ~flight_full;
   assign issue_last    = iss_addr_q == iss_end_q;
 
   // In the cycle after a fatal stop the youngest issued segment closes its
@@ -236,30 +309,49 @@ module lbp_sched (
   // Pass control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_active_q <= 1'b0;
-      pass_start_q  <= 1'b0;
-      pass_mode_q   <= LBP_MODE_ITER;
-      pass_first_q  <= 1'b0;
-      pass_flood_q  <= 1'b1;
-      pass_abort_q  <= 1'b0;
-      mark_now_q    <= 1'b0;
-      pass_code_q   <= LBP_JOB_OK;
-      iss_active_q  <= 1'b0;
-      iss_addr_q    <= {ADDR_W{1'b0}};
-      iss_end_q     <= {ADDR_W{1'b0}};
+      pass_active_q   <= 1'b0;
+      pass_start_q    <= 1'b0;
+      pass_mode_q     <= LBP_MODE_ITER;
+      pass_first_q    <= 1'b0;
+      pass_flood_q    <= 1'b1;
+      pass_run_q      <= 1'b0;
+      pass_abort_q    <= 1'b0;
+      mark_now_q      <= 1'b0;
+      decide_first_q  <= 1'b0;
+      decided_q       <= 1'b0;
+      pass_code_q     <= LBP_JOB_OK;
+      iss_active_q    <= 1'b0;
+      iss_addr_q      <= {ADDR_W{1'b0}};
+      iss_end_q       <= {ADDR_W{1'b0}};
+      decide_q        <= 1'b0;
+      run_iters_q     <= CAP_ONE;
+      run_cap_q       <= CAP_ONE;
+      run_converged_q <= 1'b0;
     end else begin
+      decide_first_q <= 1'b0;
+      if (issue_go || !decide_q) begin
+        decided_q <= 1'b0;
+      end else if (run_next) begin
+        decided_q <= 1'b1;
+      end
+
       pass_start_q <= req_accept;
       mark_now_q   <= fatal_now;
       if (req_accept) begin
-        pass_active_q <= 1'b1;
-        pass_mode_q   <= req_mode;
-        pass_first_q  <= leg_pass_req & leg_pass_first_iter;
-        pass_flood_q  <= host_cfg_flooding;
-        pass_abort_q  <= 1'b0;
-        pass_code_q   <= LBP_JOB_OK;
-        iss_active_q  <= req_len != {SECT_W{1'b0}};
-        iss_addr_q    <= req_base;
-        iss_end_q     <= req_end;
+        pass_active_q   <= 1'b1;
+        pass_mode_q     <= req_mode;
+        pass_first_q    <= leg_pass_req & leg_pass_first_iter;
+        pass_flood_q    <= host_cfg_flooding;
+        pass_run_q      <= req_run;
+        pass_abort_q    <= 1'b0;
+        pass_code_q     <= LBP_JOB_OK;
+        iss_active_q    <= req_len != {SECT_W{1'b0}};
+        iss_addr_q      <= req_base;
+        iss_end_q       <= req_end;
+        decide_q        <= 1'b0;
+        run_iters_q     <= CAP_ONE;
+        run_cap_q       <= req_run ? req_cap : CAP_ONE;
+        run_converged_q <= 1'b0;
       end else begin
         if (sch_pass_done) begin
           pass_active_q <= 1'b0;
@@ -268,8 +360,22 @@ module lbp_sched (
           pass_abort_q <= 1'b1;
           pass_code_q  <= conflict_now ? LBP_JOB_CONFLICT : LBP_JOB_WATCHDOG;
           iss_active_q <= 1'b0;
+          decide_q     <= 1'b0;
+        end else if (run_end) begin
+          iss_active_q    <= 1'b0;
+          decide_q        <= 1'b0;
+          run_converged_q <= ~iter_failed;
         end else if (issue_go) begin
-          if (issue_last) begin
+          if (decide_q) begin
+            decide_q    <= 1'b0;
+            run_iters_q <= run_iters_q + CAP_ONE;
+          end
+          if (issue_last && pass_run_q) begin
+            iss_addr_q     <= {ADDR_W{1'b0}};
+            decide_q       <= 1'b1;
+            decide_first_q <= 1'b1;
+            pass_first_q   <= 1'b0;
+          end else if (issue_last) begin
             iss_active_q <= 1'b0;
           end else begin
             iss_addr_q <= iss_addr_q + ADDR_ONE;
@@ -297,41 +403,63 @@ module lbp_sched (
   // ==========================================================================
   // TF, DEC, PC and HZ
   // ==========================================================================
-  // Group bits at DEC come straight from the descriptor. The last address
-  // of a pass always closes a group, so a table without a final GROUP_LAST
-  // still drains.
-  // Pass fields, registered into DEC
+  // The last address of every walk closes a group, so a table without a
+  // final GROUP_LAST still drains. LAYER_LAST counts only with GROUP_LAST,
+  // because a boundary inside a group would make a segment wait for a write
+  // that needs the segment itself to reach FN. Address 0 always starts a
+  // layer, so the iteration wrap is a boundary whatever the table says.
   always @(*) begin
     ctl_tf                      = {CTL_W{1'b0}};
     ctl_tf[LBP_CTL_MODE_LSB+:2] = pass_mode_q;
     ctl_tf[LBP_CTL_FIRST_IT]    = pass_first_q;
     ctl_tf[LBP_CTL_PASS_LAST]   = issue_last;
     ctl_tf[LBP_CTL_FLOODING]    = pass_flood_q;
+    ctl_tf[LBP_CTL_ITER_START]  = iter_mode & (iss_addr_q == {ADDR_W{1'b0}});
+    ctl_tf[LBP_CTL_ITER_END]    = iter_mode & issue_last;
+    ctl_tf[LBP_CTL_LAYER_START] = iter_mode & (iss_addr_q == {ADDR_W{1'b0}});
   end
 
+  wire dec_iter;
+  wire dec_group_last;
+  wire dec_layer_end;
+  wire dec_layer_start;
+
+  assign dec_iter        = ctl_dec_q[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign dec_group_last  = ctx_desc_dec[LBP_DESC_LAST] | ctl_dec_q[LBP_CTL_PASS_LAST];
+  assign dec_layer_end   = ctx_desc_dec[LBP_DESC_LAYER] & ctx_desc_dec[LBP_DESC_LAST];
+  assign dec_layer_start = ctl_dec_q[LBP_CTL_LAYER_START] | (layer_next_q & dec_iter);
+
   always @(*) begin
-    sch_ctl_dec                    = ctl_dec_q;
-    sch_ctl_dec[LBP_CTL_GRP_FIRST] = ctx_desc_dec[LBP_DESC_FIRST];
-    sch_ctl_dec[LBP_CTL_GRP_LAST]  = ctx_desc_dec[LBP_DESC_LAST] | ctl_dec_q[LBP_CTL_PASS_LAST];
-    sch_ctl_dec[LBP_CTL_LAYER_END] = ctx_desc_dec[LBP_DESC_LAYER];
+    sch_ctl_dec                      = ctl_dec_q;
+    sch_ctl_dec[LBP_CTL_GRP_FIRST]   = ctx_desc_dec[LBP_DESC_FIRST];
+    sch_ctl_dec[LBP_CTL_GRP_LAST]    = dec_group_last;
+    sch_ctl_dec[LBP_CTL_LAYER_END]   = dec_layer_end;
+    sch_ctl_dec[LBP_CTL_LAYER_START] = dec_layer_start;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_dec_q <= 1'b0;
-      ctl_dec_q   <= {CTL_W{1'b0}};
-      addr_dec_q  <= {ADDR_W{1'b0}};
-      valid_pc_q  <= 1'b0;
-      ctl_pc_q    <= {CTL_W{1'b0}};
-      addr_pc_q   <= {ADDR_W{1'b0}};
-      valid_hz_q  <= 1'b0;
-      ctl_hz_q    <= {CTL_W{1'b0}};
-      addr_hz_q   <= {ADDR_W{1'b0}};
+      valid_dec_q  <= 1'b0;
+      ctl_dec_q    <= {CTL_W{1'b0}};
+      addr_dec_q   <= {ADDR_W{1'b0}};
+      layer_next_q <= 1'b0;
+      valid_pc_q   <= 1'b0;
+      ctl_pc_q     <= {CTL_W{1'b0}};
+      addr_pc_q    <= {ADDR_W{1'b0}};
+      valid_hz_q   <= 1'b0;
+      ctl_hz_q     <= {CTL_W{1'b0}};
+      addr_hz_q    <= {ADDR_W{1'b0}};
     end else if (!sch_stall) begin
       valid_dec_q <= issue_go;
       if (issue_go) begin
         ctl_dec_q  <= ctl_tf;
         addr_dec_q <= iss_addr_q;
+      end
+
+      if (req_accept) begin
+        layer_next_q <= 1'b0;
+      end else if (valid_dec_q) begin
+        layer_next_q <= sch_ctl_dec[LBP_CTL_LAYER_END];
       end
 
       valid_pc_q <= valid_dec_q;
@@ -357,7 +485,6 @@ module lbp_sched (
   // ==========================================================================
   // RX, CN1, CN2 and FN
   // ==========================================================================
-  reg  [      CTL_W-1:0] ctl_rx_q;
   reg  [      CTL_W-1:0] ctl_cn1_q;
   reg  [      CTL_W-1:0] ctl_cn2_q;
   reg                    valid_fn_q;
@@ -475,7 +602,7 @@ module lbp_sched (
   assign ctl_out = queue_ctl[queue_rd_q] & {CTL_W{out_valid_q}};
 
   // ITER passes start at address 0 and leave in read order, so the write
-  // address is a count of the segments that have left
+  // address counts the segments that have left and wraps with the run
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_wr_q    <= {QUEUE_PTR_W{1'b0}};
@@ -500,6 +627,8 @@ module lbp_sched (
       out_valid_q   <= ready_next != COUNT_ZERO;
 
       if (req_accept) begin
+        out_addr_q <= {ADDR_W{1'b0}};
+      end else if (out_valid_q && out_addr_q == iss_end_q) begin
         out_addr_q <= {ADDR_W{1'b0}};
       end else if (out_valid_q) begin
         out_addr_q <= out_addr_q + ADDR_ONE;
@@ -544,10 +673,12 @@ module lbp_sched (
     end
   end
 
-  assign sch_busy       = pass_active_q;
-  assign sch_pass_done  = pass_finish;
-  assign sch_pass_abort = pass_finish & pass_abort_q;
-  assign sch_abort_code = pass_code_q;
-  assign sch_hold_cycle = hold_cycle_q;
+  assign sch_busy          = pass_active_q;
+  assign sch_pass_done     = pass_finish;
+  assign sch_pass_abort    = pass_finish & pass_abort_q;
+  assign sch_abort_code    = pass_code_q;
+  assign sch_run_iters     = run_iters_q;
+  assign sch_run_converged = run_converged_q;
+  assign sch_hold_cycle    = hold_cycle_q;
 
 endmodule

@@ -17,7 +17,9 @@ module lbp_synd_check (
     vpu_bit_rx,
     chk_syn_bit_rx,
     chk_unsat,
-    chk_fold
+    chk_fold,
+    chk_iter_fail,
+    chk_iter_id
 );
 
   // Shared include files, most of whose fields are not used here
@@ -33,6 +35,7 @@ module lbp_synd_check (
   localparam integer CHECKS_W = LANES * CHECK_W;
   localparam integer UNSAT_W = LBP_UNSAT_W;
   localparam integer SUM_W = LBP_LANE_W + 1;
+  localparam integer ID_W = LBP_ITER_ID_W;
 
   localparam [UNSAT_W:0] UNSAT_MAX = LBP_CHECKS[UNSAT_W:0];
 
@@ -57,6 +60,8 @@ module lbp_synd_check (
   output wire [LANES-1:0] chk_syn_bit_rx;
   output wire [UNSAT_W-1:0] chk_unsat;
   output wire [LBP_CHECKS-1:0] chk_fold;
+  output wire chk_iter_fail;
+  output wire [ID_W-1:0] chk_iter_id;
 
   // --------------------------------------------------------------------------
   // Set bits of a lane vector
@@ -136,6 +141,7 @@ module lbp_synd_check (
   // RX: row parity over the row's segments
   // ==========================================================================
   wire [      1:0] rx_mode;
+  wire             rx_iter_mode;
   wire             rx_first;
   wire             rx_row_end;
   wire             rx_count_mode;
@@ -146,6 +152,7 @@ module lbp_synd_check (
   reg  [LANES-1:0] parity_acc_q;
 
   assign rx_mode       = sch_ctl_rx[LBP_CTL_MODE_LSB+:2];
+  assign rx_iter_mode  = rx_mode == LBP_MODE_ITER;
   assign rx_first      = sch_ctl_rx[LBP_CTL_GRP_FIRST];
   assign rx_row_end    = sch_valid_rx & sch_ctl_rx[LBP_CTL_GRP_LAST];
   assign rx_count_mode = rx_mode != LBP_MODE_OUTPUT;
@@ -167,9 +174,28 @@ module lbp_synd_check (
     end
   end
 
+  // Iteration bit of the segment at RX, counted over the ITER_START
+  // segments of the pass
+  reg  rx_parity_q;
+  wire rx_parity;
+
+  assign rx_parity = rx_parity_q ^ sch_ctl_rx[LBP_CTL_ITER_START];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_parity_q <= 1'b0;
+    end else if (sch_pass_start) begin
+      rx_parity_q <= 1'b0;
+    end else if (sch_valid_rx && rx_iter_mode) begin
+      rx_parity_q <= rx_parity;
+    end
+  end
+
   // ==========================================================================
   // Row end, one cycle after RX
   // ==========================================================================
+  reg                iter_end_q;
+  reg                iter_bit_q;
   reg                count_end_q;
   reg                fold_end_q;
   reg [   LANES-1:0] unsat_rows_q;
@@ -178,11 +204,15 @@ module lbp_synd_check (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      iter_end_q   <= 1'b0;
+      iter_bit_q   <= 1'b0;
       count_end_q  <= 1'b0;
       fold_end_q   <= 1'b0;
       unsat_rows_q <= {LANES{1'b0}};
       fold_rows_q  <= {LANES{1'b0}};
     end else begin
+      iter_end_q   <= rx_row_end & rx_iter_mode;
+      iter_bit_q   <= rx_parity;
       count_end_q  <= rx_row_end & rx_count_mode;
       fold_end_q   <= rx_row_end & rx_fold_mode;
       unsat_rows_q <= row_rx_q & (row_parity ^ syn_rx_q);
@@ -263,5 +293,40 @@ module lbp_synd_check (
 
   assign chk_unsat = unsat_q;
   assign chk_fold  = fold_q;
+
+  // ==========================================================================
+  // Iteration result, two cycles after RX
+  // ==========================================================================
+  // A row result of the named iteration adds to the flag, and one of the
+  // next iteration replaces flag and name in the same cycle, so a late
+  // failure is never charged to the iteration after it
+  reg             iter_fail_q;
+  reg  [ID_W-1:0] iter_id_q;
+
+  wire [ID_W-1:0] end_id;
+  wire            end_fail;
+
+  assign end_id   = {1'b1, iter_bit_q};
+  assign end_fail = |unsat_rows_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_fail_q <= 1'b0;
+      iter_id_q   <= LBP_ITER_ID_NONE;
+    end else if (sch_pass_start) begin
+      iter_fail_q <= 1'b0;
+      iter_id_q   <= LBP_ITER_ID_NONE;
+    end else if (iter_end_q) begin
+      iter_id_q <= end_id;
+      if (iter_id_q == end_id) begin
+        iter_fail_q <= iter_fail_q | end_fail;
+      end else begin
+        iter_fail_q <= end_fail;
+      end
+    end
+  end
+
+  assign chk_iter_fail = iter_fail_q;
+  assign chk_iter_id   = iter_id_q;
 
 endmodule

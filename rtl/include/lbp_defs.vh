@@ -48,6 +48,10 @@ localparam integer LBP_CTL_ITER_START  = 8;
 localparam integer LBP_CTL_ITER_END    = 9;
 localparam integer LBP_CTL_LAYER_START = 10;
 
+// Iteration name of a row result: none, or {1, iteration number bit 0}
+localparam integer LBP_ITER_ID_W       = 2;
+localparam [1:0] LBP_ITER_ID_NONE      = 2'b00;
+
 // Pass modes
 localparam [1:0] LBP_MODE_ITER       = 2'd0;
 localparam [1:0] LBP_MODE_EVAL       = 2'd1;

@@ -69,6 +69,7 @@ module tb_engine_ctrl;
   // Row of the table: its check and its variables
   typedef struct {
     int check;
+    int group;
     int vars[$];
   } row_t;
 
@@ -83,6 +84,7 @@ module tb_engine_ctrl;
     int    caps[16];
     int    seed;
     int    abandon_after;
+    bit    layered;
   } job_t;
 
   // Script of one window: per leg, the hard decisions that the posterior
@@ -170,10 +172,12 @@ module tb_engine_ctrl;
   logic                      tb_pass_req = 1'b0;
   logic [               1:0] tb_pass_mode = LBP_MODE_ITER;
   logic                      tb_pass_first = 1'b0;
+  logic [     LBP_CAP_W-1:0] tb_pass_cap = 8'd1;
 
   wire                       sch_leg_req;
   wire  [               1:0] sch_leg_mode;
   wire                       sch_leg_first;
+  wire  [     LBP_CAP_W-1:0] sch_leg_cap;
 
   wire                       sch_ctx_rd_tf;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_tf;
@@ -205,17 +209,23 @@ module tb_engine_ctrl;
   wire                       sch_pass_done;
   wire                       sch_pass_abort;
   wire  [LBP_ERR_CODE_W-1:0] sch_abort_code;
+  wire  [     LBP_CAP_W-1:0] sch_run_iters;
+  wire                       sch_run_converged;
   wire                       sch_hold_cycle;
 
   wire  [         LANES-1:0] chk_syn_bit_rx;
   wire  [   LBP_UNSAT_W-1:0] chk_unsat;
   wire  [        CHECKS-1:0] chk_fold;
+  wire                       chk_iter_fail;
+  wire  [               1:0] chk_iter_id;
 
   wire                       leg_win_take;
   wire                       leg_ctx_busy;
   wire                       leg_pass_req;
   wire  [               1:0] leg_pass_mode;
   wire                       leg_pass_first_iter;
+  wire  [     LBP_CAP_W-1:0] leg_pass_cap;
+  wire                       leg_capture_snap;
   wire                       leg_sweep_valid_sw0;
   wire  [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   wire  [   LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
@@ -249,6 +259,7 @@ module tb_engine_ctrl;
   assign sch_leg_req   = leg_pass_req | tb_pass_req;
   assign sch_leg_mode  = tb_pass_req ? tb_pass_mode : leg_pass_mode;
   assign sch_leg_first = tb_pass_req ? tb_pass_first : leg_pass_first_iter;
+  assign sch_leg_cap   = tb_pass_req ? tb_pass_cap : leg_pass_cap;
 
   lbp_sched u_sched (
       .clk                (clk),
@@ -259,10 +270,13 @@ module tb_engine_ctrl;
       .leg_pass_req       (sch_leg_req),
       .leg_pass_mode      (sch_leg_mode),
       .leg_pass_first_iter(sch_leg_first),
+      .leg_pass_cap       (sch_leg_cap),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
       .vpu_hazard_hz      (vpu_hazard_hz),
+      .chk_iter_fail      (chk_iter_fail),
+      .chk_iter_id        (chk_iter_id),
       .sch_ctx_rd_tf      (sch_ctx_rd_tf),
       .sch_addr_tf        (sch_addr_tf),
       .sch_stall          (sch_stall),
@@ -293,6 +307,8 @@ module tb_engine_ctrl;
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
       .sch_abort_code     (sch_abort_code),
+      .sch_run_iters      (sch_run_iters),
+      .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
@@ -311,7 +327,9 @@ module tb_engine_ctrl;
       .vpu_bit_rx        (vpu_bit_rx),
       .chk_syn_bit_rx    (chk_syn_bit_rx),
       .chk_unsat         (chk_unsat),
-      .chk_fold          (chk_fold)
+      .chk_fold          (chk_fold),
+      .chk_iter_fail     (chk_iter_fail),
+      .chk_iter_id       (chk_iter_id)
   );
 
   lbp_leg_ctrl u_leg_ctrl (
@@ -319,6 +337,7 @@ module tb_engine_ctrl;
       .rst_n              (rst_n),
       .host_job_start     (host_job_start),
       .host_job_seed      (host_job_seed),
+      .host_cfg_flooding  (host_cfg_flooding),
       .host_cfg_legs      (host_cfg_legs),
       .host_cfg_sol_target(host_cfg_sol_target),
       .host_cfg_gamma_min (host_cfg_gamma_min),
@@ -334,10 +353,13 @@ module tb_engine_ctrl;
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
+      .leg_pass_cap       (leg_pass_cap),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
       .sch_abort_code     (sch_abort_code),
+      .sch_run_iters      (sch_run_iters),
+      .sch_run_converged  (sch_run_converged),
       .chk_unsat          (chk_unsat),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_op_sw0   (leg_sweep_op_sw0),
@@ -345,6 +367,7 @@ module tb_engine_ctrl;
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
+      .leg_capture_snap   (leg_capture_snap),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
@@ -388,16 +411,25 @@ module tb_engine_ctrl;
       .ADDR_W      (LBP_SEG_ADDR_W),
       .CODE_W      (LBP_ERR_CODE_W),
       .PLANES      (LBP_PLANES),
-      .FLIGHT_DEPTH(LBP_FLIGHT_DEPTH)
+      .FLIGHT_DEPTH(LBP_FLIGHT_DEPTH),
+      .CAP_W       (LBP_CAP_W),
+      .SECT_W      (9)
   ) u_checker (
       .clk           (clk),
       .rst_n         (rst_n),
+      .host_cfg_flooding(host_cfg_flooding),
+      .ctx_l_it      (ctx_l_it),
+      .ctx_l_cm      (ctx_l_cm),
       .leg_pass_req  (leg_pass_req),
       .leg_pass_mode (leg_pass_mode),
+      .leg_pass_cap  (leg_pass_cap),
       .cmt_pass_req  (cmt_pass_req),
       .emem_conflict (emem_conflict),
       .vpu_hazard_hz (vpu_hazard_hz),
+      .chk_iter_fail (chk_iter_fail),
+      .chk_iter_id   (chk_iter_id),
       .sch_ctx_rd_tf (sch_ctx_rd_tf),
+      .sch_addr_tf   (sch_addr_tf),
       .sch_stall     (sch_stall),
       .sch_pass_start(sch_pass_start),
       .sch_valid_dec (sch_valid_dec),
@@ -421,6 +453,8 @@ module tb_engine_ctrl;
       .sch_pass_done (sch_pass_done),
       .sch_pass_abort(sch_pass_abort),
       .sch_abort_code(sch_abort_code),
+      .sch_run_iters (sch_run_iters),
+      .sch_run_converged(sch_run_converged),
       .sch_hold_cycle(sch_hold_cycle),
       .sch_aborting  (pass_abort_q | fatal_now)
   );
@@ -436,7 +470,9 @@ module tb_engine_ctrl;
       .sch_valid_rx  (sch_valid_rx),
       .chk_syn_bit_rx(chk_syn_bit_rx),
       .chk_unsat     (chk_unsat),
-      .chk_fold      (chk_fold)
+      .chk_fold      (chk_fold),
+      .chk_iter_fail (chk_iter_fail),
+      .chk_iter_id   (chk_iter_id)
   );
 
   bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
@@ -450,16 +486,19 @@ module tb_engine_ctrl;
       .rst_n              (rst_n),
       .host_job_start     (host_job_start),
       .host_swap_req      (host_swap_req),
+      .host_cfg_flooding  (host_cfg_flooding),
       .ing_win_ready      (ing_win_ready),
       .leg_win_take       (leg_win_take),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
+      .leg_pass_cap       (leg_pass_cap),
       .sch_busy           (sch_busy),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_op_sw0   (leg_sweep_op_sw0),
       .leg_sweep_step_sw0 (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+      .leg_capture_snap   (leg_capture_snap),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .cmt_dump_busy      (cmt_dump_busy),
@@ -532,6 +571,7 @@ module tb_engine_ctrl;
     row_t                  commit_rows [    $];
     bit                    row_var     [ VARS];
     int                    row_var_list[    $];
+    int                    group_end   [    $];
     int                    l_it;
     int                    l_cm;
 
@@ -565,12 +605,10 @@ module tb_engine_ctrl;
       addr = base;
       foreach (lengths[group]) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          bit   has_row;
-          int   check;
-          row_t row;
-          has_row   = ($urandom_range(99) < row_pct) || lane == 0;
-          check     = commit ? $urandom_range(CHECKS - 1) : checks.pop_front();
-          row.check = check;
+          bit has_row;
+          int check;
+          has_row = ($urandom_range(99) < row_pct) || lane == 0;
+          check   = commit ? $urandom_range(CHECKS - 1) : checks.pop_front();
           for (int seg = 0; seg < lengths[group]; seg++) begin
             logic [SEG_W-1:0] word;
             word = '0;
@@ -583,23 +621,11 @@ module tb_engine_ctrl;
               field[LBP_SLOT_BANK_LSB+:LBP_BANK_W] = LBP_BANK_W'($urandom_range(BANKS - 1));
               field[LBP_SLOT_VALID] = valid;
               word[slot*LBP_SLOT_W+:LBP_SLOT_W] = field;
-              if (valid) row.vars.push_back(slot_var(word, slot));
             end
             word[LBP_SEG_CHECK_LSB+:LBP_CHECK_W] =
                 LBP_CHECK_W'(has_row ? check : $urandom_range(CHECKS - 1));
             word[LBP_SEG_ROW_VALID] = has_row;
             seg_mem[addr+seg][lane] = word;
-          end
-          if (has_row && commit) begin
-            commit_rows.push_back(row);
-          end else if (has_row) begin
-            iter_rows.push_back(row);
-            foreach (row.vars[index]) begin
-              if (!row_var[row.vars[index]]) begin
-                row_var[row.vars[index]] = 1'b1;
-                row_var_list.push_back(row.vars[index]);
-              end
-            end
           end
         end
         for (int seg = 0; seg < lengths[group]; seg++) begin
@@ -628,9 +654,86 @@ module tb_engine_ctrl;
       l_cm = commit_groups.sum();
       build_section(0, iter_groups, 1'b0, row_pct, checks);
       build_section(l_it, commit_groups, 1'b1, row_pct, checks);
+      rows_from_table();
       for (int index = 0; index < VARS; index++) begin
         prior_mem[index] = byte'($urandom_range(254) - 127);
       end
+    endfunction
+
+    // Rows, groups and variables as the table holds them. A group ends at
+    // GROUP_LAST or at the end of its section.
+    function void rows_from_table();
+      int addr;
+      iter_rows.delete();
+      commit_rows.delete();
+      row_var_list.delete();
+      group_end.delete();
+      foreach (row_var[index]) row_var[index] = 1'b0;
+      addr = 0;
+      while (addr < l_it + l_cm) begin
+        int first;
+        int last;
+        first = addr;
+        last  = addr;
+        while (!desc_mem[last][LBP_DESC_LAST] && last != l_it - 1 && last != l_it + l_cm - 1) last++;
+        if (first < l_it) group_end.push_back(last);
+        for (int lane = 0; lane < LANES; lane++) begin
+          row_t row;
+          if (!seg_mem[first][lane][LBP_SEG_ROW_VALID]) continue;
+          row.check = word_check(seg_mem[first][lane]);
+          row.group = (first < l_it) ? group_end.size() - 1 : -1;
+          for (int seg = first; seg <= last; seg++) begin
+            for (int slot = 0; slot < SLOTS; slot++) begin
+              if (slot_valid(seg_mem[seg][lane], slot)) begin
+                row.vars.push_back(slot_var(seg_mem[seg][lane], slot));
+              end
+            end
+          end
+          if (first >= l_it) begin
+            commit_rows.push_back(row);
+          end else begin
+            iter_rows.push_back(row);
+            foreach (row.vars[index]) begin
+              if (!row_var[row.vars[index]]) begin
+                row_var[row.vars[index]] = 1'b1;
+                row_var_list.push_back(row.vars[index]);
+              end
+            end
+          end
+        end
+        addr = last + 1;
+      end
+    endfunction
+
+    // Variables read by one segment address, over every lane
+    function void segment_vars(int addr, ref int vars[$]);
+      vars.delete();
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (slot_valid(seg_mem[addr][lane], slot)) vars.push_back(slot_var(seg_mem[addr][lane], slot));
+        end
+      end
+    endfunction
+
+    // The layer boundaries as the specification states them: address 0, and
+    // every address after one with LAYER_LAST and GROUP_LAST
+    function bit layer_start(int addr);
+      if (addr == 0) return 1'b1;
+      return desc_mem[addr-1][LBP_DESC_LAYER] && desc_mem[addr-1][LBP_DESC_LAST];
+    endfunction
+
+    function bit group_fails(int group, bit [VARS-1:0] bits, bit [CHECKS-1:0] syndrome);
+      foreach (iter_rows[index]) begin
+        if (iter_rows[index].group == group &&
+            parity(iter_rows[index], bits) != syndrome[iter_rows[index].check]) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void set_layer(int addr, bit value);
+      desc_mem[addr][LBP_DESC_LAYER] = value;
     endfunction
 
     function bit parity(row_t row, bit [VARS-1:0] bits);
@@ -773,10 +876,12 @@ module tb_engine_ctrl;
         int            value;
         bit            better;
         bit [VARS-1:0] candidate;
+        int            run;
         converged = 1'b0;
+        run       = 0;
         for (int iter = 0; iter < cap_of(settings, leg); iter++) begin
           if (plan.abort_leg == leg && plan.abort_iter == iter) begin
-            outcome.events.push_back("ITER abort");
+            outcome.events.push_back(settings.layered ? "RUN abort" : "ITER abort");
             outcome.error = 1'b1;
             outcome.code  = LBP_JOB_CONFLICT;
             outcome.legs  = 0;
@@ -784,16 +889,27 @@ module tb_engine_ctrl;
             return outcome;
           end
           count = unsat(plan.decision[leg][iter], plan.syndrome);
-          outcome.events.push_back($sformatf("ITER f=%0d u=%0d", iter == 0, count));
+          if (!settings.layered) begin
+            outcome.events.push_back($sformatf("ITER f=%0d u=%0d", iter == 0, count));
+          end
           outcome.iters++;
+          run++;
           if (count == 0) begin
             converged = 1'b1;
             candidate = plan.decision[leg][iter];
             break;
           end
-          outcome.events.push_back("UPDATE");
+          if (!settings.layered) outcome.events.push_back("UPDATE");
         end
-        outcome.events.push_back("CAPTURE");
+
+        // A layered leg is one run, then the update sweep and the capture
+        if (settings.layered) begin
+          outcome.events.push_back($sformatf("RUN f=1 n=%0d c=%0d", run, converged));
+          outcome.events.push_back("UPDATE");
+          outcome.events.push_back($sformatf("CAPTURE s=%0d", converged));
+        end else begin
+          outcome.events.push_back("CAPTURE");
+        end
         if (!converged) begin
           candidate = plan.decision[leg][cap_of(settings, leg)];
           count     = unsat(candidate, plan.syndrome);
@@ -840,9 +956,17 @@ module tb_engine_ctrl;
 
   int            conflict_addr = -1;
   int            conflict_mode = -1;
+  int            conflict_iter = -1;
   bit            conflict_armed = 1'b0;
   int            hazard_addr = -1;
   int            hazard_left = 0;
+
+  // Snapshots of a layered run, one per iteration. The last one is reused
+  // when a run is longer than the script.
+  bit [VARS-1:0] run_bits              [$];
+  int            hz_iter = 0;
+  int            pc_iter = 0;
+  int            pc_seg_iter;
 
   // Segment table reads, held while no read is issued
   always @(posedge clk) begin
@@ -865,26 +989,157 @@ module tb_engine_ctrl;
     end
   end
 
-  // Conflict at PC, once per arming
-  assign emem_conflict = conflict_armed && sch_valid_pc && addr_pc == conflict_addr &&
-      (conflict_mode < 0 || int'(sch_ctl_pc[1:0]) == conflict_mode);
-
-  // Interlock terms at HZ for a number of cycles
-  assign vpu_hazard_hz = (sch_valid_hz && int'(sch_addr_hz) == hazard_addr && hazard_left > 0) ?
-      8'h01 : 8'h00;
+  // Iteration of the segments at PC and HZ within a pass, from 0
+  assign pc_seg_iter = pc_iter + int'(sch_ctl_pc[LBP_CTL_ITER_START]) - 1;
 
   always @(posedge clk) begin
-    if (vpu_hazard_hz != 0) begin
+    if (sch_pass_start) begin
+      pc_iter <= 0;
+      hz_iter <= 0;
+    end else if (!sch_stall) begin
+      if (sch_valid_pc && sch_ctl_pc[LBP_CTL_ITER_START]) pc_iter <= pc_iter + 1;
+      if (sch_valid_hz && sch_ctl_hz[LBP_CTL_ITER_START]) hz_iter <= hz_iter + 1;
+    end
+  end
+
+  // Conflict at PC, once per arming, optionally in one iteration of a run
+  assign emem_conflict = conflict_armed && sch_valid_pc && addr_pc == conflict_addr &&
+      (conflict_mode < 0 || int'(sch_ctl_pc[1:0]) == conflict_mode) &&
+      (conflict_iter < 0 || pc_seg_iter == conflict_iter);
+
+  // ==========================================================================
+  // Pending-state model of the posterior interlock
+  // ==========================================================================
+  // Every variable keeps the reads whose write-back has not landed and
+  // whether the layer now at HZ has read it. The layer boundaries come from
+  // the table, not from the control words. The model drives the hazard
+  // term in layered order; a forced term on one address is added for the
+  // watchdog tests.
+  int  pend_count       [VARS];
+  bit  pend_open        [VARS];
+  bit  model_busy = 1'b0;
+  bit  model_on = 1'b1;
+  bit  forced_hz;
+  bit  tb_stopped = 1'b0;
+  int  stall_run = 0;
+  int  stall_run_max = 0;
+  int  model_reads = 0;
+
+  function automatic bit model_busy_of(int addr);
+    int vars[$];
+    bit start;
+    start = tbl.layer_start(addr);
+    tbl.segment_vars(addr, vars);
+    foreach (vars[index]) begin
+      if (pend_count[vars[index]] != 0 && (start || !pend_open[vars[index]])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void model_clear();
+    foreach (pend_count[index]) begin
+      pend_count[index] = 0;
+      pend_open[index]  = 1'b0;
+    end
+  endfunction
+
+  assign forced_hz = sch_valid_hz && int'(sch_addr_hz) == hazard_addr && hazard_left > 0;
+  assign vpu_hazard_hz = (forced_hz || model_busy) ? 8'h01 : 8'h00;
+
+  always @(posedge clk) begin
+    if (forced_hz) begin
       hazard_left <= hazard_left - 1;
     end
   end
 
+  // The hazard of the segment at HZ, from the state after the last edge
+  always @(negedge clk) begin
+    model_busy <= rst_n && model_on && sch_valid_hz && sch_ctl_hz[1:0] == LBP_MODE_ITER &&
+        !sch_ctl_hz[LBP_CTL_FLOODING] && model_busy_of(int'(sch_addr_hz));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_clear();
+      tb_stopped    <= 1'b0;
+      stall_run     = 0;
+      stall_run_max = 0;
+    end else begin
+      bit expect_stall;
+      int vars[$];
+
+      // The interlock holds exactly while the model or the forced term says
+      // so, in layered order and up to the stop of the pass
+      expect_stall = !tb_stopped && sch_valid_hz && !sch_ctl_hz[LBP_CTL_FLOODING] &&
+          (forced_hz || model_busy);
+      if (sch_stall !== expect_stall) begin
+        fail($sformatf("stall at address %0d", sch_addr_hz), $sformatf("%0b", expect_stall),
+             $sformatf("%0b", sch_stall));
+      end
+      stall_run = sch_stall ? stall_run + 1 : 0;
+      if (stall_run > stall_run_max) stall_run_max = stall_run;
+
+      // A conflict or a hold past the limit stops the pass from the next
+      // cycle
+      if (sch_pass_start) begin
+        tb_stopped <= 1'b0;
+      end else if ((emem_conflict && sch_valid_pc) || stall_run > LBP_WATCHDOG_HOLD) begin
+        tb_stopped <= 1'b1;
+      end
+
+      // A read never passes a pending write of an earlier layer before the
+      // stop
+      if (sch_valid_hz && !sch_stall && sch_ctl_hz[1:0] == LBP_MODE_ITER &&
+          !sch_ctl_hz[LBP_CTL_FLOODING]) begin
+        if (model_on && !tb_stopped && model_busy_of(int'(sch_addr_hz))) begin
+          fail($sformatf("read of address %0d at HZ", sch_addr_hz), "held until the write",
+               "read with a pending write of an earlier layer");
+        end
+        if (sch_ctl_hz[LBP_CTL_LAYER_START] != tbl.layer_start(int'(sch_addr_hz))) begin
+          fail($sformatf("LAYER_START at address %0d", sch_addr_hz), $sformatf(
+               "%0b", tbl.layer_start(int'(sch_addr_hz))), $sformatf(
+               "%0b", sch_ctl_hz[LBP_CTL_LAYER_START]));
+        end
+      end
+
+      // Write-back of this cycle, then the read
+      if (sch_valid_wb && !sch_ctl_wb[LBP_CTL_FLOODING]) begin
+        tbl.segment_vars(int'(sch_addr_wb), vars);
+        foreach (vars[index]) begin
+          if (pend_count[vars[index]] == 0) begin
+            fail($sformatf("write-back of address %0d", sch_addr_wb), "a pending read",
+                 $sformatf("none for variable %0d", vars[index]));
+          end else begin
+            pend_count[vars[index]]--;
+          end
+        end
+      end
+      if (sch_valid_hz && !sch_stall && sch_ctl_hz[1:0] == LBP_MODE_ITER &&
+          !sch_ctl_hz[LBP_CTL_FLOODING]) begin
+        if (tbl.layer_start(int'(sch_addr_hz))) begin
+          foreach (pend_open[index]) pend_open[index] = 1'b0;
+        end
+        tbl.segment_vars(int'(sch_addr_hz), vars);
+        foreach (vars[index]) begin
+          pend_open[vars[index]] = 1'b1;
+          pend_count[vars[index]]++;
+        end
+        model_reads++;
+      end
+    end
+  end
+
   // Slot valids and bits of the segment entering RX. Invalid slots carry a
-  // one, so a parity that counts them is wrong.
+  // one, so a parity that counts them is wrong. A layered run shows the
+  // snapshot of the iteration at HZ.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emem_slot_valid_rx <= '0;
     end else if (sch_valid_hz && !sch_stall) begin
+      int k;
+      k = hz_iter + int'(sch_ctl_hz[LBP_CTL_ITER_START]) - 1;
+      if (k >= run_bits.size()) k = run_bits.size() - 1;
+      if (k < 0) k = 0;
       for (int lane = 0; lane < LANES; lane++) begin
         logic [SEG_W-1:0] word;
         word = tbl.seg_mem[sch_addr_hz][lane];
@@ -893,7 +1148,10 @@ module tb_engine_ctrl;
           bit value;
           id = code_table::slot_var(word, slot);
           case (sch_ctl_hz[1:0])
-            LBP_MODE_ITER: value = decision_bits[id];
+            LBP_MODE_ITER: begin
+              if (!sch_ctl_hz[LBP_CTL_FLOODING] && run_bits.size() > 0) value = run_bits[k][id];
+              else value = decision_bits[id];
+            end
             LBP_MODE_EVAL: value = solution_bits[~best_select][id];
             default:       value = solution_bits[best_select][id];
           endcase
@@ -951,11 +1209,29 @@ module tb_engine_ctrl;
   longint     seen_done             [$];
   bit         seen_abort            [$];
   int         seen_code             [$];
+  int         seen_run_iters        [$];
+  bit         seen_run_converged    [$];
   int         seen_holds = 0;
   int         seen_stalls = 0;
   int         flight_now = 0;
   int         flight_max = 0;
   pass_kind_e pass_kind = KIND_NONE;
+
+  // Cycle-by-cycle stall and segments issued and not written, for the
+  // decision model of a run
+  bit         stall_at              [longint];
+  int         issued_at             [longint];
+  int         issued_now = 0;
+
+  // The request of the pass being watched
+  bit         run_layered = 1'b0;
+  bit         run_first = 1'b0;
+  int         run_cap = 1;
+  int         runs_checked = 0;
+  int         decisions_early = 0;
+  int         decisions_wait = 0;
+  int         ends_converged = 0;
+  int         ends_capped = 0;
 
   task automatic clear_stages();
     seen_tf.delete();
@@ -974,22 +1250,36 @@ module tb_engine_ctrl;
     seen_done.delete();
     seen_abort.delete();
     seen_code.delete();
+    seen_run_iters.delete();
+    seen_run_converged.delete();
+    stall_at.delete();
+    issued_at.delete();
     seen_holds  = 0;
     seen_stalls = 0;
     flight_max  = 0;
+    issued_now  = 0;
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (sch_leg_req || cmt_pass_req) begin
+        clear_stages();
         seen_req.push_back(cycle);
-        pass_kind <= tb_pass_req ? KIND_TB : leg_pass_req ? KIND_LEG : KIND_CMT;
+        pass_kind   <= tb_pass_req ? KIND_TB : leg_pass_req ? KIND_LEG : KIND_CMT;
+        run_layered = sch_leg_req && sch_leg_mode == LBP_MODE_ITER && !host_cfg_flooding;
+        run_first   = sch_leg_first;
+        run_cap     = (sch_leg_cap == 0) ? 1 : int'(sch_leg_cap);
       end
+      stall_at[cycle]  = sch_stall;
+      issued_at[cycle] = issued_now;
+      issued_now += int'(sch_ctx_rd_tf) - int'(sch_valid_wb);
       if (sch_pass_start) seen_start.push_back(cycle);
       if (sch_pass_done) begin
         seen_done.push_back(cycle);
         seen_abort.push_back(sch_pass_abort);
         seen_code.push_back(int'(sch_abort_code));
+        seen_run_iters.push_back(int'(sch_run_iters));
+        seen_run_converged.push_back(sch_run_converged);
       end
       if (sch_ctx_rd_tf) seen_tf.push_back('{cycle, int'(sch_addr_tf), '0});
       if (sch_valid_dec && !sch_stall) seen_dec.push_back('{cycle, addr_dec, sch_ctl_dec});
@@ -1011,8 +1301,148 @@ module tb_engine_ctrl;
       if (flight_now + int'(sch_valid_hz && sch_ctl_hz[1:0] == 2'd0) > flight_max) begin
         flight_max <= flight_now + int'(sch_valid_hz && sch_ctl_hz[1:0] == 2'd0);
       end
+
+      if (sch_pass_done && run_layered) check_run();
     end
   end
+
+  // ==========================================================================
+  // Run model
+  // ==========================================================================
+  // Control word of the segment at offset j of a layered run
+  function automatic logic [CTL_W-1:0] run_ctl(int offset);
+    logic [CTL_W-1:0] ctl;
+    int               addr;
+    int               iter;
+    addr                     = offset % tbl.l_it;
+    iter                     = offset / tbl.l_it;
+    ctl                      = '0;
+    ctl[1:0]                 = LBP_MODE_ITER;
+    ctl[LBP_CTL_FIRST_IT]    = run_first && iter == 0;
+    ctl[LBP_CTL_GRP_FIRST]   = tbl.desc_mem[addr][LBP_DESC_FIRST];
+    ctl[LBP_CTL_GRP_LAST]    = tbl.desc_mem[addr][LBP_DESC_LAST] || addr == tbl.l_it - 1;
+    ctl[LBP_CTL_PASS_LAST]   = addr == tbl.l_it - 1;
+    ctl[LBP_CTL_LAYER_END]   = tbl.desc_mem[addr][LBP_DESC_LAYER] &&
+        tbl.desc_mem[addr][LBP_DESC_LAST];
+    ctl[LBP_CTL_ITER_START]  = addr == 0;
+    ctl[LBP_CTL_ITER_END]    = addr == tbl.l_it - 1;
+    ctl[LBP_CTL_LAYER_START] = tbl.layer_start(addr);
+    return ctl;
+  endfunction
+
+  // Group of the row that ends at an address of the iteration section
+  function automatic int group_at(int addr);
+    foreach (tbl.group_end[group]) begin
+      if (tbl.group_end[group] == addr) return group;
+    end
+    return -1;
+  endfunction
+
+  // Compare a finished layered run with the decision rule: after ITER_END
+  // of iteration i (TF in cycle T), address 0 of i + 1 follows in T + 1 when
+  // a failed row of i is visible then (RX + 2 <= T + 1), otherwise at RX + 2
+  // of ITER_END when a row failed, in both cases at the first cycle with
+  // no stall and room in flight, while i is below the cap. Otherwise the run
+  // ends, converged when no row of i failed.
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  function automatic void check_run();
+    string  stimulus;
+    int     length;
+    int     iter;
+    bit     aborted;
+    longint fail_known[int];
+    longint end_rx    [int];
+    int     model_iters;
+    bit     model_converged;
+    int     rx_iter;
+
+    stimulus = $sformatf("%s run cap %0d", test_name, run_cap);
+    length   = tbl.l_it;
+    aborted  = seen_abort.size() > 0 && seen_abort[0];
+    runs_checked++;
+
+    // Every issued segment is written, once, in read order
+    expect_int({stimulus, " writes"}, seen_tf.size(), seen_wb.size());
+    for (int index = 0; index < seen_wb.size() && index < seen_hz.size(); index++) begin
+      if (seen_wb[index].addr != index % length || seen_hz[index].addr != index % length ||
+          (seen_wb[index].ctl & ~END_MARK) != (run_ctl(index) & ~END_MARK) ||
+          (seen_hz[index].ctl & ~END_MARK) != (run_ctl(index) & ~END_MARK)) begin
+        fail($sformatf("%s segment %0d", stimulus, index), $sformatf(
+             "address %0d ctl %03h", index % length, run_ctl(index)), $sformatf(
+             "HZ %0d ctl %03h, WB %0d ctl %03h", seen_hz[index].addr, seen_hz[index].ctl,
+             seen_wb[index].addr, seen_wb[index].ctl));
+        break;
+      end
+    end
+    if (seen_wb.size() > 0) expect_int({stimulus, " done after the last write"},
+                                       seen_wb[$].cycle + 1, seen_done[0]);
+    foreach (pend_count[index]) begin
+      if (pend_count[index] != 0) begin
+        fail({stimulus, " pending reads at the end"}, "0", $sformatf(
+             "%0d on variable %0d", pend_count[index], index));
+        break;
+      end
+    end
+    if (aborted) return;
+
+    // Row results by iteration, as the posterior stand-in showed them
+    rx_iter = -1;
+    foreach (seen_rx[index]) begin
+      int group;
+      if (seen_rx[index].ctl[LBP_CTL_ITER_START]) rx_iter++;
+      group = group_at(seen_rx[index].addr);
+      if (!fail_known.exists(rx_iter)) fail_known[rx_iter] = NEVER;
+      if (group >= 0 && seen_rx[index].ctl[LBP_CTL_GRP_LAST] &&
+          tbl.group_fails(group, run_bits[(rx_iter < run_bits.size()) ? rx_iter :
+                                          run_bits.size() - 1], ing_syndrome) &&
+          seen_rx[index].cycle + 2 < fail_known[rx_iter]) begin
+        fail_known[rx_iter] = seen_rx[index].cycle + 2;
+      end
+      if (seen_rx[index].ctl[LBP_CTL_ITER_END]) end_rx[rx_iter] = seen_rx[index].cycle;
+    end
+
+    model_iters     = 0;
+    model_converged = 1'b0;
+    for (iter = 1; iter <= run_cap; iter++) begin
+      longint last_tf;
+      longint nominal;
+      longint go;
+      if (iter * length > seen_tf.size() || !end_rx.exists(iter - 1)) begin
+        fail($sformatf("%s iteration %0d", stimulus, iter), "issued in full", $sformatf(
+             "%0d segments issued", seen_tf.size()));
+        return;
+      end
+      last_tf = seen_tf[iter*length-1].cycle;
+      if (fail_known[iter-1] <= last_tf + 1 && iter < run_cap) begin
+        nominal = last_tf + 1;
+        decisions_early++;
+      end else if (fail_known[iter-1] != NEVER && iter < run_cap) begin
+        nominal = end_rx[iter-1] + 2;
+        decisions_wait++;
+      end else begin
+        model_iters     = iter;
+        model_converged = fail_known[iter-1] == NEVER;
+        if (model_converged) ends_converged++;
+        else ends_capped++;
+        break;
+      end
+      go = nominal;
+      while (stall_at.exists(go) && (stall_at[go] || issued_at[go] >= FLIGHT)) go++;
+      if (iter * length >= seen_tf.size() || seen_tf[iter*length].cycle != go ||
+          seen_tf[iter*length].addr != 0) begin
+        fail($sformatf("%s address 0 of iteration %0d", stimulus, iter + 1), $sformatf(
+             "cycle %0d (ITER_END at %0d, RX %0d, failure seen %0d)", go, last_tf, end_rx[iter-1],
+             fail_known[iter-1]), (iter * length >= seen_tf.size()) ? "not issued" : $sformatf(
+             "cycle %0d address %0d", seen_tf[iter*length].cycle, seen_tf[iter*length].addr));
+        return;
+      end
+    end
+    expect_int({stimulus, " segments issued"}, model_iters * length, seen_tf.size());
+    expect_int({stimulus, " sch_run_iters"}, model_iters, seen_run_iters[0]);
+    expect_int({stimulus, " sch_run_converged"}, longint'(model_converged),
+               longint'(seen_run_converged[0]));
+  endfunction
 
   // ==========================================================================
   // Reset and pass helpers
@@ -1031,7 +1461,9 @@ module tb_engine_ctrl;
     cmt_dump_busy   <= 1'b0;
     cmt_ctx_busy    <= 1'b0;
     conflict_armed  <= 1'b0;
+    conflict_iter   <= -1;
     hazard_left     <= 0;
+    issued_now      = 0;
     flight_now      <= 0;
     dump_left       <= 0;
     repeat (3) @(posedge clk);
@@ -1083,8 +1515,14 @@ module tb_engine_ctrl;
     ctl[LBP_CTL_GRP_FIRST] = tbl.desc_mem[addr][LBP_DESC_FIRST];
     ctl[LBP_CTL_GRP_LAST]  = tbl.desc_mem[addr][LBP_DESC_LAST] | pass_last;
     ctl[LBP_CTL_PASS_LAST] = pass_last;
-    ctl[LBP_CTL_LAYER_END] = tbl.desc_mem[addr][LBP_DESC_LAYER];
+    ctl[LBP_CTL_LAYER_END] = tbl.desc_mem[addr][LBP_DESC_LAYER] &&
+        tbl.desc_mem[addr][LBP_DESC_LAST];
     ctl[LBP_CTL_FLOODING]  = t.flood;
+    if (t.mode == LBP_MODE_ITER) begin
+      ctl[LBP_CTL_ITER_START]  = offset == 0;
+      ctl[LBP_CTL_ITER_END]    = pass_last;
+      ctl[LBP_CTL_LAYER_START] = tbl.layer_start(addr);
+    end
     if (marked) ctl |= END_MARK;
     return ctl;
   endfunction
@@ -1374,6 +1812,7 @@ module tb_engine_ctrl;
     t.issued       = (addr - t.base + 3 < t.length) ? addr - t.base + 3 : t.length;
     conflict_addr  = addr;
     conflict_mode  = mode;
+    conflict_iter  = -1;
     conflict_armed = 1'b1;
     serve_pass(stimulus, t, 1'b1, 1'b0);
     conflict_armed = 1'b0;
@@ -1405,6 +1844,8 @@ module tb_engine_ctrl;
     start_test("sched_hold");
     apply_reset();
     host_cfg_flooding = 1'b0;
+    model_on          = 1'b0;
+    tb_pass_cap       = 8'd1;
     build_table('{4, 1, 4, 3, 2, 1}, '{2}, 80);
     randomize_bits();
 
@@ -1421,10 +1862,10 @@ module tb_engine_ctrl;
       expect_int($sformatf("hold of %0d cycles, hold statistics", hold), hold, seen_holds);
     end
 
-    // A hold past the limit: 64 stall cycles, the stop in the 65th, then the
-    // segments at DEC, PC and HZ finish
+    // A hazard one cycle past the limit: 128 stall cycles, the stop in the
+    // 129th, then the segments at DEC, PC and HZ finish
     hazard_addr = 6;
-    hazard_left = 1000;
+    hazard_left = LBP_WATCHDOG_HOLD + 1;
     t           = plain_timeline(LBP_MODE_ITER, 1'b0);
     t.hold      = LBP_WATCHDOG_HOLD + 1;
     t.hold_from = 6;
@@ -1436,6 +1877,7 @@ module tb_engine_ctrl;
     expect_int("watchdog stall cycles", LBP_WATCHDOG_HOLD + 1, seen_stalls);
     checked_pass("clean pass after the watchdog", LBP_MODE_ITER, 1'b0);
     host_cfg_flooding = 1'b1;
+    model_on          = 1'b1;
   endtask
 
   // A table whose group never closes fills the flight limit, and the
@@ -1471,6 +1913,251 @@ module tb_engine_ctrl;
     end
     build_table('{4, 1}, '{1}, 80);
     checked_pass("clean pass after the throttle", LBP_MODE_ITER, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // Layered runs
+  // ==========================================================================
+  // A satisfying decision for a fresh syndrome, and decisions that fail in
+  // chosen groups only: each flips one variable that no row of another
+  // group reads
+  bit [VARS-1:0] good_bits;
+
+  task automatic fresh_syndrome();
+    for (int index = 0; index < VARS; index++) good_bits[index] = ($urandom_range(99) < 3);
+    ing_syndrome = tbl.syndrome_of(good_bits);
+  endtask
+
+  function automatic bit [VARS-1:0] failing_in(int groups[$]);
+    bit [VARS-1:0] bits;
+    bits = good_bits;
+    foreach (groups[index]) begin
+      int group;
+      int picked;
+      group  = groups[index];
+      picked = -1;
+      foreach (tbl.iter_rows[row]) begin
+        if (tbl.iter_rows[row].group != group || picked >= 0) continue;
+        foreach (tbl.iter_rows[row].vars[slot]) begin
+          int  id;
+          bit  private_var;
+          id          = tbl.iter_rows[row].vars[slot];
+          private_var = 1'b1;
+          foreach (tbl.iter_rows[other]) begin
+            if (tbl.iter_rows[other].group != group &&
+                tbl.iter_rows[other].vars.sum() with (int'(item == id)) != 0) begin
+              private_var = 1'b0;
+            end
+          end
+          if (private_var && picked < 0) picked = id;
+        end
+      end
+      if (picked < 0) begin
+        fail($sformatf("failing decision for group %0d", group), "a private variable", "none");
+      end else begin
+        bits[picked] ^= 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  // Make a segment read a variable of another one (lane 0, slot 0), so a
+  // layer boundary between them holds
+  task automatic share_variable(int from_addr, int to_addr);
+    logic [LBP_SLOT_W-1:0] field;
+    field = tbl.seg_mem[from_addr][0][0+:LBP_SLOT_W];
+    field[LBP_SLOT_VALID] = 1'b1;
+    tbl.seg_mem[from_addr][0][0+:LBP_SLOT_W] = field;
+    tbl.seg_mem[to_addr][0][0+:LBP_SLOT_W] = field;
+    tbl.seg_mem[from_addr][0][LBP_SEG_ROW_VALID] = 1'b1;
+    tbl.seg_mem[to_addr][0][LBP_SEG_ROW_VALID] = 1'b1;
+    tbl.rows_from_table();
+  endtask
+
+  // One layer per group, as build_table leaves it, or none at all
+  task automatic clear_layers();
+    for (int addr = 0; addr < tbl.l_it; addr++) tbl.set_layer(addr, 1'b0);
+  endtask
+
+  // A layered run with one snapshot per iteration. check_run compares it
+  // with the decision rule when it ends; the caller names the outcome too.
+  task automatic layered_run(string stimulus, int cap, bit [VARS-1:0] bits[$], int iters,
+                             bit converged);
+    timeline_t t;
+    run_bits    = bits;
+    tb_pass_cap = 8'(cap);
+    t           = plain_timeline(LBP_MODE_ITER, 1'b1);
+    serve_pass(stimulus, t, 1'b0, 1'b0);
+    if (seen_done.size() == 1) begin
+      expect_int({stimulus, " abort"}, 0, longint'(seen_abort[0]));
+      expect_int({stimulus, " iterations"}, iters, seen_run_iters[0]);
+      expect_int({stimulus, " converged"}, longint'(converged), longint'(seen_run_converged[0]));
+    end
+  endtask
+
+  task automatic test_layered_runs();
+    bit [VARS-1:0] bits[$];
+    start_test("layered_runs");
+    apply_reset();
+    runs_checked = 0;
+    host_cfg_flooding = 1'b0;
+
+    // Continuous runs over one-group layers: early failures go on at once,
+    // a failure in the last group only waits for the checker
+    build_table('{2, 1, 3, 1, 2, 4, 1}, '{2}, 90);
+    fresh_syndrome();
+    bits = '{failing_in('{0}), failing_in('{1, 6}), failing_in('{6}), good_bits};
+    layered_run("early, early, late, converged", 8, bits, 4, 1'b1);
+    bits = '{good_bits};
+    layered_run("converged in the first iteration", 8, bits, 1, 1'b1);
+    bits = '{failing_in('{2}), failing_in('{3}), failing_in('{0, 4})};
+    layered_run("cap reached", 3, bits, 3, 1'b0);
+    bits = '{failing_in('{5})};
+    layered_run("cap of 0", 0, bits, 1, 1'b0);
+    bits = '{failing_in('{1}), failing_in('{6}), good_bits};
+    layered_run("cap equals the converged iteration", 3, bits, 3, 1'b1);
+    expect_int("iteration counts: runs checked", 5, runs_checked);
+
+    // A table with every group in one layer: the wrap is the only boundary
+    build_table('{3, 1, 2, 2, 1}, '{1}, 90);
+    clear_layers();
+    tbl.set_layer(tbl.l_it - 1, 1'b1);
+    fresh_syndrome();
+    bits = '{failing_in('{0}), failing_in('{4}), good_bits};
+    layered_run("one layer", 6, bits, 3, 1'b1);
+
+    // No LAYER_LAST anywhere, not even on the last address: address 0 still
+    // starts a layer, so iteration i + 1 waits for the writes of iteration i
+    clear_layers();
+    bits = '{failing_in('{1}), failing_in('{2}), failing_in('{3}), failing_in('{0})};
+    layered_run("wrap without LAYER_LAST", 4, bits, 4, 1'b0);
+    if (seen_stalls == 0) fail("wrap without LAYER_LAST", "holds at the wrap", "none");
+
+    // LAYER_LAST inside a group is ignored. The segment after it shares a
+    // variable with it, so a boundary there would wait for a write that
+    // needs the segment itself.
+    build_table('{3, 2, 4}, '{1}, 90);
+    tbl.set_layer(1, 1'b1);
+    tbl.set_layer(6, 1'b1);
+    share_variable(1, 2);
+    share_variable(7, 8);
+    fresh_syndrome();
+    bits = '{failing_in('{0}), failing_in('{2}), good_bits};
+    layered_run("LAYER_LAST inside a group", 5, bits, 3, 1'b1);
+  endtask
+
+  // Review findings on the iteration flag
+  task automatic test_layered_flag();
+    bit [VARS-1:0] bits[$];
+    start_test("layered_flag");
+    apply_reset();
+    host_cfg_flooding = 1'b0;
+
+    // A short run right after a failed one: the flag of the old run names
+    // the same iteration, and the pass start must clear it
+    build_table('{1, 1, 1}, '{1}, 90);
+    fresh_syndrome();
+    bits = '{failing_in('{2})};
+    layered_run("failed run", 1, bits, 1, 1'b0);
+    expect_int("flag after the failed run", 1, chk_iter_fail);
+    build_table('{1}, '{1}, 100);
+    fresh_syndrome();
+    bits = '{good_bits};
+    layered_run("short run after a failed run", 4, bits, 1, 1'b1);
+
+    // A late failure of iteration i - 1 reaches the checker after the run
+    // went on early to iteration i, which satisfies every row
+    build_table('{1, 1, 1, 1, 1, 1, 1, 1}, '{1}, 90);
+    clear_layers();
+    fresh_syndrome();
+    bits = '{failing_in('{0, 7}), good_bits};
+    layered_run("late failure at the wrap", 4, bits, 2, 1'b1);
+    bits = '{failing_in('{0, 7}), failing_in('{0, 7}), good_bits};
+    layered_run("late failures, two wraps", 4, bits, 3, 1'b1);
+
+  endtask
+
+  // Abort in a layered run, in the middle of a group of iteration 2, and at
+  // a layer start whose read would hold
+  task automatic layered_abort(string stimulus, int addr, int iter);
+    bit [VARS-1:0] bits[$];
+    timeline_t     t;
+    fresh_syndrome();
+    bits           = '{failing_in('{0}), failing_in('{1}), failing_in('{2}), good_bits};
+    run_bits       = bits;
+    tb_pass_cap    = 8'd6;
+    conflict_addr  = addr;
+    conflict_mode  = LBP_MODE_ITER;
+    conflict_iter  = iter;
+    conflict_armed = 1'b1;
+    t              = plain_timeline(LBP_MODE_ITER, 1'b1);
+    serve_pass(stimulus, t, 1'b0, 1'b0);
+    conflict_armed = 1'b0;
+    conflict_iter  = -1;
+    if (seen_done.size() != 1) return;
+    expect_int({stimulus, " abort"}, 1, longint'(seen_abort[0]));
+    expect_int({stimulus, " code"}, LBP_JOB_CONFLICT, seen_code[0]);
+    if (seen_wb.size() == 0 || (seen_wb[$].ctl & END_MARK) != END_MARK) begin
+      fail({stimulus, " marks on the youngest segment"}, "GRP_LAST and PASS_LAST", "missing");
+    end
+    if (seen_tf.size() < iter * tbl.l_it + (addr + 1)) begin
+      fail({stimulus, " segments issued"}, $sformatf("at least %0d", iter * tbl.l_it + addr + 1),
+           $sformatf("%0d", seen_tf.size()));
+    end
+  endtask
+
+  task automatic test_layered_abort();
+    bit [VARS-1:0] bits[$];
+    start_test("layered_abort");
+    apply_reset();
+    host_cfg_flooding = 1'b0;
+    build_table('{4, 3, 5}, '{1}, 90);
+    share_variable(3, 4);
+    share_variable(6, 7);
+    layered_abort("conflict mid-group in iteration 2", 5, 1);
+    layered_abort("conflict at a held layer start", 4, 1);
+    layered_abort("conflict at address 0 of iteration 3", 0, 2);
+    layered_abort("conflict at the last address", 11, 0);
+
+    // A clean run afterwards
+    fresh_syndrome();
+    bits = '{failing_in('{1}), good_bits};
+    layered_run("clean run after the aborts", 4, bits, 2, 1'b1);
+  endtask
+
+  // Holds behind long groups. A one-segment layer reads a variable of the
+  // last segment before it. Behind two 32-segment groups the hold is n + 6
+  // cycles. The flight limit is only reached with a group longer than a row
+  // may be, and there the read holds at most 69 cycles. The watchdog stays
+  // quiet in both.
+  task automatic hold_bound_case(string stimulus, int groups[$], int hold_expected,
+                                 int flight_expected);
+    bit [VARS-1:0] bits[$];
+    int            reader;
+    build_table(groups, '{1}, 90);
+    reader = tbl.l_it - 2;
+    clear_layers();
+    tbl.set_layer(reader - 1, 1'b1);
+    tbl.set_layer(reader, 1'b1);
+    tbl.set_layer(reader + 1, 1'b1);
+    share_variable(reader - 1, reader);
+    fresh_syndrome();
+    bits = '{failing_in('{0}), good_bits};
+    layered_run(stimulus, 2, bits, 2, 1'b1);
+    $display("%s: longest hold %0d cycles, deepest flight %0d", stimulus, stall_run_max, flight_max);
+    expect_int({stimulus, " longest hold"}, hold_expected, stall_run_max);
+    if (stall_run_max > 69) fail({stimulus, " longest hold"}, "at most 69", $sformatf(
+                                 "%0d", stall_run_max));
+    expect_int({stimulus, " segments between HZ and WB"}, flight_expected, flight_max);
+  endtask
+
+  task automatic test_layered_hold_bound();
+    start_test("layered_hold_bound");
+    apply_reset();
+    host_cfg_flooding = 1'b0;
+    hold_bound_case("behind two 32-segment groups", '{32, 32, 1, 1}, 38, 39);
+    stall_run_max = 0;
+    hold_bound_case("at full flight depth", '{62, 1, 1, 1}, 68, FLIGHT);
   endtask
 
   // ==========================================================================
@@ -1518,6 +2205,7 @@ module tb_engine_ctrl;
   longint     dump_drop_cycle = -1;
   longint     first_capture_cycle = -1;
   bit         gamma_check = 1'b0;
+  int         last_run_iters = 1;
   int         gamma_expected           [POSITIONS];
   int         gamma_draws = 0;
 
@@ -1573,6 +2261,8 @@ module tb_engine_ctrl;
         if (leg_sweep_step_sw0 == 0) begin
           if (op == LBP_SWEEP_LEG_END) begin
             events.push_back($sformatf("LEG_END m=%0d", leg_sweep_mix_sw0));
+          end else if (op == LBP_SWEEP_CAPTURE && !host_cfg_flooding) begin
+            events.push_back($sformatf("CAPTURE s=%0d", leg_capture_snap));
           end else begin
             events.push_back(op_name(op));
           end
@@ -1585,22 +2275,36 @@ module tb_engine_ctrl;
               vpu_leg       = 0;
               vpu_iter      = 0;
               decision_bits = plans[vpu_window].decision[0][0];
+              run_bits      = plans[vpu_window].decision[0];
               inits_done++;
             end
             LBP_SWEEP_UPDATE: begin
-              vpu_iter++;
+              if (!host_cfg_flooding) begin
+                vpu_iter = plans[vpu_window].decision[vpu_leg].size() - 1;
+              end else begin
+                vpu_iter++;
+              end
               if (vpu_iter < plans[vpu_window].decision[vpu_leg].size()) begin
                 decision_bits = plans[vpu_window].decision[vpu_leg][vpu_iter];
               end
             end
+
+            // A converged layered run captures the snapshots of its last
+            // iteration, any other run the posteriors after the update
             LBP_SWEEP_CAPTURE: begin
-              solution_bits[~best_select] = decision_bits;
+              if (leg_capture_snap) begin
+                solution_bits[~best_select] = run_bits[(last_run_iters <= run_bits.size()) ?
+                                                       last_run_iters - 1 : run_bits.size() - 1];
+              end else begin
+                solution_bits[~best_select] = decision_bits;
+              end
             end
             LBP_SWEEP_LEG_END: begin
               vpu_leg++;
               vpu_iter = 0;
               if (vpu_leg < 16 && plans[vpu_window].decision[vpu_leg].size() > 0) begin
                 decision_bits = plans[vpu_window].decision[vpu_leg][0];
+                run_bits      = plans[vpu_window].decision[vpu_leg];
               end
             end
             default: ;
@@ -1610,7 +2314,12 @@ module tb_engine_ctrl;
 
       if (sch_pass_done && pass_kind == KIND_LEG) begin
         if (sch_pass_abort) begin
-          events.push_back($sformatf("%s abort", u_sched.pass_mode_q == 2'd0 ? "ITER" : "EVAL"));
+          events.push_back($sformatf("%s abort", u_sched.pass_mode_q != 2'd0 ? "EVAL" :
+                                     host_cfg_flooding ? "ITER" : "RUN"));
+        end else if (u_sched.pass_mode_q == 2'd0 && !host_cfg_flooding) begin
+          events.push_back($sformatf("RUN f=%0d n=%0d c=%0d", run_first, sch_run_iters,
+                                     sch_run_converged));
+          last_run_iters = hz_iter;
         end else if (u_sched.pass_mode_q == 2'd0) begin
           events.push_back($sformatf("ITER f=%0d u=%0d", u_sched.pass_first_q, chk_unsat));
         end else begin
@@ -1627,9 +2336,10 @@ module tb_engine_ctrl;
         conflict_armed <= 1'b0;
       end else if (leg_pass_req && vpu_window < plans.size() && leg_pass_mode == LBP_MODE_ITER &&
                    plans[vpu_window].abort_leg == vpu_leg &&
-                   plans[vpu_window].abort_iter == vpu_iter) begin
+                   (!host_cfg_flooding || plans[vpu_window].abort_iter == vpu_iter)) begin
         conflict_addr  <= plans[vpu_window].abort_addr;
         conflict_mode  <= LBP_MODE_ITER;
+        conflict_iter  <= host_cfg_flooding ? -1 : plans[vpu_window].abort_iter;
         conflict_armed <= 1'b1;
       end
     end
@@ -1826,6 +2536,7 @@ module tb_engine_ctrl;
       for (int leg = 0; leg < 16; leg++) begin
         host_cfg_caps[leg*LBP_CAP_W+:LBP_CAP_W] = 8'(job.caps[leg]);
       end
+      host_cfg_flooding = !job.layered;
       while (sch_busy) @(posedge clk);
       pulse(PULSE_JOB_START);
       started = cycle;
@@ -1869,6 +2580,7 @@ module tb_engine_ctrl;
     settings.gamma_max     = 96;
     settings.seed          = int'($urandom());
     settings.abandon_after = 0;
+    settings.layered       = 1'b0;
     for (int leg = 0; leg < 16; leg++) begin
       settings.caps[leg] = (leg < caps.size()) ? caps[leg] : 2;
     end
@@ -2059,13 +2771,73 @@ module tb_engine_ctrl;
             '{tbl.make_plan(settings, '{2, 0}, '{}), tbl.make_plan(settings, '{-1, 1}, '{0})});
   endtask
 
+  // Legs in layered order: one run a leg, then update, capture, the
+  // evaluation after a capped run, leg end and selection
+  task automatic test_leg_layered();
+    job_t       settings;
+    window_plan plan;
+    window_plan scripts  [$];
+    start_test("leg_layered");
+    apply_reset();
+    leg_table();
+
+    settings = make_job("layered_converge_first", 1, 1, 1, '{4});
+    settings.layered = 1'b1;
+    run_job(settings, '{tbl.make_plan(settings, '{0}, '{})});
+
+    settings = make_job("layered_converge_later", 1, 1, 1, '{8});
+    settings.layered = 1'b1;
+    run_job(settings, '{tbl.make_plan(settings, '{3}, '{})});
+
+    settings = make_job("layered_cap_eval", 1, 1, 1, '{3});
+    settings.layered = 1'b1;
+    run_job(settings, '{tbl.make_plan(settings, '{-1}, '{0})});
+
+    settings = make_job("layered_cap_satisfying", 1, 2, 1, '{2, 2});
+    settings.layered = 1'b1;
+    run_job(settings, '{tbl.make_plan(settings, '{-1, -1}, '{1, 0})});
+
+    settings = make_job("layered_cap_zero", 1, 2, 2, '{0, 0});
+    settings.layered = 1'b1;
+    run_job(settings, '{tbl.make_plan(settings, '{-1, 0}, '{0, 0})});
+
+    settings = make_job("layered_target", 2, 5, 2, '{3, 2, 2, 2, 2});
+    settings.layered = 1'b1;
+    run_job(settings,
+            '{
+                tbl.make_plan(settings, '{1, -1, 0, 0, 0}, '{0, 0, 0, 0, 0}),
+                tbl.make_plan(settings, '{-1, -1, -1, 1, 0}, '{0, 1, 0, 0, 0})
+            });
+
+    // Bank conflict in iteration 2 of leg 1, then a clean job
+    settings = make_job("layered_conflict", 2, 3, 16, '{4, 4, 4});
+    settings.layered = 1'b1;
+    plan = tbl.make_plan(settings, '{-1, -1, 2}, '{0, 0, 0});
+    plan.abort_leg = 1;
+    plan.abort_iter = 1;
+    plan.abort_addr = 6;
+    run_job(settings, '{plan, tbl.make_plan(settings, '{0, 0, 0}, '{})});
+
+    settings = make_job("layered_after_error", 3, 2, 1, '{3, 3});
+    settings.layered = 1'b1;
+    scripts.delete();
+    for (int window = 0; window < 3; window++) begin
+      plan = tbl.make_plan(settings, '{$urandom_range(2) - 1, 1}, '{0, 0});
+      plan.ready_delay = $urandom_range(0, 30);
+      scripts.push_back(plan);
+    end
+    scripts[1].swap_at_release = 1'b1;
+    scripts[2].dump_cycles     = 300;
+    run_job(settings, scripts);
+  endtask
+
   // Random settings and scripts
   task automatic test_random_jobs();
     job_t       settings;
     window_plan scripts  [$];
     start_test("random_jobs");
     apply_reset();
-    for (int index = 0; index < 6; index++) begin
+    for (int index = 0; index < 8; index++) begin
       int groups[$];
       int caps  [$];
       int legs;
@@ -2077,6 +2849,13 @@ module tb_engine_ctrl;
       for (int leg = 0; leg < 16; leg++) caps.push_back($urandom_range(0, 4));
       settings = make_job($sformatf("random_%0d", index), $urandom_range(1, 3), legs,
                           $urandom_range(0, 3), caps);
+
+      // Odd jobs run in layered order over random layers, with stray
+      // LAYER_LAST bits inside groups
+      settings.layered = index % 2 == 1;
+      if (settings.layered) begin
+        for (int addr = 0; addr < tbl.l_it; addr++) tbl.set_layer(addr, $urandom_range(1));
+      end
       settings.gamma_min = $urandom_range(0, 255) - 128;
       settings.gamma_max = $urandom_range(0, 255) - 128;
       scripts.delete();
@@ -2112,15 +2891,26 @@ module tb_engine_ctrl;
     test_sched_conflict();
     test_sched_hold();
     test_sched_throttle();
+    test_layered_runs();
+    test_layered_flag();
+    test_layered_abort();
+    test_layered_hold_bound();
     test_leg_converge();
     test_leg_select();
     test_lfsr();
     test_window_flow();
     test_reset_mid_job();
+    test_leg_layered();
     test_random_jobs();
 
-    // The checkers must have seen the traffic
+    // The checkers must have seen the traffic, and the run model every
+    // outcome of the decision
     test_name = "checkers";
+    $display("runs: %0d early, %0d waited, %0d converged, %0d capped", decisions_early,
+             decisions_wait, ends_converged, ends_capped);
+    if (decisions_early == 0 || decisions_wait == 0 || ends_converged == 0 || ends_capped == 0) begin
+      fail("run decisions", "every outcome seen", "an outcome missing");
+    end
     if (u_sched.u_checker.passes_checked == 0 || u_sched.u_checker.writes_checked == 0 ||
         u_leg_ctrl.u_checker.windows_checked == 0 ||
         u_sol_select.u_checker.selections_checked == 0 ||
