@@ -8,6 +8,7 @@ module lbp_vpu (
     host_cfg_flooding,
     sch_stall,
     sch_valid_pc,
+    sch_ctl_pc,
     sch_valid_hz,
     sch_ctl_hz,
     sch_valid_rx,
@@ -35,6 +36,7 @@ module lbp_vpu (
     leg_sweep_op_sw0,
     leg_sweep_step_sw0,
     leg_sweep_mix_sw0,
+    leg_capture_snap,
     ctx_prior_sw1,
     leg_gamma_sw1,
     vpu_cand_sw1,
@@ -55,9 +57,9 @@ module lbp_vpu (
   localparam integer MSGS_W = LBP_LANE_SLOTS * LBP_MSG_W;
   localparam integer POSITIONS = LBP_SWEEP_VARS;
   localparam integer TAG_W = 2;
-  localparam integer OPER_W = LBP_Q_W;
-  localparam integer QUEUE_W = LBP_LANE_SLOTS * OPER_W;
-  localparam integer SUM_W = LBP_Q_W + 1;
+  localparam integer COUNT_W = 4;
+  localparam integer STEP_W = LBP_MSG_W + 1;
+  localparam integer QUEUE_W = LBP_LANE_SLOTS * LBP_MSG_W;
 
   localparam [TAG_W-1:0] TAG_CLEAR = 0;
   localparam [TAG_W-1:0] TAG_FIRST = 1;
@@ -66,8 +68,6 @@ module lbp_vpu (
 
   localparam signed [LBP_Q_W-1:0] Q_MSG_MAX = LBP_MSG_MAX[LBP_Q_W-1:0];
   localparam signed [LBP_Q_W-1:0] Q_MSG_MIN = -Q_MSG_MAX;
-  localparam signed [SUM_W-1:0] SUM_POST_MAX = LBP_POST_MAX[SUM_W-1:0];
-  localparam signed [SUM_W-1:0] SUM_POST_MIN = -SUM_POST_MAX;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -77,6 +77,7 @@ module lbp_vpu (
   input wire host_cfg_flooding;
   input wire sch_stall;
   input wire sch_valid_pc;
+  input wire [LBP_CTL_W-1:0] sch_ctl_pc;
   input wire sch_valid_hz;
   input wire [LBP_CTL_W-1:0] sch_ctl_hz;
   input wire sch_valid_rx;
@@ -104,6 +105,7 @@ module lbp_vpu (
   input wire [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
   input wire leg_sweep_mix_sw0;
+  input wire leg_capture_snap;
   input wire [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
   input wire [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
   output wire [POSITIONS-1:0] vpu_cand_sw1;
@@ -113,11 +115,11 @@ module lbp_vpu (
   input wire [5:0] cmt_best_rd_index;
   output wire [POSITIONS-1:0] vpu_best_rd_data;
 
-  // Only the mode, PASS_LAST and FLOODING bits of the control words matter
-  // here, and the small build reads only the low bits of the beat index.
+  // Only a few control bits matter here, the OUT word not at all, and the
+  // small build reads only the low bits of the beat index.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
-  assign unused_inputs = &{1'b0, sch_ctl_hz, sch_ctl_rx, sch_ctl_out, sch_ctl_wb,
+  assign unused_inputs = &{1'b0, sch_ctl_pc, sch_ctl_hz, sch_ctl_rx, sch_ctl_out, sch_ctl_wb,
                            cmt_best_rd_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -137,19 +139,6 @@ module lbp_vpu (
     end
   endfunction
 
-  function [LBP_POST_W-1:0] sat_post;
-    input signed [SUM_W-1:0] value;
-    begin
-      if (value > SUM_POST_MAX) begin
-        sat_post = SUM_POST_MAX[LBP_POST_W-1:0];
-      end else if (value < SUM_POST_MIN) begin
-        sat_post = SUM_POST_MIN[LBP_POST_W-1:0];
-      end else begin
-        sat_post = value[LBP_POST_W-1:0];
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Stage decode
   // ==========================================================================
@@ -157,48 +146,46 @@ module lbp_vpu (
   wire hz_iter;
   wire hz_iter_go;
   wire hz_flooding;
-  wire hz_pass_last;
+  wire hz_layered;
+  wire hz_layer_start;
+  wire hz_layer_clear;
   wire rx_iter;
-  wire out_flooding;
-  wire wb_flooding;
+  wire wb_layered;
 
-  assign hz_go        = sch_valid_hz & ~sch_stall;
-  assign hz_iter      = sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
-  assign hz_iter_go   = hz_go & hz_iter;
-  assign hz_flooding  = sch_ctl_hz[LBP_CTL_FLOODING];
-  assign hz_pass_last = sch_ctl_hz[LBP_CTL_PASS_LAST];
-  assign rx_iter      = sch_ctl_rx[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
-  assign out_flooding = sch_ctl_out[LBP_CTL_FLOODING];
-  assign wb_flooding  = sch_ctl_wb[LBP_CTL_FLOODING];
+  assign hz_go          = sch_valid_hz & ~sch_stall;
+  assign hz_iter        = sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign hz_iter_go     = hz_go & hz_iter;
+  assign hz_flooding    = sch_ctl_hz[LBP_CTL_FLOODING];
+  assign hz_layered     = hz_iter & ~hz_flooding;
+  assign hz_layer_start = sch_ctl_hz[LBP_CTL_LAYER_START];
+  assign hz_layer_clear = hz_iter_go & hz_layered & hz_layer_start;
+  assign rx_iter        = sch_ctl_rx[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign wb_layered     = ~sch_ctl_wb[LBP_CTL_FLOODING];
 
   // ==========================================================================
   // Iteration tag and select bit
   // ==========================================================================
-  // The tag runs 1, 2, 3, 1, ... with one step per ITER pass. The init sweep
-  // returns it and every variable tag to 0, so a variable that no row reads
-  // never looks current.
+  // The tag runs 1, 2, 3, 1, ... with one step per ITER_START read. The init
+  // sweep returns it and every variable tag to 0, so a variable that no row
+  // reads never looks current.
   wire             init_sw1;
   reg  [TAG_W-1:0] tag_q;
-  reg              pass_open_q;
   reg              best_sel_q;
   wire [TAG_W-1:0] tag_next;
   wire [TAG_W-1:0] tag_now;
 
   assign tag_next = (tag_q == TAG_LAST) ? TAG_FIRST : tag_q + TAG_ONE;
-  assign tag_now  = pass_open_q ? tag_q : tag_next;
+  assign tag_now  = (hz_iter && sch_ctl_hz[LBP_CTL_ITER_START]) ? tag_next : tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_q       <= TAG_CLEAR;
-      pass_open_q <= 1'b0;
-      best_sel_q  <= 1'b0;
+      tag_q      <= TAG_CLEAR;
+      best_sel_q <= 1'b0;
     end else begin
       if (init_sw1) begin
-        tag_q       <= TAG_CLEAR;
-        pass_open_q <= 1'b0;
+        tag_q <= TAG_CLEAR;
       end else if (hz_iter_go) begin
-        tag_q       <= tag_now;
-        pass_open_q <= ~hz_pass_last;
+        tag_q <= tag_now;
       end
       if (sel_flip) begin
         best_sel_q <= ~best_sel_q;
@@ -215,6 +202,7 @@ module lbp_vpu (
   wire                           upd_en_sw1;
   wire [        LBP_ENTRY_W-1:0] upd_entry_sw1;
   wire                           cap_en_sw1;
+  wire                           cap_snap_sw1;
   wire [             PBANKS-1:0] sw_en_sw3;
   wire [        LBP_ENTRY_W-1:0] sw_entry_sw3;
   wire                           sw_init_sw3;
@@ -228,6 +216,7 @@ module lbp_vpu (
       .leg_sweep_op_sw0   (leg_sweep_op_sw0),
       .leg_sweep_step_sw0 (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
+      .leg_capture_snap   (leg_capture_snap),
       .ctx_prior_sw1      (ctx_prior_sw1),
       .leg_gamma_sw1      (leg_gamma_sw1),
       .post_all           (post_all),
@@ -237,6 +226,7 @@ module lbp_vpu (
       .upd_en_sw1         (upd_en_sw1),
       .upd_entry_sw1      (upd_entry_sw1),
       .cap_en_sw1         (cap_en_sw1),
+      .cap_snap_sw1       (cap_snap_sw1),
       .sw_en_sw3          (sw_en_sw3),
       .sw_entry_sw3       (sw_entry_sw3),
       .sw_init_sw3        (sw_init_sw3),
@@ -247,23 +237,33 @@ module lbp_vpu (
   // ==========================================================================
   // Posterior banks
   // ==========================================================================
-  wire [            PBANKS-1:0] bank_hz_update;
+  wire [            PBANKS-1:0] bank_hz_read;
   wire [            PBANKS-1:0] bank_hz_set_pending;
   wire [ PBANKS*LBP_POST_W-1:0] bank_hz_post;
   wire [            PBANKS-1:0] bank_hz_snap;
   wire [            PBANKS-1:0] bank_hz_cand;
   wire [            PBANKS-1:0] bank_hz_best;
+  wire [            PBANKS-1:0] bank_pc_en;
   wire [PBANKS*LBP_ENTRY_W-1:0] bank_pc_entry;
-  wire [            PBANKS-1:0] bank_pc_pending;
+  wire                          bank_pc_layer_start;
+  wire [            PBANKS-1:0] bank_pc_busy;
   wire [            PBANKS-1:0] bank_wb_en;
   reg  [            PBANKS-1:0] wb_en_q;
   reg  [PBANKS*LBP_ENTRY_W-1:0] wb_entry_q;
-  reg  [ PBANKS*LBP_POST_W-1:0] wb_value_q;
+  reg  [    PBANKS*STEP_W-1:0]  wb_step_q;
+  wire [         LBP_CTL_W-1:0] check_ctl;
+  wire                          check_layered;
 
   // The pre-check looks at the group that will sit at HZ next cycle: the
   // PC group normally, the held HZ group during a stall.
+  assign check_ctl = sch_stall ? sch_ctl_hz : sch_ctl_pc;
+  assign check_layered = (check_ctl[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER) &
+      ~check_ctl[LBP_CTL_FLOODING];
+  assign bank_pc_en = (sch_stall ? emem_bank_rd_en_hz & {PBANKS{sch_valid_hz}} :
+      emem_bank_rd_en_pc & {PBANKS{sch_valid_pc}}) & {PBANKS{check_layered}};
   assign bank_pc_entry = sch_stall ? emem_bank_rd_entry_hz : emem_bank_rd_entry_pc;
-  assign bank_wb_en    = wb_en_q & {PBANKS{sch_valid_wb}};
+  assign bank_pc_layer_start = check_ctl[LBP_CTL_LAYER_START];
+  assign bank_wb_en = wb_en_q & {PBANKS{sch_valid_wb}};
 
   genvar plane;
   genvar bank;
@@ -276,28 +276,35 @@ module lbp_vpu (
         localparam integer PB = plane * LBP_BANKS + bank;
         localparam integer VAR_LSB = PB * LBP_ENTRIES;
 
-        assign bank_hz_update[PB] = hz_iter_go & emem_bank_rd_en_hz[PB];
-        assign bank_hz_set_pending[PB] = bank_hz_update[PB] & ~hz_flooding;
+        assign bank_hz_read[PB] = hz_iter_go & emem_bank_rd_en_hz[PB];
+        assign bank_hz_set_pending[PB] = bank_hz_read[PB] & hz_layered;
 
         lbp_vpu_bank #(
-            .TAG_W(TAG_W)
+            .TAG_W  (TAG_W),
+            .COUNT_W(COUNT_W),
+            .STEP_W (STEP_W)
         ) u_bank (
             .clk           (clk),
             .rst_n         (rst_n),
             .hz_entry      (emem_bank_rd_entry_hz[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .hz_update     (bank_hz_update[PB]),
-            .hz_set_pending(bank_hz_set_pending[PB]),
+            .hz_read       (bank_hz_read[PB]),
+            .hz_count      (bank_hz_set_pending[PB]),
+            .hz_layered    (hz_layered),
+            .hz_layer_start(hz_layer_start),
+            .hz_layer_clear(hz_layer_clear),
             .hz_tag        (tag_now),
             .hz_post       (bank_hz_post[PB*LBP_POST_W+:LBP_POST_W]),
             .hz_snap       (bank_hz_snap[PB]),
             .hz_cand       (bank_hz_cand[PB]),
             .hz_best       (bank_hz_best[PB]),
+            .pc_en         (bank_pc_en[PB]),
             .pc_entry      (bank_pc_entry[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .pc_pending    (bank_pc_pending[PB]),
+            .pc_layer_start(bank_pc_layer_start),
+            .pc_busy       (bank_pc_busy[PB]),
             .wb_en         (bank_wb_en[PB]),
             .wb_entry      (wb_entry_q[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .wb_flooding   (wb_flooding),
-            .wb_value      (wb_value_q[PB*LBP_POST_W+:LBP_POST_W]),
+            .wb_layered    (wb_layered),
+            .wb_step       (wb_step_q[PB*STEP_W+:STEP_W]),
             .upd_en        (upd_en_sw1),
             .upd_entry     (upd_entry_sw1),
             .sw_en         (sw_en_sw3[PB]),
@@ -306,7 +313,7 @@ module lbp_vpu (
             .sw_post_we    (sw_post_we_sw3),
             .sw_post       (sw_post_sw3[PB*LBP_POST_W+:LBP_POST_W]),
             .cap_en        (cap_en_sw1),
-            .cap_layered   (~host_cfg_flooding),
+            .cap_snap      (cap_snap_sw1),
             .cap_tag       (tag_q),
             .best_sel      (best_sel_q),
             .post_all      (post_all[VAR_LSB*LBP_POST_W+:LBP_ENTRIES*LBP_POST_W]),
@@ -320,8 +327,8 @@ module lbp_vpu (
   // ==========================================================================
   // HZ: bank read into RX
   // ==========================================================================
-  // In flooding order P does not move during a pass, so the snapshot bit is
-  // the sign of P as read.
+  // In flooding order P does not move during a pass, so the bit is the sign
+  // of P as read.
   reg     [PBANKS*LBP_POST_W-1:0] post_rx_q;
   reg     [           PBANKS-1:0] bit_rx_q;
   wire    [           PBANKS-1:0] bit_hz;
@@ -357,7 +364,6 @@ module lbp_vpu (
   reg  [LBP_LANE_SLOTS*LBP_Q_W-1:0] q_cn1_q;
   reg  [                MSGS_W-1:0] r_cn1_q;
   reg                               push_cn1_q;
-  reg                               flooding_cn1_q;
 
   generate
     for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_rx_lane
@@ -387,11 +393,9 @@ module lbp_vpu (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_cn1_q     <= 1'b0;
-      flooding_cn1_q <= 1'b0;
+      push_cn1_q <= 1'b0;
     end else begin
-      push_cn1_q     <= sch_valid_rx & rx_iter;
-      flooding_cn1_q <= sch_ctl_rx[LBP_CTL_FLOODING];
+      push_cn1_q <= sch_valid_rx & rx_iter;
     end
   end
 
@@ -405,22 +409,12 @@ module lbp_vpu (
   // ==========================================================================
   // CN1: Q8 and the OUT queue
   // ==========================================================================
-  // Flooding needs R at OUT and layered needs Q, so one 13-bit field per
-  // slot carries whichever the segment's order uses.
-  wire [QUEUE_W-1:0] queue_push_data;
   wire [QUEUE_W-1:0] queue_head_out;
   wire               queue_head_valid;
 
   generate
     for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_cn1_slot
-      wire [LBP_MSG_W-1:0] message;
-
-      assign message = r_cn1_q[slot*LBP_MSG_W+:LBP_MSG_W];
-
       assign vpu_q8_cn1[slot*LBP_MSG_W+:LBP_MSG_W] = sat_msg(q_cn1_q[slot*LBP_Q_W+:LBP_Q_W]);
-      assign queue_push_data[slot*OPER_W+:OPER_W] = flooding_cn1_q ?
-          {{(OPER_W - LBP_MSG_W) {message[LBP_MSG_W-1]}}, message} :
-          q_cn1_q[slot*LBP_Q_W+:LBP_Q_W];
     end
   endgenerate
 
@@ -432,54 +426,48 @@ module lbp_vpu (
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (push_cn1_q),
-      .push_data (queue_push_data),
+      .push_data (r_cn1_q),
       .pop       (sch_valid_out),
       .head_valid(queue_head_valid),
       .head_data (queue_head_out)
   );
 
   // ==========================================================================
-  // OUT: D delta (flooding) or P' (layered), registered into WX
+  // OUT: R' - R, registered into WX
   // ==========================================================================
-  wire [LBP_LANE_SLOTS*LBP_POST_W-1:0] value_out;
-  reg  [LBP_LANE_SLOTS*LBP_POST_W-1:0] value_wx_q;
+  wire [LBP_LANE_SLOTS*STEP_W-1:0] step_out;
+  reg  [LBP_LANE_SLOTS*STEP_W-1:0] step_wx_q;
 
   generate
     for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_out_slot
-      wire [ LBP_MSG_W-1:0] message_new;
-      wire [    OPER_W-1:0] operand;
-      wire [LBP_POST_W-1:0] delta;
-      wire [     SUM_W-1:0] post_new;
+      wire [LBP_MSG_W-1:0] message_new;
+      wire [LBP_MSG_W-1:0] message_old;
 
       assign message_new = cnp_r_out[slot*LBP_MSG_W+:LBP_MSG_W];
-      assign operand = queue_head_out[slot*OPER_W+:OPER_W];
-      assign delta = {{(LBP_POST_W - LBP_MSG_W) {message_new[LBP_MSG_W-1]}}, message_new} -
-          operand[LBP_POST_W-1:0];
-      assign post_new = {operand[OPER_W-1], operand} +
-          {{(SUM_W - LBP_MSG_W) {message_new[LBP_MSG_W-1]}}, message_new};
-
-      assign value_out[slot*LBP_POST_W+:LBP_POST_W] = out_flooding ? delta : sat_post(post_new);
+      assign message_old = queue_head_out[slot*LBP_MSG_W+:LBP_MSG_W];
+      assign step_out[slot*STEP_W+:STEP_W] = {message_new[LBP_MSG_W-1], message_new} -
+          {message_old[LBP_MSG_W-1], message_old};
     end
   endgenerate
 
   always @(posedge clk) begin
     if (sch_valid_out && queue_head_valid) begin
-      value_wx_q <= value_out;
+      step_wx_q <= step_out;
     end
   end
 
   // ==========================================================================
   // WX: write crossbar, registered into WB
   // ==========================================================================
-  wire [PBANKS*LBP_POST_W-1:0] value_wb;
+  wire [PBANKS*STEP_W-1:0] step_wb;
 
   generate
     for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_wx_plane
-      wire [LBP_LANES*LBP_POST_W-1:0] plane_value;
+      wire [LBP_LANES*STEP_W-1:0] plane_step;
 
       for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_wx_lane
-        assign plane_value[lane*LBP_POST_W+:LBP_POST_W] =
-            value_wx_q[(lane*LBP_SLOTS+plane)*LBP_POST_W+:LBP_POST_W];
+        assign plane_step[lane*STEP_W+:STEP_W] =
+            step_wx_q[(lane*LBP_SLOTS+plane)*STEP_W+:STEP_W];
       end
 
       for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_wx_bank
@@ -488,8 +476,7 @@ module lbp_vpu (
         wire [LBP_LANE_W-1:0] source_lane;
 
         assign source_lane = emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W];
-        assign value_wb[PB*LBP_POST_W+:LBP_POST_W] =
-            plane_value[source_lane*LBP_POST_W+:LBP_POST_W];
+        assign step_wb[PB*STEP_W+:STEP_W] = plane_step[source_lane*STEP_W+:STEP_W];
       end
     end
   endgenerate
@@ -505,46 +492,26 @@ module lbp_vpu (
   always @(posedge clk) begin
     if (sch_valid_wx) begin
       wb_entry_q <= emem_bank_wr_entry_wx;
-      wb_value_q <= value_wb;
+      wb_step_q  <= step_wb;
     end
   end
 
   // ==========================================================================
   // PC: layered interlock terms
   // ==========================================================================
-  // A variable is busy from its read at HZ until its write at WB. A write
-  // that lands this cycle frees it for next cycle, because HZ then reads the
-  // updated bank. The terms stay zero in flooding order.
+  // An entry is busy for the next HZ group while it has a write pending from
+  // an earlier layer. The terms stay zero in flooding order.
   reg     [LBP_PLANES-1:0] hazard_q;
   reg     [LBP_PLANES-1:0] hazard_next;
-  wire    [    PBANKS-1:0] check_en;
-  wire    [    PBANKS-1:0] check_busy;
   integer                  hazard_plane;
   integer                  hazard_bank;
-
-  assign check_en = sch_stall ? emem_bank_rd_en_hz & {PBANKS{sch_valid_hz}} :
-      emem_bank_rd_en_pc & {PBANKS{sch_valid_pc}};
-
-  generate
-    for (bank = 0; bank < PBANKS; bank = bank + 1) begin : g_busy
-      wire [LBP_ENTRY_W-1:0] entry;
-      wire                   freed;
-      wire                   taken;
-
-      assign entry = bank_pc_entry[bank*LBP_ENTRY_W+:LBP_ENTRY_W];
-      assign freed = bank_wb_en[bank] & (wb_entry_q[bank*LBP_ENTRY_W+:LBP_ENTRY_W] == entry);
-      assign taken = ~sch_stall & bank_hz_set_pending[bank] &
-          (emem_bank_rd_entry_hz[bank*LBP_ENTRY_W+:LBP_ENTRY_W] == entry);
-      assign check_busy[bank] = check_en[bank] & ((bank_pc_pending[bank] & ~freed) | taken);
-    end
-  endgenerate
 
   always @(*) begin
     for (hazard_plane = 0; hazard_plane < LBP_PLANES; hazard_plane = hazard_plane + 1) begin
       hazard_next[hazard_plane] = 1'b0;
       for (hazard_bank = 0; hazard_bank < LBP_BANKS; hazard_bank = hazard_bank + 1) begin
         hazard_next[hazard_plane] = hazard_next[hazard_plane] |
-            check_busy[hazard_plane*LBP_BANKS+hazard_bank];
+            bank_pc_busy[hazard_plane*LBP_BANKS+hazard_bank];
       end
     end
   end

@@ -3,24 +3,31 @@
 // ============================================================================
 
 module lbp_vpu_bank #(
-    parameter TAG_W = 2
+    parameter TAG_W   = 2,
+    parameter COUNT_W = 4,
+    parameter STEP_W  = 9
 ) (
     clk,
     rst_n,
     hz_entry,
-    hz_update,
-    hz_set_pending,
+    hz_read,
+    hz_count,
+    hz_layered,
+    hz_layer_start,
+    hz_layer_clear,
     hz_tag,
     hz_post,
     hz_snap,
     hz_cand,
     hz_best,
+    pc_en,
     pc_entry,
-    pc_pending,
+    pc_layer_start,
+    pc_busy,
     wb_en,
     wb_entry,
-    wb_flooding,
-    wb_value,
+    wb_layered,
+    wb_step,
     upd_en,
     upd_entry,
     sw_en,
@@ -29,7 +36,7 @@ module lbp_vpu_bank #(
     sw_post_we,
     sw_post,
     cap_en,
-    cap_layered,
+    cap_snap,
     cap_tag,
     best_sel,
     post_all,
@@ -47,6 +54,8 @@ module lbp_vpu_bank #(
 
   localparam signed [POST_MAX_W-1:0] SUM_POST_MAX = LBP_POST_MAX[POST_MAX_W-1:0];
   localparam signed [POST_MAX_W-1:0] SUM_POST_MIN = -SUM_POST_MAX;
+  localparam [COUNT_W-1:0] COUNT_ZERO = 0;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -54,19 +63,24 @@ module lbp_vpu_bank #(
   input wire clk;
   input wire rst_n;
   input wire [LBP_ENTRY_W-1:0] hz_entry;
-  input wire hz_update;
-  input wire hz_set_pending;
+  input wire hz_read;
+  input wire hz_count;
+  input wire hz_layered;
+  input wire hz_layer_start;
+  input wire hz_layer_clear;
   input wire [TAG_W-1:0] hz_tag;
   output wire [LBP_POST_W-1:0] hz_post;
   output wire hz_snap;
   output wire hz_cand;
   output wire hz_best;
+  input wire pc_en;
   input wire [LBP_ENTRY_W-1:0] pc_entry;
-  output wire pc_pending;
+  input wire pc_layer_start;
+  output wire pc_busy;
   input wire wb_en;
   input wire [LBP_ENTRY_W-1:0] wb_entry;
-  input wire wb_flooding;
-  input wire [LBP_POST_W-1:0] wb_value;
+  input wire wb_layered;
+  input wire [STEP_W-1:0] wb_step;
   input wire upd_en;
   input wire [LBP_ENTRY_W-1:0] upd_entry;
   input wire sw_en;
@@ -75,7 +89,7 @@ module lbp_vpu_bank #(
   input wire sw_post_we;
   input wire [LBP_POST_W-1:0] sw_post;
   input wire cap_en;
-  input wire cap_layered;
+  input wire cap_snap;
   input wire [TAG_W-1:0] cap_tag;
   input wire best_sel;
   output wire [LBP_ENTRIES*LBP_POST_W-1:0] post_all;
@@ -98,14 +112,62 @@ module lbp_vpu_bank #(
     end
   endfunction
 
+  function [LBP_POST_W-1:0] post_plus_sum;
+    input [LBP_POST_W-1:0] post;
+    input [LBP_DELTA_W-1:0] sum;
+    begin
+      post_plus_sum = sat_post({{(POST_MAX_W - LBP_POST_W) {post[LBP_POST_W-1]}}, post} +
+                               {sum[LBP_DELTA_W-1], sum});
+    end
+  endfunction
+
+  // ==========================================================================
+  // Entry state buses
+  // ==========================================================================
+  wire [LBP_ENTRIES*LBP_DELTA_W-1:0] sum_all;
+  wire [    LBP_ENTRIES*COUNT_W-1:0] count_all;
+  wire [        LBP_ENTRIES-1:0]     open_all;
+  wire [      LBP_ENTRIES*TAG_W-1:0] tag_all;
+  wire [        LBP_ENTRIES-1:0]     snap_all;
+  wire [        LBP_ENTRIES-1:0]     sol0_all;
+  wire [        LBP_ENTRIES-1:0]     sol1_all;
+
+  // ==========================================================================
+  // HZ read and fold
+  // ==========================================================================
+  // Only the addressed entry is added, so the bank has one fold adder.
+  wire [ LBP_POST_W-1:0] read_post;
+  wire [LBP_DELTA_W-1:0] read_sum;
+  wire                   read_open;
+  wire [      TAG_W-1:0] read_tag;
+  wire                   read_fold;
+  wire                   read_stale;
+  wire [ LBP_POST_W-1:0] read_folded;
+  wire [ LBP_POST_W-1:0] read_value;
+
+  assign read_post   = post_all[hz_entry*LBP_POST_W+:LBP_POST_W];
+  assign read_sum    = sum_all[hz_entry*LBP_DELTA_W+:LBP_DELTA_W];
+  assign read_open   = open_all[hz_entry];
+  assign read_tag    = tag_all[hz_entry*TAG_W+:TAG_W];
+  assign read_fold   = hz_layered & ~(read_open & ~hz_layer_start);
+  assign read_stale  = read_tag != hz_tag;
+  assign read_folded = post_plus_sum(read_post, read_sum);
+  assign read_value  = read_fold ? read_folded : read_post;
+
+  assign hz_post     = read_value;
+  assign hz_snap     = read_stale ? read_value[LBP_POST_W-1] : snap_all[hz_entry];
+
+  // ==========================================================================
+  // UPDATE sweep adder
+  // ==========================================================================
+  wire [LBP_POST_W-1:0] upd_value;
+
+  assign upd_value = post_plus_sum(post_all[upd_entry*LBP_POST_W+:LBP_POST_W],
+                                   sum_all[upd_entry*LBP_DELTA_W+:LBP_DELTA_W]);
+
   // ==========================================================================
   // Entries
   // ==========================================================================
-  wire [LBP_ENTRIES-1:0] entry_pending;
-  wire [LBP_ENTRIES-1:0] entry_snap;
-  wire [LBP_ENTRIES-1:0] entry_sol0;
-  wire [LBP_ENTRIES-1:0] entry_sol1;
-
   genvar entry;
 
   generate
@@ -114,7 +176,8 @@ module lbp_vpu_bank #(
 
       reg  [ LBP_POST_W-1:0] post_q;
       reg  [LBP_DELTA_W-1:0] sum_q;
-      reg                    pending_q;
+      reg  [    COUNT_W-1:0] count_q;
+      reg                    open_q;
       reg  [      TAG_W-1:0] tag_q;
       reg                    snap_q;
       reg                    sol0_q;
@@ -124,62 +187,76 @@ module lbp_vpu_bank #(
       wire                   hit_wb;
       wire                   hit_upd;
       wire                   hit_sw;
-      wire                   stale;
+      wire                   fold;
+      wire                   count_up;
+      wire                   count_down;
       wire                   cap_bit;
-      wire [ POST_MAX_W-1:0] post_plus_sum;
-      wire [LBP_DELTA_W-1:0] sum_plus_delta;
+      wire [LBP_DELTA_W-1:0] sum_base;
+      wire [LBP_DELTA_W-1:0] sum_step;
 
-      assign hit_hz = hz_update & (hz_entry == ENTRY_ID);
-      assign hit_wb = wb_en & (wb_entry == ENTRY_ID);
-      assign hit_upd = upd_en & (upd_entry == ENTRY_ID);
-      assign hit_sw = sw_en & (sw_entry == ENTRY_ID);
-      assign stale = tag_q != hz_tag;
+      assign hit_hz     = hz_read & (hz_entry == ENTRY_ID);
+      assign hit_wb     = wb_en & (wb_entry == ENTRY_ID);
+      assign hit_upd    = upd_en & (upd_entry == ENTRY_ID);
+      assign hit_sw     = sw_en & (sw_entry == ENTRY_ID);
+      assign fold       = hit_hz & read_fold;
+      assign count_up   = hz_count & (hz_entry == ENTRY_ID);
+      assign count_down = hit_wb & wb_layered;
 
-      assign post_plus_sum = {{(POST_MAX_W - LBP_POST_W) {post_q[LBP_POST_W-1]}}, post_q} +
-          {sum_q[LBP_DELTA_W-1], sum_q};
-      assign sum_plus_delta = sum_q +
-          {{(LBP_DELTA_W - LBP_POST_W) {wb_value[LBP_POST_W-1]}}, wb_value};
+      // A fold and a write-back meet only after an abort, where the
+      // interlock is off. The write then starts the new sum, so it is kept.
+      assign sum_base   = fold ? {LBP_DELTA_W{1'b0}} : sum_q;
+      assign sum_step   = hit_wb ? {{(LBP_DELTA_W - STEP_W) {wb_step[STEP_W-1]}}, wb_step} :
+          {LBP_DELTA_W{1'b0}};
 
-      // Layered capture keeps the snapshot of every variable read in the
-      // current iteration and takes the sign of P for every other one
-      assign cap_bit = (cap_layered && tag_q == cap_tag) ? snap_q : post_q[LBP_POST_W-1];
+      // Capture takes the snapshot of the current iteration after a
+      // converged layered run
+      assign cap_bit    = (cap_snap && tag_q == cap_tag) ? snap_q : post_q[LBP_POST_W-1];
 
-      // Posterior and flooding sum
+      // Posterior and sum
       always @(posedge clk) begin
         if (hit_sw && sw_post_we) begin
           post_q <= sw_post;
         end else if (hit_upd) begin
-          post_q <= sat_post(post_plus_sum);
-        end else if (hit_wb && !wb_flooding) begin
-          post_q <= wb_value;
+          post_q <= upd_value;
+        end else if (fold) begin
+          post_q <= read_folded;
         end
 
         if (hit_sw || hit_upd) begin
           sum_q <= {LBP_DELTA_W{1'b0}};
-        end else if (hit_wb && wb_flooding) begin
-          sum_q <= sum_plus_delta;
+        end else if (fold || hit_wb) begin
+          sum_q <= sum_base + sum_step;
         end
       end
 
-      // Interlock and convergence state
+      // Pending reads, layer and iteration state
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pending_q <= 1'b0;
-          tag_q     <= {TAG_W{1'b0}};
-          snap_q    <= 1'b0;
+          count_q <= COUNT_ZERO;
+          open_q  <= 1'b0;
+          tag_q   <= {TAG_W{1'b0}};
+          snap_q  <= 1'b0;
         end else if (hit_sw && sw_init) begin
-          pending_q <= 1'b0;
-          tag_q     <= {TAG_W{1'b0}};
-          snap_q    <= 1'b0;
+          count_q <= COUNT_ZERO;
+          open_q  <= 1'b0;
+          tag_q   <= {TAG_W{1'b0}};
+          snap_q  <= 1'b0;
         end else begin
-          if (hit_hz && hz_set_pending) begin
-            pending_q <= 1'b1;
-          end else if (hit_wb) begin
-            pending_q <= 1'b0;
+          if (count_up && !count_down) begin
+            count_q <= count_q + COUNT_ONE;
+          end else if (count_down && !count_up) begin
+            count_q <= count_q - COUNT_ONE;
           end
-          if (hit_hz && stale) begin
+
+          if (count_up) begin
+            open_q <= 1'b1;
+          end else if (hz_layer_clear) begin
+            open_q <= 1'b0;
+          end
+
+          if (hit_hz && read_stale) begin
             tag_q  <= hz_tag;
-            snap_q <= post_q[LBP_POST_W-1];
+            snap_q <= read_value[LBP_POST_W-1];
           end
         end
       end
@@ -194,24 +271,46 @@ module lbp_vpu_bank #(
         end
       end
 
-      assign post_all[entry*LBP_POST_W+:LBP_POST_W] = post_q;
-      assign entry_pending[entry] = pending_q;
-      assign entry_snap[entry] = stale ? post_q[LBP_POST_W-1] : snap_q;
-      assign entry_sol0[entry] = sol0_q;
-      assign entry_sol1[entry] = sol1_q;
+      assign post_all[entry*LBP_POST_W+:LBP_POST_W]    = post_q;
+      assign sum_all[entry*LBP_DELTA_W+:LBP_DELTA_W]   = sum_q;
+      assign count_all[entry*COUNT_W+:COUNT_W]         = count_q;
+      assign open_all[entry]                           = open_q;
+      assign tag_all[entry*TAG_W+:TAG_W]               = tag_q;
+      assign snap_all[entry]                           = snap_q;
+      assign sol0_all[entry]                           = sol0_q;
+      assign sol1_all[entry]                           = sol1_q;
     end
   endgenerate
 
   // ==========================================================================
-  // Read ports
+  // Interlock pre-check
   // ==========================================================================
-  assign cand_all   = best_sel ? entry_sol0 : entry_sol1;
-  assign best_all   = best_sel ? entry_sol1 : entry_sol0;
+  // The entry's state one cycle ahead. COUNT' is never formed: with at most
+  // twelve pending reads, COUNT + 1 is never zero, and COUNT - 1 is zero
+  // exactly when COUNT is one.
+  wire [COUNT_W-1:0] check_count;
+  wire               check_open;
+  wire               check_up;
+  wire               check_down;
+  wire               check_pending;
+  wire               check_open_next;
 
-  assign hz_post    = post_all[hz_entry*LBP_POST_W+:LBP_POST_W];
-  assign hz_snap    = entry_snap[hz_entry];
-  assign hz_cand    = cand_all[hz_entry];
-  assign hz_best    = best_all[hz_entry];
-  assign pc_pending = entry_pending[pc_entry];
+  assign check_count = count_all[pc_entry*COUNT_W+:COUNT_W];
+  assign check_open = open_all[pc_entry];
+  assign check_up = hz_count & (hz_entry == pc_entry);
+  assign check_down = wb_en & wb_layered & (wb_entry == pc_entry);
+  assign check_pending = (check_up & ~check_down) |
+      ((check_down & ~check_up) ? (check_count != COUNT_ONE) : (check_count != COUNT_ZERO));
+  assign check_open_next = check_up | (check_open & ~hz_layer_clear);
+
+  assign pc_busy = pc_en & check_pending & (pc_layer_start | ~check_open_next);
+
+  // ==========================================================================
+  // Solution read ports
+  // ==========================================================================
+  assign cand_all = best_sel ? sol0_all : sol1_all;
+  assign best_all = best_sel ? sol1_all : sol0_all;
+  assign hz_cand  = cand_all[hz_entry];
+  assign hz_best  = best_all[hz_entry];
 
 endmodule

@@ -9,6 +9,7 @@ module lbp_vpu_sweep (
     leg_sweep_op_sw0,
     leg_sweep_step_sw0,
     leg_sweep_mix_sw0,
+    leg_capture_snap,
     ctx_prior_sw1,
     leg_gamma_sw1,
     post_all,
@@ -18,6 +19,7 @@ module lbp_vpu_sweep (
     upd_en_sw1,
     upd_entry_sw1,
     cap_en_sw1,
+    cap_snap_sw1,
     sw_en_sw3,
     sw_entry_sw3,
     sw_init_sw3,
@@ -53,6 +55,7 @@ module lbp_vpu_sweep (
   input wire [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
   input wire leg_sweep_mix_sw0;
+  input wire leg_capture_snap;
   input wire [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
   input wire [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
   input wire [LBP_VARS*LBP_POST_W-1:0] post_all;
@@ -62,6 +65,7 @@ module lbp_vpu_sweep (
   output wire upd_en_sw1;
   output wire [LBP_ENTRY_W-1:0] upd_entry_sw1;
   output wire cap_en_sw1;
+  output wire cap_snap_sw1;
   output wire [PBANKS-1:0] sw_en_sw3;
   output wire [LBP_ENTRY_W-1:0] sw_entry_sw3;
   output wire sw_init_sw3;
@@ -102,6 +106,7 @@ module lbp_vpu_sweep (
   reg  [LBP_SWEEP_OP_W-1:0] op_sw1_q;
   reg  [   LBP_SWEEP_W-1:0] step_sw1_q;
   reg                       mix_sw1_q;
+  reg                       snap_sw1_q;
   reg                       valid_sw2_q;
   reg                       init_sw2_q;
   reg                       write_post_sw2_q;
@@ -121,6 +126,7 @@ module lbp_vpu_sweep (
       op_sw1_q         <= LBP_SWEEP_NONE;
       step_sw1_q       <= {LBP_SWEEP_W{1'b0}};
       mix_sw1_q        <= 1'b0;
+      snap_sw1_q       <= 1'b0;
       valid_sw2_q      <= 1'b0;
       init_sw2_q       <= 1'b0;
       write_post_sw2_q <= 1'b0;
@@ -134,6 +140,7 @@ module lbp_vpu_sweep (
       op_sw1_q         <= leg_sweep_op_sw0;
       step_sw1_q       <= leg_sweep_step_sw0;
       mix_sw1_q        <= leg_sweep_mix_sw0;
+      snap_sw1_q       <= leg_capture_snap;
       valid_sw2_q      <= prior_op_sw1;
       init_sw2_q       <= op_sw1_q == LBP_SWEEP_INIT;
       write_post_sw2_q <= (op_sw1_q == LBP_SWEEP_INIT) | mix_sw1_q;
@@ -150,6 +157,7 @@ module lbp_vpu_sweep (
   assign upd_en_sw1    = valid_sw1_q & (op_sw1_q == LBP_SWEEP_UPDATE);
   assign upd_entry_sw1 = step_sw1_q[LBP_ENTRY_W-1:0];
   assign cap_en_sw1    = valid_sw1_q & (op_sw1_q == LBP_SWEEP_CAPTURE);
+  assign cap_snap_sw1  = snap_sw1_q;
 
   // ==========================================================================
   // SW1: position reads and M - lambda

@@ -53,6 +53,7 @@ module tb_emem_vpu;
   logic                                 sch_valid_dec = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_dec = '0;
   logic                                 sch_valid_pc = '0;
+  logic [                LBP_CTL_W-1:0] sch_ctl_pc = '0;
   logic                                 sch_valid_hz = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_hz = '0;
   logic [           LBP_SEG_ADDR_W-1:0] sch_addr_hz = '0;
@@ -70,6 +71,7 @@ module tb_emem_vpu;
   logic [           LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0 = '0;
   logic [              LBP_SWEEP_W-1:0] leg_sweep_step_sw0 = '0;
   logic                                 leg_sweep_mix_sw0 = '0;
+  logic                                 leg_capture_snap = '0;
   logic [      POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1 = '0;
   logic [    POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1 = '0;
   logic                                 sel_flip = '0;
@@ -135,6 +137,7 @@ module tb_emem_vpu;
       .host_cfg_flooding    (host_cfg_flooding),
       .sch_stall            (sch_stall),
       .sch_valid_pc         (sch_valid_pc),
+      .sch_ctl_pc           (sch_ctl_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
@@ -162,6 +165,7 @@ module tb_emem_vpu;
       .leg_sweep_op_sw0     (leg_sweep_op_sw0),
       .leg_sweep_step_sw0   (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0    (leg_sweep_mix_sw0),
+      .leg_capture_snap     (leg_capture_snap),
       .ctx_prior_sw1        (ctx_prior_sw1),
       .leg_gamma_sw1        (leg_gamma_sw1),
       .vpu_cand_sw1         (vpu_cand_sw1),
@@ -247,7 +251,8 @@ module tb_emem_vpu;
         localparam int ID = (plane * LBP_BANKS + bank) * LBP_ENTRIES + entry;
         assign peek_sum[ID*LBP_DELTA_W+:LBP_DELTA_W] =
             u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].sum_q;
-        assign peek_pending[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].pending_q;
+        assign peek_pending[ID] =
+            u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].count_q != 0;
         assign peek_snap[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].snap_q;
         assign peek_tag[ID*2+:2] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].tag_q;
       end
