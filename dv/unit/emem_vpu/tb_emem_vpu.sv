@@ -23,6 +23,8 @@ module tb_emem_vpu;
   localparam int WATCHDOG_CYCLES = 300000;
   localparam int MAX_COLUMN = 12;
   localparam int MAX_GROUP = 4;
+  localparam int LAYER_MARK = 100;
+  localparam int NO_LAYER = -1;
 
   localparam int MODE_ITER = int'(LBP_MODE_ITER);
   localparam int MODE_EVAL = int'(LBP_MODE_EVAL);
@@ -241,7 +243,8 @@ module tb_emem_vpu;
   // Posterior state, read for the end-of-phase comparison
   // --------------------------------------------------------------------------
   wire [LBP_VARS*LBP_DELTA_W-1:0] peek_sum;
-  wire [LBP_VARS-1:0] peek_pending;
+  wire [LBP_VARS*4-1:0] peek_count;
+  wire [LBP_VARS-1:0] peek_open;
   wire [LBP_VARS-1:0] peek_snap;
   wire [LBP_VARS*2-1:0] peek_tag;
 
@@ -251,8 +254,8 @@ module tb_emem_vpu;
         localparam int ID = (plane * LBP_BANKS + bank) * LBP_ENTRIES + entry;
         assign peek_sum[ID*LBP_DELTA_W+:LBP_DELTA_W] =
             u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].sum_q;
-        assign peek_pending[ID] =
-            u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].count_q != 0;
+        assign peek_count[ID*4+:4] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].count_q;
+        assign peek_open[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].open_q;
         assign peek_snap[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].snap_q;
         assign peek_tag[ID*2+:2] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].tag_q;
       end
@@ -315,9 +318,14 @@ module tb_emem_vpu;
 
   function automatic logic [LBP_CTL_W-1:0] make_ctl(input int mode, input bit first_it,
                                                     input bit grp_first, input bit grp_last,
-                                                    input bit pass_last, input bit layer_end);
+                                                    input bit pass_last, input bit layer_end,
+                                                    input bit iter_start, input bit iter_end,
+                                                    input bit layer_start);
     logic [LBP_CTL_W-1:0] ctl;
     ctl = '0;
+    ctl[LBP_CTL_ITER_START] = iter_start;
+    ctl[LBP_CTL_ITER_END] = iter_end;
+    ctl[LBP_CTL_LAYER_START] = layer_start;
     ctl[LBP_CTL_MODE_LSB+:2] = mode[1:0];
     ctl[LBP_CTL_FIRST_IT] = first_it;
     ctl[LBP_CTL_GRP_FIRST] = grp_first;
@@ -345,9 +353,15 @@ module tb_emem_vpu;
   int tag_m[LBP_VARS];
   bit snap_m[LBP_VARS];
   bit snap_known[LBP_VARS];
-  bit pending_m[LBP_VARS];
   int tag_q_m = 0;
-  bit pass_open_m = 1'b0;
+
+  // Pending writes: reads at HZ less writes at WB, and the layer of the
+  // variable's last read. The layers are numbered in issue order.
+  int count_m[LBP_VARS];
+  int last_layer_m[LBP_VARS];
+  int hz_layer_m = NO_LAYER;
+  int issue_layer = 0;
+  int last_wb_cycle[LBP_VARS];
 
   // Code table
   bit tab_valid[LBP_SEG_ADDRS][SLOTS];
@@ -356,6 +370,8 @@ module tb_emem_vpu;
   logic [SEGS_W-1:0] tab_words[LBP_SEG_ADDRS];
   bit tab_first[LBP_SEG_ADDRS];
   bit tab_last[LBP_SEG_ADDRS];
+  bit tab_layer_last[LBP_SEG_ADDRS];
+  int tab_gap[LBP_SEG_ADDRS];
   int tab_group_size[LBP_SEG_ADDRS];
   int column_count[LBP_VARS];
   int l_it;
@@ -368,6 +384,8 @@ module tb_emem_vpu;
   logic [SEGS_W-1:0] seg_words[RING];
   int seg_group[RING];
   int seg_group_size[RING];
+  int seg_layer[RING];
+  bit seg_any_valid[RING];
   bit seg_fn_ready[RING];
   bit seg_conflict[RING];
   bit seg_slot_valid[RING][SLOTS];
@@ -379,6 +397,7 @@ module tb_emem_vpu;
   int seg_pb_lane[RING][PBANKS];
   int seg_pb_entry[RING][PBANKS];
   int seg_post[RING][SLOTS];
+  int seg_pb_value[RING][PBANKS];
   bit seg_post_known[RING][SLOTS];
   int seg_r[RING][SLOTS];
   bit seg_bit[RING][SLOTS];
@@ -408,16 +427,20 @@ module tb_emem_vpu;
   int r_magnitude = LBP_MSG_MAX;
   int r_sign = 0;
   bit abort_on_conflict = 1'b0;
+  int layer_pct = 0;
+  bit capture_snap = 1'b0;
 
   // Sweep requests and their pipeline
   int sweep_op_q[$];
   int sweep_step_q[$];
   bit sweep_mix_q[$];
+  bit sweep_snap_q[$];
   int sweep_gamma_q[$];
   bit sw0_valid = 1'b0;
   int sw0_op;
   int sw0_step;
   bit sw0_mix;
+  bit sw0_snap;
   logic [POSITIONS*LBP_MSG_W-1:0] sw0_prior;
   logic [POSITIONS*LBP_GAMMA_W-1:0] sw0_gamma;
   logic [POSITIONS-1:0] sw0_cand;
@@ -461,6 +484,18 @@ module tb_emem_vpu;
   int cov_post_sat = 0;
   int cov_hazard_set = 0;
   int cov_hazard_clear = 0;
+  int cov_share_before = 0;
+  int cov_share_same = 0;
+  int cov_share_after = 0;
+  int cov_boundary_tight = 0;
+  int cov_held_write = 0;
+  int cov_held_start_write = 0;
+  int cov_start_fold = 0;
+  int cov_wrap_hold = 0;
+  int cov_fold = 0;
+  int cov_capture_snap = 0;
+  int cov_tag_wrap = 0;
+  int cov_count_max = 0;
   int last_popped_group = -1;
   int last_popped_size = 0;
 
@@ -538,16 +573,24 @@ module tb_emem_vpu;
   endfunction
 
   // Iteration section from a list of group sizes, commit section of
-  // one-segment groups
+  // one-segment groups. A size plus LAYER_MARK ends a layer; without marks
+  // a group ends its layer with probability layer_pct. LAYER_LAST on a
+  // segment that does not end its group is noise the ctl word never shows.
   function automatic void gen_table(input int sizes[$], input int valid_pct, input int commit);
     int addr = 0;
+    bit marked = 1'b0;
+    foreach (sizes[group]) if (sizes[group] > LAYER_MARK) marked = 1'b1;
     foreach (column_count[index]) column_count[index] = 0;
     foreach (sizes[group]) begin
-      for (int segment = 0; segment < sizes[group]; segment++) begin
+      int size = sizes[group] % LAYER_MARK;
+      bit layer_last = marked ? sizes[group] > LAYER_MARK : seq_range(0, 99) < layer_pct;
+      for (int segment = 0; segment < size; segment++) begin
         gen_segment(addr, pick_valid_pct(valid_pct));
         tab_first[addr] = segment == 0;
-        tab_last[addr] = segment == sizes[group] - 1;
-        tab_group_size[addr] = sizes[group];
+        tab_last[addr] = segment == size - 1;
+        tab_layer_last[addr] = tab_last[addr] ? layer_last : 1'(seq_range(0, 1));
+        tab_group_size[addr] = size;
+        tab_gap[addr] = -1;
         addr++;
       end
     end
@@ -556,10 +599,22 @@ module tb_emem_vpu;
       gen_segment(addr, pick_valid_pct(valid_pct));
       tab_first[addr] = 1'b1;
       tab_last[addr] = 1'b1;
+      tab_layer_last[addr] = 1'b0;
       tab_group_size[addr] = 1;
+      tab_gap[addr] = -1;
       addr++;
     end
     l_cm = commit;
+  endfunction
+
+  // Directed tables start from empty segments and get single slots
+  function automatic void place_slot(input int addr, input int lane, input int plane,
+                                     input int bank, input int entry);
+    int index = lane * LBP_SLOTS + plane;
+    tab_valid[addr][index] = 1'b1;
+    tab_bank[addr][index]  = bank;
+    tab_entry[addr][index] = entry;
+    tab_words[addr] = build_words(addr);
   endfunction
 
   // Two valid slots of one plane in different lanes name one bank
@@ -601,6 +656,9 @@ module tb_emem_vpu;
     seg_group_size[id] = group_size;
     seg_fn_ready[id] = 1'b0;
     seg_conflict[id] = 1'b0;
+    seg_any_valid[id] = 1'b0;
+    if (ctl[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER && ctl[LBP_CTL_LAYER_START]) issue_layer++;
+    seg_layer[id] = issue_layer;
     foreach (hits[pb]) hits[pb] = 0;
     for (int index = 0; index < SLOTS; index++) begin
       seg_slot_valid[id][index] = tab_valid[addr][index];
@@ -608,6 +666,7 @@ module tb_emem_vpu;
       seg_slot_entry[id][index] = tab_entry[addr][index];
       if (tab_valid[addr][index]) begin
         int pb = (index % LBP_SLOTS) * LBP_BANKS + tab_bank[addr][index];
+        seg_any_valid[id] = 1'b1;
         hits[pb]++;
         seg_pb_lane[id][pb]  = index / LBP_SLOTS;
         seg_pb_entry[id][pb] = tab_entry[addr][index];
@@ -661,14 +720,19 @@ module tb_emem_vpu;
     for (int pb = 0; pb < PBANKS; pb++) begin
       if (seg_pb_en[id][pb]) begin
         int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
-        pending_m[v] = 1'b0;
-        // Layered order writes P' here, which the model does not form
-        if (!flooding) post_known[v] = 1'b0;
+        if (!flooding) begin
+          if (count_m[v] == 0) begin
+            fail($sformatf("pending count at WB, address %0d, variable %0d", addr, v),
+                 "a read to retire", "count 0");
+          end
+          count_m[v]--;
+        end
+        last_wb_cycle[v] = cycle;
       end
     end
     for (int index = 0; index < SLOTS; index++) begin
       msg_m[addr][index] = seg_r_new[id][index];
-      if (seg_slot_valid[id][index] && flooding) begin
+      if (seg_slot_valid[id][index]) begin
         int v = var_id(index % LBP_SLOTS, seg_slot_bank[id][index], seg_slot_entry[id][index]);
         sum_m[v] += seg_r_new[id][index] - seg_r[id][index];
         if (sum_m[v] > 4095 || sum_m[v] < -4096) begin
@@ -682,20 +746,75 @@ module tb_emem_vpu;
     seg_busy[id] = 1'b0;
   endtask
 
-  // Bank read of the segment leaving HZ
-  task automatic model_read(input int id);
+  // A variable is busy for a reader while a read of another layer waits
+  // for its write
+  function automatic bit var_busy(input int v, input int layer);
+    return count_m[v] > 0 && last_layer_m[v] != layer;
+  endfunction
+
+  // Bank read of the segment leaving HZ. A layered read of a variable last
+  // read by an earlier layer first closes that layer: P = sat12(P + D).
+  task automatic model_read(input int id, input bit wb_now);
     int mode = seg_mode(id);
     int addr = seg_addr[id];
+    int layer = seg_layer[id];
     bit first_it = seg_ctl[id][LBP_CTL_FIRST_IT];
     bit flooding = seg_ctl[id][LBP_CTL_FLOODING];
+    bit layered = mode == MODE_ITER && !flooding;
+    bit check_r = !layered || seg_any_valid[id];
     bit nonzero = 1'b0;
-    int tag_now = pass_open_m ? tag_q_m : (tag_q_m == 3 ? 1 : tag_q_m + 1);
+
+    if (mode == MODE_ITER && seg_ctl[id][LBP_CTL_ITER_START]) begin
+      if (tag_q_m == 3) cov_tag_wrap++;
+      tag_q_m = tag_q_m == 3 ? 1 : tag_q_m + 1;
+    end
+    if (layered) hz_layer_m = layer;
+
+    // Posterior values and the fold, once per bank
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      if (seg_pb_en[id][pb] && !seg_pb_multi[id][pb]) begin
+        int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
+        if (layered) begin
+          if (var_busy(v, layer)) begin
+            fail($sformatf("layered order, address %0d, variable %0d", addr, v),
+                 "no read before the writes of earlier layers",
+                 $sformatf("%0d pending from layer %0d, reader in layer %0d", count_m[v],
+                           last_layer_m[v], layer));
+          end
+          if (last_layer_m[v] != layer) begin
+            if (sum_m[v] != 0) begin
+              cov_fold++;
+              if (seg_ctl[id][LBP_CTL_LAYER_START] && last_layer_m[v] == layer - 1) begin
+                cov_start_fold++;
+              end
+            end
+            post_m[v] = sat_post(post_m[v] + sum_m[v]);
+            sum_m[v] = 0;
+            if (last_wb_cycle[v] == cycle - 1 && count_m[v] == 0) cov_boundary_tight++;
+          end else if (count_m[v] > 0) begin
+            if (wb_now && last_wb_cycle[v] == cycle) cov_share_same++;
+            else cov_share_before++;
+          end else begin
+            cov_share_after++;
+          end
+          last_layer_m[v] = layer;
+          count_m[v]++;
+          if (count_m[v] > MAX_COLUMN) begin
+            fail($sformatf("stimulus bound, variable %0d", v), "at most 12 pending reads",
+                 $sformatf("%0d", count_m[v]));
+          end
+          if (count_m[v] == MAX_COLUMN) cov_count_max++;
+        end
+        seg_pb_value[id][pb] = post_m[v];
+      end
+    end
+
     for (int index = 0; index < SLOTS; index++) begin
       int plane = index % LBP_SLOTS;
       int v = var_id(plane, seg_slot_bank[id][index], seg_slot_entry[id][index]);
       seg_r[id][index] = 0;
       if (mode == MODE_ITER && !first_it) begin
-        if (!msg_known[addr]) begin
+        if (!msg_known[addr] && check_r) begin
           fail($sformatf("stimulus order, address %0d", addr), "a written message word",
                "a read before any write since reset");
         end
@@ -708,7 +827,7 @@ module tb_emem_vpu;
       seg_post_known[id][index] = post_known[v] && seg_slot_clean[id][index];
       case (mode)
         MODE_ITER: begin
-          if (flooding || tag_m[v] != tag_now) begin
+          if (flooding || tag_m[v] != tag_q_m) begin
             seg_bit[id][index] = post_m[v] < 0;
             seg_bit_known[id][index] = post_known[v];
           end else begin
@@ -729,18 +848,17 @@ module tb_emem_vpu;
       if (seg_slot_valid[id][index] && (post_m[v] == LBP_POST_MAX || post_m[v] == -LBP_POST_MAX))
         cov_post_sat++;
     end
+
+    // Snapshots of the first read in an iteration
     if (mode == MODE_ITER) begin
-      tag_q_m = tag_now;
-      pass_open_m = !seg_ctl[id][LBP_CTL_PASS_LAST];
       for (int pb = 0; pb < PBANKS; pb++) begin
         if (seg_pb_en[id][pb]) begin
           int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
-          if (tag_m[v] != tag_now) begin
-            tag_m[v] = tag_now;
+          if (tag_m[v] != tag_q_m) begin
+            tag_m[v] = tag_q_m;
             snap_m[v] = post_m[v] < 0;
             snap_known[v] = post_known[v];
           end
-          if (!flooding) pending_m[v] = 1'b1;
         end
       end
     end
@@ -766,7 +884,11 @@ module tb_emem_vpu;
         fail({"slot bank at ", where}, $sformatf("%0d", seg_slot_bank[id][index]),
              $sformatf("%0d", emem_slot_bank_rx[index*LBP_BANK_W+:LBP_BANK_W]));
       end
-      if (seen_r != want_r) begin
+      // An empty layered segment has no variable to hold it, so it may read
+      // its word before the write and its R is never used
+      if (seen_r != want_r &&
+          (id < 0 || seg_ctl[id][LBP_CTL_FLOODING] || seg_mode(id) != MODE_ITER ||
+           seg_any_valid[id])) begin
         fail({"stored R at ", where}, $sformatf("%0d", want_r), $sformatf("%0d", seen_r));
       end
       if (id >= 0 && seg_bit_known[id][index] && vpu_bit_rx[index] !== seg_bit[id][index]) begin
@@ -814,6 +936,36 @@ module tb_emem_vpu;
     end
   endtask
 
+  // Plane terms the interlock must raise for a layered ITER group at HZ
+  function automatic logic [LBP_PLANES-1:0] hazard_terms(input int id);
+    logic [LBP_PLANES-1:0] terms = '0;
+    if (seg_mode(id) == MODE_ITER && !seg_ctl[id][LBP_CTL_FLOODING]) begin
+      for (int pb = 0; pb < PBANKS; pb++) begin
+        if (seg_pb_en[id][pb] && var_busy(pb * LBP_ENTRIES + seg_pb_entry[id][pb], seg_layer[id]))
+        begin
+          terms[pb/LBP_BANKS] = 1'b1;
+        end
+      end
+    end
+    return terms;
+  endfunction
+
+  // Posterior value of every bank read as the group passes HZ
+  task automatic check_hz_values(input int id);
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      if (seg_pb_en[id][pb] && !seg_pb_multi[id][pb] &&
+          post_known[pb*LBP_ENTRIES+seg_pb_entry[id][pb]]) begin
+        int seen = int'($signed(u_vpu.bank_hz_post[pb*LBP_POST_W+:LBP_POST_W]));
+        if (seen != seg_pb_value[id][pb]) begin
+          fail($sformatf("posterior read at HZ, address %0d, %s entry %0d, layer start %0d",
+                         seg_addr[id], bank_name(pb), seg_pb_entry[id][pb],
+                         seg_ctl[id][LBP_CTL_LAYER_START]), $sformatf("%0d", seg_pb_value[id][pb]),
+               $sformatf("%0d", seen));
+        end
+      end
+    end
+  endtask
+
   task automatic engine_checks();
     // PC: conflict and routing
     if (emem_conflict !== (st_pc >= 0 && seg_conflict[st_pc])) begin
@@ -826,24 +978,19 @@ module tb_emem_vpu;
     if (host_cfg_flooding && vpu_hazard_hz !== '0) begin
       fail("interlock terms in flooding order", "0", $sformatf("%b", vpu_hazard_hz));
     end
-    if (!host_cfg_flooding) begin
-      // A plane term is set when the group at HZ reads a variable whose
-      // write has not reached WB
-      logic [LBP_PLANES-1:0] want_hazard = '0;
-      if (st_hz >= 0) begin
-        for (int pb = 0; pb < PBANKS; pb++) begin
-          if (seg_pb_en[st_hz][pb] && pending_m[pb*LBP_ENTRIES+seg_pb_entry[st_hz][pb]]) begin
-            want_hazard[pb/LBP_BANKS] = 1'b1;
-          end
-        end
-      end
+    if (!host_cfg_flooding && st_hz >= 0) begin
+      logic [LBP_PLANES-1:0] want_hazard = hazard_terms(st_hz);
       if (vpu_hazard_hz !== want_hazard) begin
-        fail($sformatf("interlock terms in layered order, address %0d",
-                       st_hz >= 0 ? seg_addr[st_hz] : -1), $sformatf("%b", want_hazard),
-             $sformatf("%b", vpu_hazard_hz));
+        fail($sformatf("interlock terms in layered order, address %0d, layer start %0d",
+                       seg_addr[st_hz], seg_ctl[st_hz][LBP_CTL_LAYER_START]),
+             $sformatf("%b", want_hazard), $sformatf("%b", vpu_hazard_hz));
       end
-      if (want_hazard != '0) cov_hazard_set++;
-      else if (st_hz >= 0) cov_hazard_clear++;
+      if (want_hazard != '0) begin
+        cov_hazard_set++;
+        if (seg_addr[st_hz] == 0) cov_wrap_hold++;
+      end else if (seg_mode(st_hz) == MODE_ITER && !seg_ctl[st_hz][LBP_CTL_FLOODING]) begin
+        cov_hazard_clear++;
+      end
     end
 
     // WB before the HZ read of the same cycle
@@ -852,10 +999,20 @@ module tb_emem_vpu;
           seg_addr[st_hz] == seg_addr[st_wb]) begin
         cov_same_cycle++;
       end
+      if (st_hz >= 0 && stall_now && hazard_terms(st_hz) != '0) begin
+        for (int pb = 0; pb < PBANKS; pb++) begin
+          if (seg_pb_en[st_hz][pb] && seg_pb_en[st_wb][pb] &&
+              seg_pb_entry[st_hz][pb] == seg_pb_entry[st_wb][pb]) begin
+            cov_held_write++;
+            if (seg_ctl[st_hz][LBP_CTL_LAYER_START]) cov_held_start_write++;
+          end
+        end
+      end
       model_write_back(st_wb);
     end
     if (st_hz >= 0 && !stall_now) begin
-      model_read(st_hz);
+      model_read(st_hz, st_wb >= 0);
+      if (seg_mode(st_hz) == MODE_ITER) check_hz_values(st_hz);
       if (seg_mode(st_hz) == MODE_ITER) begin
         if (seg_addr[st_hz] == 0 && out_q.size() > 0) cov_wrap_overlap++;
         outstanding_m[seg_addr[st_hz]]++;
@@ -913,15 +1070,12 @@ module tb_emem_vpu;
   // A step's effect enters the model when the step is issued. Sweeps are
   // separated by the write latency, and nothing reads a variable of a step
   // before its writes are done.
-  task automatic model_sweep_step(input int op, input int step, input bit mix,
+  task automatic model_sweep_step(input int op, input int step, input bit mix, input bit snap,
                                   input logic [POSITIONS*LBP_GAMMA_W-1:0] gamma);
     sw0_prior = '0;
     sw0_cand = '0;
     sw0_cand_known = '0;
-    if (op == OP_INIT) begin
-      tag_q_m = 0;
-      pass_open_m = 1'b0;
-    end
+    if (op == OP_INIT) tag_q_m = 0;
     case (op)
       OP_INIT, OP_LEG_END: begin
         for (int position = 0; position < POSITIONS; position++) begin
@@ -937,7 +1091,8 @@ module tb_emem_vpu;
             tag_m[v] = 0;
             snap_m[v] = 1'b0;
             snap_known[v] = 1'b1;
-            pending_m[v] = 1'b0;
+            count_m[v] = 0;
+            last_layer_m[v] = NO_LAYER;
           end else if (mix) begin
             int g = int'($signed(gamma[position*LBP_GAMMA_W+:LBP_GAMMA_W]));
             post_m[v] = sat_post(lambda + round_shift7(g * (post_m[v] - lambda)));
@@ -953,8 +1108,14 @@ module tb_emem_vpu;
       end
       default: begin
         for (int v = 0; v < LBP_VARS; v++) begin
-          sol_m[!sel_m][v] = post_m[v] < 0;
-          sol_known[!sel_m][v] = post_known[v];
+          if (snap && tag_m[v] == tag_q_m) begin
+            sol_m[!sel_m][v] = snap_m[v];
+            sol_known[!sel_m][v] = snap_known[v];
+            if (snap_m[v] != (post_m[v] < 0)) cov_capture_snap++;
+          end else begin
+            sol_m[!sel_m][v] = post_m[v] < 0;
+            sol_known[!sel_m][v] = post_known[v];
+          end
         end
       end
     endcase
@@ -1045,12 +1206,14 @@ module tb_emem_vpu;
       end
     end
 
-    // Hold at HZ: random, or until the segment's message word is written
+    // Hold at HZ: random, on the model's interlock decision in layered
+    // order, or in flooding order until the segment's message word is written
     next_hz = st_hz;
     next_stall = 1'b0;
     if (next_hz >= 0) begin
       if (eng_range(0, 99) < stall_pct) next_stall = 1'b1;
-      if (seg_mode(next_hz) == MODE_ITER) begin
+      if (hazard_terms(next_hz) != '0) next_stall = 1'b1;
+      if (seg_mode(next_hz) == MODE_ITER && seg_ctl[next_hz][LBP_CTL_FLOODING]) begin
         int addr = seg_addr[next_hz];
         bit lands = st_wb >= 0 && seg_addr[st_wb] == addr;
         if (outstanding_m[addr] > (lands ? 1 : 0)) next_stall = 1'b1;
@@ -1071,14 +1234,16 @@ module tb_emem_vpu;
       sw0_op = sweep_op_q.pop_front();
       sw0_step = sweep_step_q.pop_front();
       sw0_mix = sweep_mix_q.pop_front();
+      sw0_snap = sweep_snap_q.pop_front();
       sw0_gamma = gamma_word(sweep_gamma_q.pop_front());
-      model_sweep_step(sw0_op, sw0_step, sw0_mix, sw0_gamma);
+      model_sweep_step(sw0_op, sw0_step, sw0_mix, sw0_snap, sw0_gamma);
       cov_sweep[sw0_op]++;
     end
     leg_sweep_valid_sw0 <= sw0_valid;
     leg_sweep_op_sw0 <= sw0_valid ? LBP_SWEEP_OP_W'(sw0_op) : LBP_SWEEP_NONE;
     leg_sweep_step_sw0 <= LBP_SWEEP_W'(sw0_valid ? sw0_step : eng_next());
     leg_sweep_mix_sw0 <= sw0_valid ? sw0_mix : 1'(eng_next());
+    leg_capture_snap <= sw0_valid && sw0_op == OP_CAPTURE ? sw0_snap : 1'(eng_next());
 
     // Best reads and select flips
     best_data_now = best_rd_now;
@@ -1115,6 +1280,7 @@ module tb_emem_vpu;
     if (st_dec >= 0) ctx_seg_dec <= seg_words[st_dec];
     else if (eng_range(0, 1) == 1) ctx_seg_dec <= SEGS_W'({(SEGS_W / 32 + 1) {eng_next()}});
     sch_valid_pc <= st_pc >= 0;
+    sch_ctl_pc <= st_pc >= 0 ? seg_ctl[st_pc] : LBP_CTL_W'(eng_next());
     sch_valid_hz <= st_hz >= 0;
     sch_ctl_hz <= st_hz >= 0 ? seg_ctl[st_hz] : LBP_CTL_W'(eng_next());
     sch_addr_hz <= st_hz >= 0 ? LBP_SEG_ADDR_W'(seg_addr[st_hz]) : LBP_SEG_ADDR_W'(eng_next());
@@ -1150,6 +1316,7 @@ module tb_emem_vpu;
     sweep_op_q.delete();
     sweep_step_q.delete();
     sweep_mix_q.delete();
+    sweep_snap_q.delete();
     sweep_gamma_q.delete();
     sw0_valid = 1'b0;
     sw1_valid = 1'b0;
@@ -1167,9 +1334,11 @@ module tb_emem_vpu;
     foreach (tag_m[v]) tag_m[v] = 0;
     foreach (snap_m[v]) snap_m[v] = 1'b0;
     foreach (snap_known[v]) snap_known[v] = 1'b1;
-    foreach (pending_m[v]) pending_m[v] = 1'b0;
+    foreach (count_m[v]) count_m[v] = 0;
+    foreach (last_layer_m[v]) last_layer_m[v] = NO_LAYER;
+    foreach (last_wb_cycle[v]) last_wb_cycle[v] = -10;
+    hz_layer_m = NO_LAYER;
     tag_q_m = 0;
-    pass_open_m = 1'b0;
     last_popped_group = -1;
     last_popped_size = 0;
 
@@ -1219,12 +1388,17 @@ module tb_emem_vpu;
     int group = next_group;
     for (int addr = first; addr < first + count; addr++) begin
       logic [LBP_CTL_W-1:0] ctl;
+      bit iter = mode == MODE_ITER;
+      bit layer_end = tab_last[addr] && tab_layer_last[addr];
+      bit layer_start = iter && (addr == first || (tab_last[addr-1] && tab_layer_last[addr-1]));
       if (tab_first[addr]) begin
-        while (seq_range(0, 99) < gap_pct) issue_q.push_back(-1);
+        if (tab_gap[addr] >= 0) repeat (tab_gap[addr]) issue_q.push_back(-1);
+        else while (seq_range(0, 99) < gap_pct) issue_q.push_back(-1);
         group = next_group++;
       end
-      ctl = make_ctl(mode, first_it && mode == MODE_ITER, tab_first[addr], tab_last[addr],
-                     addr == first + count - 1, tab_last[addr] && addr == first + count - 1);
+      ctl = make_ctl(mode, first_it && iter, tab_first[addr], tab_last[addr],
+                     addr == first + count - 1, layer_end, iter && addr == first,
+                     iter && addr == first + count - 1, layer_start);
       issue_q.push_back(make_segment(addr, ctl, group, tab_group_size[addr]));
     end
   endtask
@@ -1235,6 +1409,7 @@ module tb_emem_vpu;
       sweep_op_q.push_back(op);
       sweep_step_q.push_back(step);
       sweep_mix_q.push_back(mix);
+      sweep_snap_q.push_back(capture_snap);
       sweep_gamma_q.push_back(gamma_kind);
     end
     if (mix) cov_gamma[gamma_kind]++;
@@ -1288,18 +1463,28 @@ module tb_emem_vpu;
         fail($sformatf("snapshot %s, variable %0d", when, v), $sformatf("%0d", snap_m[v]),
              $sformatf("%b", peek_snap[v]));
       end
-      if (peek_pending[v] !== pending_m[v]) begin
-        fail($sformatf("pending bit %s, variable %0d", when, v), $sformatf("%0d", pending_m[v]),
-             $sformatf("%b", peek_pending[v]));
+      if (peek_count[v*4+:4] !== 4'(count_m[v])) begin
+        fail($sformatf("pending count %s, variable %0d", when, v), $sformatf("%0d", count_m[v]),
+             $sformatf("%0d", peek_count[v*4+:4]));
+      end
+      // OPEN is set exactly for the variables read by the layer last at HZ
+      if (peek_open[v] !== (last_layer_m[v] != NO_LAYER && last_layer_m[v] == hz_layer_m)) begin
+        fail($sformatf("open bit %s, variable %0d", when, v),
+             $sformatf("%0d", last_layer_m[v] != NO_LAYER && last_layer_m[v] == hz_layer_m),
+             $sformatf("%b", peek_open[v]));
       end
     end
   endtask
 
   task automatic check_init_clear();
+    if (u_vpu.tag_q !== 2'd0) fail("init sweep clears the current tag", "0", $sformatf("%0d", u_vpu.tag_q));
     for (int v = 0; v < LBP_VARS; v++) begin
-      if (peek_pending[v] !== 1'b0 || peek_snap[v] !== 1'b0 || peek_tag[v*2+:2] !== 2'b00) begin
-        fail($sformatf("init sweep clears pending, tag and snapshot, variable %0d", v), "0 0 0",
-             $sformatf("%b %b %b", peek_pending[v], peek_snap[v], peek_tag[v*2+:2]));
+      if (peek_count[v*4+:4] !== 4'd0 || peek_open[v] !== 1'b0 || peek_snap[v] !== 1'b0 ||
+          peek_tag[v*2+:2] !== 2'b00 || peek_sum[v*LBP_DELTA_W+:LBP_DELTA_W] !== '0) begin
+        fail($sformatf("init sweep clears D, count, open, tag and snapshot, variable %0d", v),
+             "0 0 0 0 0", $sformatf("%0d %0d %b %b %0d", peek_sum[v*LBP_DELTA_W+:LBP_DELTA_W],
+                                    peek_count[v*4+:4], peek_open[v], peek_snap[v],
+                                    peek_tag[v*2+:2]));
       end
     end
   endtask
@@ -1360,7 +1545,73 @@ module tb_emem_vpu;
              cov_wrap_overlap);
     $display("coverage: saturated reads %0d, OUT gaps %0d, flips %0d, cycles %0d", cov_post_sat,
              cov_out_gap, cov_flip, cycle);
-    $display("coverage: layered interlock set %0d, clear %0d", cov_hazard_set, cov_hazard_clear);
+    if (cov_share_before == 0 || cov_share_same == 0 || cov_share_after == 0) begin
+      fail("second read of a variable within a layer", "before, with and after the first write",
+           $sformatf("%0d, %0d, %0d", cov_share_before, cov_share_same, cov_share_after));
+    end
+    if (cov_boundary_tight == 0) fail("read in the cycle after its write", "at least one", "none");
+    if (cov_held_start_write == 0 || cov_held_write == 0) begin
+      fail("writes on the entry of a held group", "with and without LAYER_START",
+           $sformatf("%0d, %0d", cov_held_start_write, cov_held_write));
+    end
+    if (cov_start_fold == 0) fail("fold at a layer start", "at least one", "none");
+    if (cov_wrap_hold == 0) fail("hold at the iteration wrap", "at least one", "none");
+    if (cov_capture_snap == 0) fail("capture of a snapshot that differs from P", "at least one", "none");
+    if (cov_tag_wrap < 2) fail("iteration tags", "a wrap from 3 to 1", "none");
+    $display("coverage: layered interlock set %0d, clear %0d, wrap holds %0d", cov_hazard_set,
+             cov_hazard_clear, cov_wrap_hold);
+    $display("coverage: shared reads %0d before, %0d same cycle, %0d after; tight %0d",
+             cov_share_before, cov_share_same, cov_share_after, cov_boundary_tight);
+    $display("coverage: held writes %0d (%0d at a layer start), folds %0d (%0d at a start)",
+             cov_held_write, cov_held_start_write, cov_fold, cov_start_fold);
+    $display("coverage: snapshot captures %0d, tag wraps %0d, count at 12 %0d", cov_capture_snap,
+             cov_tag_wrap, cov_count_max);
+  endtask
+
+  // ==========================================================================
+  // Directed layered tables
+  // ==========================================================================
+  // Three variables in different planes: A (plane 0 bank 0 entry 5),
+  // B (plane 3 bank 2 entry 1) and C (plane 7 bank 7 entry 15). Every slot
+  // of a row names its own variable, so no segment conflicts.
+  task automatic directed_table(input int kind, input int gap);
+    int sizes[$];
+    case (kind)
+      // One layer: address 0 reads A and B, address 1 (after gap bubbles)
+      // reads A and C
+      DIR_SHARE: begin
+        sizes = '{1, 1};
+        gen_table(sizes, 0, 0);
+        place_slot(0, 0, 0, 0, 5);
+        place_slot(0, 1, 3, 2, 1);
+        place_slot(1, 4, 0, 0, 5);
+        place_slot(1, 5, 7, 7, 15);
+        tab_gap[1] = gap;
+      end
+      // Layer 1 is one group of two segments (B, then A), layer 2 reads A at
+      // its start and B in its second group, layer 3 reads A and C
+      DIR_BOUNDARY: begin
+        sizes = '{2 + LAYER_MARK, 1, 1 + LAYER_MARK, 1};
+        gen_table(sizes, 0, 0);
+        place_slot(0, 0, 3, 2, 1);
+        place_slot(1, 2, 0, 0, 5);
+        place_slot(2, 3, 0, 0, 5);
+        place_slot(3, 6, 3, 2, 1);
+        place_slot(4, 7, 0, 0, 5);
+        place_slot(4, 1, 7, 7, 15);
+      end
+      // Two groups of layer 1 read A, and layer 2 starts with a read of A
+      // that holds while both writes land
+      default: begin
+        sizes = '{1, 1 + LAYER_MARK, 1};
+        gen_table(sizes, 0, 0);
+        place_slot(0, 0, 0, 0, 5);
+        place_slot(1, 1, 0, 0, 5);
+        place_slot(1, 5, 3, 2, 1);
+        place_slot(2, 2, 0, 0, 5);
+        tab_gap[1] = gap;
+      end
+    endcase
   endtask
 
   // ==========================================================================
@@ -1382,11 +1633,18 @@ module tb_emem_vpu;
   localparam int CMD_INIT_CLEAR = 11;
   localparam int CMD_RESET = 12;
   localparam int CMD_ORDER = 13;
+  localparam int CMD_DIRECTED = 14;
+
+  localparam int DIR_SHARE = 0;
+  localparam int DIR_BOUNDARY = 1;
+  localparam int DIR_HELD = 2;
 
   localparam int KNOB_STALL = 0;
   localparam int KNOB_OUT_GAP = 1;
   localparam int KNOB_R_SIGN = 2;
   localparam int KNOB_ABORT = 3;
+  localparam int KNOB_LAYER = 4;
+  localparam int KNOB_SNAP = 5;
 
   int cmd_code[$];
   int cmd_a[$];
@@ -1428,6 +1686,18 @@ module tb_emem_vpu;
     cmd(CMD_PASS, MODE_ITER, int'(first_it), gap_pct);
     cmd(CMD_WAIT);
     cmd(CMD_CHECK, 0, 0, 0, "after an iteration");
+    sweep_cmd(OP_UPDATE);
+  endfunction
+
+  // A layered leg run: iterations back to back with no drain, then the
+  // UPDATE sweep that folds what no later read has folded
+  function automatic void layered_run_cmd(input int iterations, input int gap_pct);
+    cmd(CMD_PASS, MODE_ITER, 1, gap_pct);
+    for (int iteration = 1; iteration < iterations; iteration++) begin
+      cmd(CMD_PASS, MODE_ITER, 0, gap_pct);
+    end
+    cmd(CMD_WAIT);
+    cmd(CMD_CHECK, 0, 0, 0, $sformatf("after a layered run of %0d", iterations));
     sweep_cmd(OP_UPDATE);
   endfunction
 
@@ -1604,24 +1874,108 @@ module tb_emem_vpu;
     cmd(CMD_PASS, MODE_OUTPUT, 0, 0);
     cmd(CMD_WAIT);
 
-    // Layered order: interlock terms, tags and snapshots over three passes
-    // with holds, then back to flooding
-    cmd(CMD_PHASE, 0, 0, 0, "layered interlock");
+    // Layered runs over random tables: random layers, one layer an
+    // iteration, one group a layer; holds, OUT gaps and issue bubbles
+    cmd(CMD_PHASE, 0, 0, 0, "layered runs");
     cmd(CMD_ORDER, 1);
-    table_cmd('{1, 2, 1, 1, 3, 1, 2, 1}, 0, 100, 2);
+    cmd(CMD_PRIORS);
+    cmd(CMD_KNOB, KNOB_LAYER, 30);
+    table_cmd(none, 24, -1, 4);
     sweep_cmd(OP_INIT);
-    cmd(CMD_KNOB, KNOB_STALL, 20);
-    cmd(CMD_PASS, MODE_ITER, 1, 0);
-    cmd(CMD_PASS, MODE_ITER, 0, 0);
-    cmd(CMD_PASS, MODE_ITER, 0, 10);
-    cmd(CMD_WAIT);
-    cmd(CMD_CHECK, 0, 0, 0, "after layered passes");
+    cmd(CMD_INIT_CLEAR);
+    layered_run_cmd(4, 10);
+    cmd(CMD_KNOB, KNOB_SNAP, 1);
+    capture_cmd();
     cmd(CMD_PASS, MODE_EVAL, 0, 0);
     cmd(CMD_WAIT);
+    sweep_cmd(OP_LEG_END, 1'b1, GAMMA_RANDOM);
+    cmd(CMD_KNOB, KNOB_STALL, 25);
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 25);
+    layered_run_cmd(3, 10);
+    cmd(CMD_KNOB, KNOB_SNAP, 0);
+    capture_cmd();
+    sweep_cmd(OP_LEG_END, 1'b1, GAMMA_EXTREME);
     cmd(CMD_KNOB, KNOB_STALL, 0);
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 0);
+    cmd(CMD_KNOB, KNOB_LAYER, 0);
+    table_cmd(none, 16, 100, 2);
+    sweep_cmd(OP_LEG_END);
+    layered_run_cmd(4, 0);
+    cmd(CMD_KNOB, KNOB_LAYER, 100);
+    table_cmd(none, 16, -1, 2);
+    sweep_cmd(OP_LEG_END);
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 30);
+    layered_run_cmd(3, 5);
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 0);
+    cmd(CMD_KNOB, KNOB_LAYER, 50);
+    table_cmd('{32, 1, 2, 4, 1}, 0, 50, 1);
+    sweep_cmd(OP_LEG_END);
+    layered_run_cmd(3, 0);
+
+    // Shared variables within a layer, the second read issued 0 to 12
+    // cycles after the first, so it passes HZ before, with and after the
+    // first write-back; the wrap then holds address 0
+    cmd(CMD_PHASE, 0, 0, 0, "layered shared variables");
+    for (int gap = 0; gap <= 12; gap++) begin
+      cmd(CMD_DIRECTED, DIR_SHARE, gap);
+      layered_run_cmd(2, 0);
+    end
+
+    // Dependent reads at a layer boundary, through LAYER_START and through
+    // a clear open bit, and a layer start held while both writes it waits
+    // for land on its entry
+    cmd(CMD_PHASE, 0, 0, 0, "layered boundaries");
+    cmd(CMD_DIRECTED, DIR_BOUNDARY, 0);
+    layered_run_cmd(3, 0);
+    for (int gap = 0; gap <= 4; gap++) begin
+      cmd(CMD_DIRECTED, DIR_HELD, gap);
+      layered_run_cmd(2, 0);
+    end
+    cmd(CMD_KNOB, KNOB_STALL, 30);
+    cmd(CMD_DIRECTED, DIR_HELD, 1);
+    layered_run_cmd(3, 0);
+    cmd(CMD_DIRECTED, DIR_BOUNDARY, 0);
+    layered_run_cmd(3, 0);
+    cmd(CMD_KNOB, KNOB_STALL, 0);
+
+    // Tags across legs and windows: runs of 1 to 3 iterations with captures
+    // of snapshots, INIT in between, and variables that no row reads
+    cmd(CMD_PHASE, 0, 0, 0, "layered tags");
+    cmd(CMD_KNOB, KNOB_LAYER, 40);
+    table_cmd(none, 10, 50, 2);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_INIT_CLEAR);
+    cmd(CMD_KNOB, KNOB_SNAP, 1);
+    layered_run_cmd(1, 0);
+    capture_cmd();
+    sweep_cmd(OP_LEG_END, 1'b1, GAMMA_RANDOM);
+    layered_run_cmd(3, 0);
+    capture_cmd();
+    sweep_cmd(OP_LEG_END, 1'b1, GAMMA_MAX);
+    layered_run_cmd(2, 0);
+    capture_cmd();
+    cmd(CMD_PASS, MODE_OUTPUT, 0, 0);
+    cmd(CMD_WAIT);
+    cmd(CMD_PRIORS);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_INIT_CLEAR);
+    capture_cmd();
+    layered_run_cmd(1, 0);
+    cmd(CMD_KNOB, KNOB_SNAP, 0);
+    capture_cmd();
+    cmd(CMD_KNOB, KNOB_SNAP, 1);
+    capture_cmd();
+    cmd(CMD_KNOB, KNOB_SNAP, 0);
+
+    // Back to flooding after a layered leg
+    cmd(CMD_PHASE, 0, 0, 0, "flooding after layered");
+    cmd(CMD_KNOB, KNOB_LAYER, 0);
     cmd(CMD_ORDER, 0);
     sweep_cmd(OP_INIT);
     cmd(CMD_INIT_CLEAR);
+    iteration_cmd(1'b1);
+    iteration_cmd(1'b0);
+    capture_cmd();
   endfunction
 
   // ==========================================================================
@@ -1685,12 +2039,15 @@ module tb_emem_vpu;
             KNOB_STALL:   stall_pct = b;
             KNOB_OUT_GAP: out_gap_pct = b;
             KNOB_R_SIGN:  r_sign = b;
+            KNOB_LAYER:   layer_pct = b;
+            KNOB_SNAP:    capture_snap = b != 0;
             default:      abort_on_conflict = b != 0;
           endcase
         end
         CMD_PRIORS: new_priors();
         CMD_INIT_CLEAR: check_init_clear();
         CMD_RESET: pulse_reset(a);
+        CMD_DIRECTED: directed_table(a, b);
         CMD_ORDER: begin
           layered_order = a != 0;
           host_cfg_flooding = a == 0;
