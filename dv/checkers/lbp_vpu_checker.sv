@@ -19,7 +19,16 @@ module lbp_vpu_checker (
     upd_en_sw1,
     cap_en_sw1,
     push_cn1_q,
-    queue_head_valid
+    queue_head_valid,
+    sch_stall,
+    sch_valid_hz,
+    sch_ctl_hz,
+    emem_bank_rd_en_hz,
+    emem_bank_rd_entry_hz,
+    wb_entry_q,
+    wb_layered,
+    sw_entry_sw3,
+    sw_init_sw3
 );
 
 `include "lbp_build.vh"
@@ -45,6 +54,18 @@ module lbp_vpu_checker (
   input logic cap_en_sw1;
   input logic push_cn1_q;
   input logic queue_head_valid;
+  input logic sch_stall;
+  input logic sch_valid_hz;
+  input logic [LBP_CTL_W-1:0] sch_ctl_hz;
+  input logic [PBANKS-1:0] emem_bank_rd_en_hz;
+  input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  input logic [PBANKS*LBP_ENTRY_W-1:0] wb_entry_q;
+  input logic wb_layered;
+  input logic [LBP_ENTRY_W-1:0] sw_entry_sw3;
+  input logic sw_init_sw3;
+
+  localparam int COLUMN_MAX = 12;
+  localparam int NO_LAYER = -1;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -113,6 +134,97 @@ module lbp_vpu_checker (
       host_cfg_flooding |-> vpu_hazard_hz == '0);
   a_pending_flooding : assert property (@(posedge clk) disable iff (!rst_n)
       host_cfg_flooding |-> bank_hz_set_pending == '0);
+
+  // ==========================================================================
+  // Layered interlock
+  // ==========================================================================
+  // Shadow of every entry's pending reads and the layer of its last read.
+  // Layers are numbered by the LAYER_START groups that pass HZ.
+  int        shadow_count [LBP_VARS];
+  int        shadow_layer [LBP_VARS];
+  int        layer_now;
+  logic      hz_layered;
+  logic      hz_pass;
+  int        hz_layer;
+  logic [LBP_PLANES-1:0] busy_plane;
+  logic [PBANKS-1:0]     busy_bank;
+  logic [PBANKS-1:0]     underflow_bank;
+  logic [PBANKS-1:0]     overflow_bank;
+
+  assign hz_layered = sch_valid_hz && sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER &&
+      !sch_ctl_hz[LBP_CTL_FLOODING];
+  assign hz_pass = hz_layered && !sch_stall;
+  assign hz_layer = sch_ctl_hz[LBP_CTL_LAYER_START] ? layer_now + 1 : layer_now;
+
+  function automatic int bank_var(input int pb, input logic [PBANKS*LBP_ENTRY_W-1:0] entries);
+    return pb * LBP_ENTRIES + int'(entries[pb*LBP_ENTRY_W+:LBP_ENTRY_W]);
+  endfunction
+
+  // A bank is busy for the group at HZ when its entry has a read of another
+  // layer waiting for its write
+  always_comb begin
+    busy_plane = '0;
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      automatic int v = bank_var(pb, emem_bank_rd_entry_hz);
+      busy_bank[pb] = hz_layered && emem_bank_rd_en_hz[pb] && shadow_count[v] != 0 &&
+          shadow_layer[v] != hz_layer;
+      if (busy_bank[pb]) busy_plane[pb/LBP_BANKS] = 1'b1;
+      underflow_bank[pb] = bank_wb_en[pb] && wb_layered && shadow_count[bank_var(pb, wb_entry_q)] == 0;
+      overflow_bank[pb] = bank_hz_set_pending[pb] && shadow_count[v] >= COLUMN_MAX &&
+          !(bank_wb_en[pb] && wb_layered && bank_var(pb, wb_entry_q) == v);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_now <= 0;
+      for (int v = 0; v < LBP_VARS; v++) begin
+        shadow_count[v] <= 0;
+        shadow_layer[v] <= NO_LAYER;
+      end
+    end else begin
+      if (hz_pass) layer_now <= hz_layer;
+      for (int pb = 0; pb < PBANKS; pb++) begin
+        automatic int read_var = bank_var(pb, emem_bank_rd_entry_hz);
+        automatic int write_var = bank_var(pb, wb_entry_q);
+        automatic int sweep_var = pb * LBP_ENTRIES + int'(sw_entry_sw3);
+        if (bank_hz_set_pending[pb]) begin
+          shadow_layer[read_var] <= hz_layer;
+        end
+        if (sw_en_sw3[pb] && sw_init_sw3) begin
+          shadow_count[sweep_var] <= 0;
+          shadow_layer[sweep_var] <= NO_LAYER;
+        end else if (bank_hz_set_pending[pb] && bank_wb_en[pb] && wb_layered &&
+                     read_var == write_var) begin
+          shadow_count[read_var] <= shadow_count[read_var];
+        end else begin
+          if (bank_hz_set_pending[pb]) shadow_count[read_var] <= shadow_count[read_var] + 1;
+          if (bank_wb_en[pb] && wb_layered && shadow_count[write_var] > 0) begin
+            shadow_count[write_var] <= shadow_count[write_var] - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Every layered group at HZ sees exactly the terms of its busy entries,
+  // so no read waits on a free entry or on its own layer
+  a_hazard_exact : assert property (@(posedge clk) disable iff (!rst_n)
+      hz_layered && !host_cfg_flooding |-> vpu_hazard_hz == busy_plane);
+
+  // A read passes a busy entry only against a raised term, which the
+  // scheduler overrides only after it stopped the issue
+  a_no_overtake : assert property (@(posedge clk) disable iff (!rst_n)
+      hz_pass |-> (busy_plane & ~vpu_hazard_hz) == '0);
+  a_read_layered : assert property (@(posedge clk) disable iff (!rst_n)
+      bank_hz_set_pending != '0 |-> hz_pass);
+
+  // Pending reads stay within the column weight, and every layered write
+  // retires one
+  a_count_underflow : assert property (@(posedge clk) disable iff (!rst_n)
+      underflow_bank == '0);
+  a_count_limit : assert property (@(posedge clk) disable iff (!rst_n)
+      overflow_bank == '0);
 
   // ==========================================================================
   // Sweep requests

@@ -223,7 +223,16 @@ module tb_emem_vpu;
       .upd_en_sw1         (upd_en_sw1),
       .cap_en_sw1         (cap_en_sw1),
       .push_cn1_q         (push_cn1_q),
-      .queue_head_valid   (queue_head_valid)
+      .queue_head_valid   (queue_head_valid),
+      .sch_stall          (sch_stall),
+      .sch_valid_hz       (sch_valid_hz),
+      .sch_ctl_hz         (sch_ctl_hz),
+      .emem_bank_rd_en_hz (emem_bank_rd_en_hz),
+      .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .wb_entry_q         (wb_entry_q),
+      .wb_layered         (wb_layered),
+      .sw_entry_sw3       (sw_entry_sw3),
+      .sw_init_sw3        (sw_init_sw3)
   );
 
   bind lbp_ram_2p lbp_ram_2p_checker #(
@@ -1557,6 +1566,7 @@ module tb_emem_vpu;
     if (cov_start_fold == 0) fail("fold at a layer start", "at least one", "none");
     if (cov_wrap_hold == 0) fail("hold at the iteration wrap", "at least one", "none");
     if (cov_capture_snap == 0) fail("capture of a snapshot that differs from P", "at least one", "none");
+    if (cov_count_max == 0) fail("twelve pending reads of one variable", "at least one", "none");
     if (cov_tag_wrap < 2) fail("iteration tags", "a wrap from 3 to 1", "none");
     $display("coverage: layered interlock set %0d, clear %0d, wrap holds %0d", cov_hazard_set,
              cov_hazard_clear, cov_wrap_hold);
@@ -1600,6 +1610,14 @@ module tb_emem_vpu;
         place_slot(4, 7, 0, 0, 5);
         place_slot(4, 1, 7, 7, 15);
       end
+      // Twelve rows of layer 1 read A, all before the first write lands,
+      // and layer 2 reads A once all twelve writes have landed
+      DIR_COLUMN: begin
+        sizes = '{8, 4 + LAYER_MARK, 1};
+        gen_table(sizes, 0, 0);
+        for (int addr = 0; addr < 12; addr++) place_slot(addr, addr % 8, 0, 0, 5);
+        place_slot(12, 5, 0, 0, 5);
+      end
       // Two groups of layer 1 read A, and layer 2 starts with a read of A
       // that holds while both writes land
       default: begin
@@ -1638,6 +1656,7 @@ module tb_emem_vpu;
   localparam int DIR_SHARE = 0;
   localparam int DIR_BOUNDARY = 1;
   localparam int DIR_HELD = 2;
+  localparam int DIR_COLUMN = 3;
 
   localparam int KNOB_STALL = 0;
   localparam int KNOB_OUT_GAP = 1;
@@ -1931,6 +1950,8 @@ module tb_emem_vpu;
       cmd(CMD_DIRECTED, DIR_HELD, gap);
       layered_run_cmd(2, 0);
     end
+    cmd(CMD_DIRECTED, DIR_COLUMN, 0);
+    layered_run_cmd(2, 0);
     cmd(CMD_KNOB, KNOB_STALL, 30);
     cmd(CMD_DIRECTED, DIR_HELD, 1);
     layered_run_cmd(3, 0);
