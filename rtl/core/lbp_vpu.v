@@ -250,7 +250,7 @@ module lbp_vpu (
   wire [            PBANKS-1:0] bank_wb_en;
   reg  [            PBANKS-1:0] wb_en_q;
   reg  [PBANKS*LBP_ENTRY_W-1:0] wb_entry_q;
-  reg  [    PBANKS*STEP_W-1:0]  wb_step_q;
+  reg  [     PBANKS*STEP_W-1:0] wb_step_q;
   wire [         LBP_CTL_W-1:0] check_ctl;
   wire                          check_layered;
 
@@ -466,8 +466,7 @@ module lbp_vpu (
       wire [LBP_LANES*STEP_W-1:0] plane_step;
 
       for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_wx_lane
-        assign plane_step[lane*STEP_W+:STEP_W] =
-            step_wx_q[(lane*LBP_SLOTS+plane)*STEP_W+:STEP_W];
+        assign plane_step[lane*STEP_W+:STEP_W] = step_wx_q[(lane*LBP_SLOTS+plane)*STEP_W+:STEP_W];
       end
 
       for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_wx_bank

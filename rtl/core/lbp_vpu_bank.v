@@ -126,24 +126,24 @@ module lbp_vpu_bank #(
   // ==========================================================================
   wire [LBP_ENTRIES*LBP_DELTA_W-1:0] sum_all;
   wire [    LBP_ENTRIES*COUNT_W-1:0] count_all;
-  wire [        LBP_ENTRIES-1:0]     open_all;
+  wire [            LBP_ENTRIES-1:0] open_all;
   wire [      LBP_ENTRIES*TAG_W-1:0] tag_all;
-  wire [        LBP_ENTRIES-1:0]     snap_all;
-  wire [        LBP_ENTRIES-1:0]     sol0_all;
-  wire [        LBP_ENTRIES-1:0]     sol1_all;
+  wire [            LBP_ENTRIES-1:0] snap_all;
+  wire [            LBP_ENTRIES-1:0] sol0_all;
+  wire [            LBP_ENTRIES-1:0] sol1_all;
 
   // ==========================================================================
   // HZ read and fold
   // ==========================================================================
   // Only the addressed entry is added, so the bank has one fold adder.
-  wire [ LBP_POST_W-1:0] read_post;
-  wire [LBP_DELTA_W-1:0] read_sum;
-  wire                   read_open;
-  wire [      TAG_W-1:0] read_tag;
-  wire                   read_fold;
-  wire                   read_stale;
-  wire [ LBP_POST_W-1:0] read_folded;
-  wire [ LBP_POST_W-1:0] read_value;
+  wire [             LBP_POST_W-1:0] read_post;
+  wire [            LBP_DELTA_W-1:0] read_sum;
+  wire                               read_open;
+  wire [                  TAG_W-1:0] read_tag;
+  wire                               read_fold;
+  wire                               read_stale;
+  wire [             LBP_POST_W-1:0] read_folded;
+  wire [             LBP_POST_W-1:0] read_value;
 
   assign read_post   = post_all[hz_entry*LBP_POST_W+:LBP_POST_W];
   assign read_sum    = sum_all[hz_entry*LBP_DELTA_W+:LBP_DELTA_W];
@@ -162,8 +162,9 @@ module lbp_vpu_bank #(
   // ==========================================================================
   wire [LBP_POST_W-1:0] upd_value;
 
-  assign upd_value = post_plus_sum(post_all[upd_entry*LBP_POST_W+:LBP_POST_W],
-                                   sum_all[upd_entry*LBP_DELTA_W+:LBP_DELTA_W]);
+  assign upd_value = post_plus_sum(
+      post_all[upd_entry*LBP_POST_W+:LBP_POST_W], sum_all[upd_entry*LBP_DELTA_W+:LBP_DELTA_W]
+  );
 
   // ==========================================================================
   // Entries
@@ -194,23 +195,23 @@ module lbp_vpu_bank #(
       wire [LBP_DELTA_W-1:0] sum_base;
       wire [LBP_DELTA_W-1:0] sum_step;
 
-      assign hit_hz     = hz_read & (hz_entry == ENTRY_ID);
-      assign hit_wb     = wb_en & (wb_entry == ENTRY_ID);
-      assign hit_upd    = upd_en & (upd_entry == ENTRY_ID);
-      assign hit_sw     = sw_en & (sw_entry == ENTRY_ID);
-      assign fold       = hit_hz & read_fold;
-      assign count_up   = hz_count & (hz_entry == ENTRY_ID);
+      assign hit_hz = hz_read & (hz_entry == ENTRY_ID);
+      assign hit_wb = wb_en & (wb_entry == ENTRY_ID);
+      assign hit_upd = upd_en & (upd_entry == ENTRY_ID);
+      assign hit_sw = sw_en & (sw_entry == ENTRY_ID);
+      assign fold = hit_hz & read_fold;
+      assign count_up = hz_count & (hz_entry == ENTRY_ID);
       assign count_down = hit_wb & wb_layered;
 
       // A fold and a write-back meet only after an abort, where the
       // interlock is off. The write then starts the new sum, so it is kept.
-      assign sum_base   = fold ? {LBP_DELTA_W{1'b0}} : sum_q;
+      assign sum_base = fold ? {LBP_DELTA_W{1'b0}} : sum_q;
       assign sum_step   = hit_wb ? {{(LBP_DELTA_W - STEP_W) {wb_step[STEP_W-1]}}, wb_step} :
           {LBP_DELTA_W{1'b0}};
 
       // Capture takes the snapshot of the current iteration after a
       // converged layered run
-      assign cap_bit    = (cap_snap && tag_q == cap_tag) ? snap_q : post_q[LBP_POST_W-1];
+      assign cap_bit = (cap_snap && tag_q == cap_tag) ? snap_q : post_q[LBP_POST_W-1];
 
       // Posterior and sum
       always @(posedge clk) begin
@@ -271,14 +272,14 @@ module lbp_vpu_bank #(
         end
       end
 
-      assign post_all[entry*LBP_POST_W+:LBP_POST_W]    = post_q;
-      assign sum_all[entry*LBP_DELTA_W+:LBP_DELTA_W]   = sum_q;
-      assign count_all[entry*COUNT_W+:COUNT_W]         = count_q;
-      assign open_all[entry]                           = open_q;
-      assign tag_all[entry*TAG_W+:TAG_W]               = tag_q;
-      assign snap_all[entry]                           = snap_q;
-      assign sol0_all[entry]                           = sol0_q;
-      assign sol1_all[entry]                           = sol1_q;
+      assign post_all[entry*LBP_POST_W+:LBP_POST_W]  = post_q;
+      assign sum_all[entry*LBP_DELTA_W+:LBP_DELTA_W] = sum_q;
+      assign count_all[entry*COUNT_W+:COUNT_W]       = count_q;
+      assign open_all[entry]                         = open_q;
+      assign tag_all[entry*TAG_W+:TAG_W]             = tag_q;
+      assign snap_all[entry]                         = snap_q;
+      assign sol0_all[entry]                         = sol0_q;
+      assign sol1_all[entry]                         = sol1_q;
     end
   endgenerate
 
@@ -310,7 +311,7 @@ module lbp_vpu_bank #(
   // ==========================================================================
   assign cand_all = best_sel ? sol0_all : sol1_all;
   assign best_all = best_sel ? sol1_all : sol0_all;
-  assign hz_cand  = cand_all[hz_entry];
-  assign hz_best  = best_all[hz_entry];
+  assign hz_cand = cand_all[hz_entry];
+  assign hz_best = best_all[hz_entry];
 
 endmodule
