@@ -503,6 +503,7 @@ module tb_emem_vpu;
   int cov_wrap_hold = 0;
   int cov_fold = 0;
   int cov_capture_snap = 0;
+  int cov_capture_unread = 0;
   int cov_tag_wrap = 0;
   int cov_count_max = 0;
   int last_popped_group = -1;
@@ -1124,6 +1125,7 @@ module tb_emem_vpu;
           end else begin
             sol_m[!sel_m][v] = post_m[v] < 0;
             sol_known[!sel_m][v] = post_known[v];
+            if (snap && tag_m[v] == 0 && tag_q_m != 0) cov_capture_unread++;
           end
         end
       end
@@ -1461,7 +1463,7 @@ module tb_emem_vpu;
              $sformatf("%0d", seen_post));
       end
       if (post_known[v] && seen_sum != sum_m[v]) begin
-        fail($sformatf("flooding sum D %s, variable %0d", when, v), $sformatf("%0d", sum_m[v]),
+        fail($sformatf("sum D %s, variable %0d", when, v), $sformatf("%0d", sum_m[v]),
              $sformatf("%0d", seen_sum));
       end
       if (peek_tag[v*2+:2] !== 2'(tag_m[v])) begin
@@ -1566,6 +1568,7 @@ module tb_emem_vpu;
     if (cov_start_fold == 0) fail("fold at a layer start", "at least one", "none");
     if (cov_wrap_hold == 0) fail("hold at the iteration wrap", "at least one", "none");
     if (cov_capture_snap == 0) fail("capture of a snapshot that differs from P", "at least one", "none");
+    if (cov_capture_unread == 0) fail("snapshot capture of an unread variable", "at least one", "none");
     if (cov_count_max == 0) fail("twelve pending reads of one variable", "at least one", "none");
     if (cov_tag_wrap < 2) fail("iteration tags", "a wrap from 3 to 1", "none");
     $display("coverage: layered interlock set %0d, clear %0d, wrap holds %0d", cov_hazard_set,
@@ -1574,8 +1577,8 @@ module tb_emem_vpu;
              cov_share_before, cov_share_same, cov_share_after, cov_boundary_tight);
     $display("coverage: held writes %0d (%0d at a layer start), folds %0d (%0d at a start)",
              cov_held_write, cov_held_start_write, cov_fold, cov_start_fold);
-    $display("coverage: snapshot captures %0d, tag wraps %0d, count at 12 %0d", cov_capture_snap,
-             cov_tag_wrap, cov_count_max);
+    $display("coverage: snapshot captures %0d (%0d unread), tag wraps %0d, count at 12 %0d",
+             cov_capture_snap, cov_capture_unread, cov_tag_wrap, cov_count_max);
   endtask
 
   // ==========================================================================
@@ -1977,14 +1980,19 @@ module tb_emem_vpu;
     capture_cmd();
     cmd(CMD_PASS, MODE_OUTPUT, 0, 0);
     cmd(CMD_WAIT);
+    // A new window on another table: variables that only the old table
+    // read must have lost their tags, because the three iterations bring
+    // the current tag back to the value they were left with
     cmd(CMD_PRIORS);
+    table_cmd(none, 10, 50, 2);
     sweep_cmd(OP_INIT);
     cmd(CMD_INIT_CLEAR);
+    layered_run_cmd(3, 0);
     capture_cmd();
-    layered_run_cmd(1, 0);
     cmd(CMD_KNOB, KNOB_SNAP, 0);
     capture_cmd();
     cmd(CMD_KNOB, KNOB_SNAP, 1);
+    layered_run_cmd(1, 0);
     capture_cmd();
     cmd(CMD_KNOB, KNOB_SNAP, 0);
 
