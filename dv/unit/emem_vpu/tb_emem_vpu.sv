@@ -1996,6 +1996,35 @@ module tb_emem_vpu;
     capture_cmd();
     cmd(CMD_KNOB, KNOB_SNAP, 0);
 
+    // A conflict stops a layered run in its second iteration, and a reset
+    // lands in the middle of another; INIT then starts a clean window
+    cmd(CMD_PHASE, 0, 0, 0, "layered abort and reset");
+    cmd(CMD_KNOB, KNOB_ABORT, 1);
+    cmd(CMD_KNOB, KNOB_LAYER, 30);
+    table_cmd(none, 12, 100, 0);
+    cmd(CMD_CONFLICTS, 0);
+    sweep_cmd(OP_LEG_END);
+    cmd(CMD_PASS, MODE_ITER, 1, 0);
+    cmd(CMD_PASS, MODE_ITER, 0, 0);
+    cmd(CMD_WAIT);
+    cmd(CMD_CHECK, 0, 0, 0, "after an aborted layered run");
+    cmd(CMD_KNOB, KNOB_ABORT, 0);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_INIT_CLEAR);
+    table_cmd(none, 20, -1, 2);
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 20);
+    cmd(CMD_PASS, MODE_ITER, 1, 0);
+    cmd(CMD_PASS, MODE_ITER, 0, 0);
+    cmd(CMD_RESET, seq_range(20, 60));
+    cmd(CMD_KNOB, KNOB_OUT_GAP, 0);
+    cmd(CMD_PRIORS);
+    sweep_cmd(OP_INIT);
+    cmd(CMD_INIT_CLEAR);
+    cmd(CMD_KNOB, KNOB_SNAP, 1);
+    layered_run_cmd(2, 0);
+    capture_cmd();
+    cmd(CMD_KNOB, KNOB_SNAP, 0);
+
     // Back to flooding after a layered leg
     cmd(CMD_PHASE, 0, 0, 0, "flooding after layered");
     cmd(CMD_KNOB, KNOB_LAYER, 0);
