@@ -2000,8 +2000,10 @@ module tb_emem_vpu;
     // lands in the middle of another; INIT then starts a clean window
     cmd(CMD_PHASE, 0, 0, 0, "layered abort and reset");
     cmd(CMD_KNOB, KNOB_ABORT, 1);
+    // One-segment groups, because the testbench drops the conflicting
+    // segment and does not close a group cut short
     cmd(CMD_KNOB, KNOB_LAYER, 30);
-    table_cmd(none, 12, 100, 0);
+    table_cmd('{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}, 0, 100, 0);
     cmd(CMD_CONFLICTS, 0);
     sweep_cmd(OP_LEG_END);
     cmd(CMD_PASS, MODE_ITER, 1, 0);
