@@ -159,7 +159,16 @@ bind lbp_vpu lbp_vpu_checker u_checker (
     .upd_en_sw1         (upd_en_sw1),
     .cap_en_sw1         (cap_en_sw1),
     .push_cn1_q         (push_cn1_q),
-    .queue_head_valid   (queue_head_valid)
+    .queue_head_valid   (queue_head_valid),
+    .sch_stall          (sch_stall),
+    .sch_valid_hz       (sch_valid_hz),
+    .sch_ctl_hz         (sch_ctl_hz),
+    .emem_bank_rd_en_hz (emem_bank_rd_en_hz),
+    .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+    .wb_entry_q         (wb_entry_q),
+    .wb_layered         (wb_layered),
+    .sw_entry_sw3       (sw_entry_sw3),
+    .sw_init_sw3        (sw_init_sw3)
   );
 
 bind lbp_sched lbp_sched_checker #(
