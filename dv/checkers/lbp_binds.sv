@@ -256,6 +256,7 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .leg_win_take       (leg_win_take),
     .leg_ctx_busy       (leg_ctx_busy),
     .leg_pass_req       (leg_pass_req),
+    .leg_pass_mode      (leg_pass_mode),
     .leg_pass_cap       (leg_pass_cap),
     .sch_busy           (sch_busy),
     .leg_sweep_valid_sw0(leg_sweep_valid_sw0),

@@ -18,6 +18,7 @@ module lbp_leg_ctrl_checker #(
     input logic              leg_win_take,
     input logic              leg_ctx_busy,
     input logic              leg_pass_req,
+    input logic [       1:0] leg_pass_mode,
     input logic [       7:0] leg_pass_cap,
     input logic              sch_busy,
     input logic              leg_sweep_valid_sw0,
@@ -116,10 +117,28 @@ module lbp_leg_ctrl_checker #(
       leg_sweep_mix_sw0 |-> leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_LEG_END)
   else $error("mix outside a leg-end sweep");
 
+  // Only the leg-end sweep runs beside a pass, and only beside the
+  // evaluation pass, which reads nothing the sweep writes
+  logic eval_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_running <= 1'b0;
+    end else if (leg_pass_req) begin
+      eval_running <= leg_pass_mode == 2'd1;
+    end
+  end
+
   a_sweep_no_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sweep_valid_sw0 |-> !sch_busy && !leg_pass_req)
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END |-> !sch_busy && !leg_pass_req)
   else $error("sweep step while a pass runs");
+
+  a_leg_end_beside_eval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_LEG_END |->
+      (!sch_busy || eval_running) && (!leg_pass_req || leg_pass_mode == 2'd1))
+  else $error("leg-end sweep beside a pass other than the evaluation");
 
   a_capture_no_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,22 +155,39 @@ module lbp_leg_ctrl_checker #(
   // A pass reads the posteriors from HZ, three cycles after its request.
   // Every step of an earlier sweep, the leg-end writes of P among them, has
   // landed SWEEP_LAT cycles after its SW0, and no pass request comes before.
+  // The evaluation pass reads only the candidate bits, so it waits for
+  // every sweep but a leg-end sweep started with it.
   int since_step;
+  int since_other_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_step <= SWEEP_LAT + 1;
-    end else if (leg_sweep_valid_sw0) begin
-      since_step <= 1;
-    end else if (since_step <= SWEEP_LAT) begin
-      since_step <= since_step + 1;
+      since_step       <= SWEEP_LAT + 1;
+      since_other_step <= SWEEP_LAT + 1;
+    end else begin
+      if (leg_sweep_valid_sw0) begin
+        since_step <= 1;
+      end else if (since_step <= SWEEP_LAT) begin
+        since_step <= since_step + 1;
+      end
+      if (leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END) begin
+        since_other_step <= 1;
+      end else if (since_other_step <= SWEEP_LAT) begin
+        since_other_step <= since_other_step + 1;
+      end
     end
   end
 
   a_pass_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_pass_req |-> !leg_sweep_valid_sw0 && since_step > SWEEP_LAT)
+      leg_pass_req && leg_pass_mode != 2'd1 |-> !leg_sweep_valid_sw0 && since_step > SWEEP_LAT)
   else $error("pass requested %0d cycles after a sweep step", since_step);
+
+  a_eval_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_pass_req && leg_pass_mode == 2'd1 |-> since_other_step > SWEEP_LAT &&
+      !(leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END))
+  else $error("evaluation requested %0d cycles after a sweep step", since_other_step);
 
   a_pass_idle :
   assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> !sch_busy)
@@ -169,10 +205,22 @@ module lbp_leg_ctrl_checker #(
   // --------------------------------------------------------------------------
   // Selection
   // --------------------------------------------------------------------------
+  // A selection follows the last step of a leg-end sweep, with no pass
+  // running, and before any other sweep
+  logic leg_end_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_end_seen <= 1'b0;
+    end else if (leg_sel_req || (leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END)) begin
+      leg_end_seen <= 1'b0;
+    end else if (leg_sweep_last_sw0 && leg_sweep_op_sw0 == OP_LEG_END) begin
+      leg_end_seen <= 1'b1;
+    end
+  end
+
   a_sel_after_leg_end :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> $past(
-      leg_sweep_last_sw0 && leg_sweep_op_sw0 == OP_LEG_END
-  ))
-  else $error("selection request not right after a leg-end sweep");
+  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> leg_end_seen && !sch_busy)
+  else $error("selection request without a finished leg-end sweep and evaluation");
 
 endmodule

@@ -264,6 +264,8 @@ module lbp_leg_ctrl (
   // ==========================================================================
   reg  [STATE_W-1:0] state_q;
   reg                issued_q;
+  reg                eval_done_q;
+  reg                leg_end_done_q;
   reg                converged_q;
   reg                pass_req_q;
 
@@ -279,12 +281,16 @@ module lbp_leg_ctrl (
   wire               can_sweep;
   wire               can_pass;
   wire               pass_end;
+  wire               eval_over;
+  wire               leg_end_over;
   wire               stop_legs;
 
-  assign can_sweep = ~sweep_busy & ~sch_busy;
-  assign can_pass  = ~sweep_busy & ~sch_busy & ~pass_req_q;
-  assign pass_end  = issued_q & sch_pass_done;
-  assign stop_legs = (sel_found >= target_used) | ~leg_mix;
+  assign can_sweep    = ~sweep_busy & ~sch_busy;
+  assign can_pass     = ~sweep_busy & ~sch_busy & ~pass_req_q;
+  assign pass_end     = issued_q & sch_pass_done;
+  assign eval_over    = eval_done_q | pass_end;
+  assign leg_end_over = leg_end_done_q | (sweep_active_q & sweep_last);
+  assign stop_legs    = (sel_found >= target_used) | ~leg_mix;
 
   always @(*) begin
     state_next   = state_q;
@@ -382,19 +388,24 @@ module lbp_leg_ctrl (
         end
       end
 
+      // The evaluation pass reads only the candidate bits, which the leg-end
+      // sweep leaves alone, so the two start together. The selection waits
+      // for both.
       ST_EVAL: begin
         if (!issued_q) begin
           pass_go      = can_pass;
           pass_go_mode = LBP_MODE_EVAL;
-        end else if (pass_end) begin
-          if (sch_pass_abort) begin
-            report       = 1'b1;
-            report_error = 1'b1;
-            report_code  = sch_abort_code;
-            state_next   = ST_RELEASE;
-          end else begin
-            state_next = ST_LEG_END;
-          end
+          sweep_go     = can_pass;
+          sweep_go_op  = LBP_SWEEP_LEG_END;
+          sweep_go_end = STEP_LAST_SWEEP;
+        end else if (pass_end && sch_pass_abort) begin
+          report       = 1'b1;
+          report_error = 1'b1;
+          report_code  = sch_abort_code;
+          state_next   = ST_RELEASE;
+        end else if (eval_over && leg_end_over) begin
+          sel_go     = 1'b1;
+          state_next = ST_SELECT;
         end
       end
 
@@ -462,21 +473,23 @@ module lbp_leg_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      issued_q      <= 1'b0;
-      converged_q   <= 1'b0;
-      leg_q         <= {LEG_W{1'b0}};
-      leg_iters_q   <= {CAP_W{1'b0}};
-      total_iters_q <= {ITER_W{1'b0}};
-      sel_unsat_q   <= {UNSAT_W{1'b0}};
-      sel_req_q     <= 1'b0;
-      pass_req_q    <= 1'b0;
-      pass_mode_q   <= LBP_MODE_ITER;
-      pass_first_q  <= 1'b0;
-      pass_cap_q    <= CAP_ONE;
-      window_q      <= 1'b0;
-      init_busy_q   <= 1'b0;
-      win_start_q   <= 1'b0;
+      state_q        <= ST_IDLE;
+      issued_q       <= 1'b0;
+      eval_done_q    <= 1'b0;
+      leg_end_done_q <= 1'b0;
+      converged_q    <= 1'b0;
+      leg_q          <= {LEG_W{1'b0}};
+      leg_iters_q    <= {CAP_W{1'b0}};
+      total_iters_q  <= {ITER_W{1'b0}};
+      sel_unsat_q    <= {UNSAT_W{1'b0}};
+      sel_req_q      <= 1'b0;
+      pass_req_q     <= 1'b0;
+      pass_mode_q    <= LBP_MODE_ITER;
+      pass_first_q   <= 1'b0;
+      pass_cap_q     <= CAP_ONE;
+      window_q       <= 1'b0;
+      init_busy_q    <= 1'b0;
+      win_start_q    <= 1'b0;
     end else begin
       state_q     <= state_next;
       pass_req_q  <= pass_go & ~job_reset;
@@ -489,11 +502,22 @@ module lbp_leg_ctrl (
         pass_cap_q   <= cap_used;
       end
 
-      // One pass or sweep per state
+      // One pass or sweep per state, or the evaluation pass and the leg-end
+      // sweep together
       if (job_reset || state_next != state_q) begin
-        issued_q <= 1'b0;
-      end else if (step_issued) begin
-        issued_q <= 1'b1;
+        issued_q       <= 1'b0;
+        eval_done_q    <= 1'b0;
+        leg_end_done_q <= 1'b0;
+      end else begin
+        if (step_issued) begin
+          issued_q <= 1'b1;
+        end
+        if (pass_end) begin
+          eval_done_q <= 1'b1;
+        end
+        if (sweep_active_q && sweep_last) begin
+          leg_end_done_q <= 1'b1;
+        end
       end
 
       // Context reads run from the first init step and from the take to

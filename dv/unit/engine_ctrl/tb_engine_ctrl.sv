@@ -491,6 +491,7 @@ module tb_engine_ctrl;
       .leg_win_take       (leg_win_take),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
+      .leg_pass_mode      (leg_pass_mode),
       .leg_pass_cap       (leg_pass_cap),
       .sch_busy           (sch_busy),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
@@ -910,6 +911,9 @@ module tb_engine_ctrl;
         end else begin
           outcome.events.push_back("CAPTURE");
         end
+        // The evaluation after a capped run starts with the leg-end sweep
+        // and ends after its first step
+        outcome.events.push_back($sformatf("LEG_END m=%0d", leg + 1 < legs_used));
         if (!converged) begin
           candidate = plan.decision[leg][cap_of(settings, leg)];
           count     = unsat(candidate, plan.syndrome);
@@ -917,7 +921,6 @@ module tb_engine_ctrl;
         end else begin
           count = 0;
         end
-        outcome.events.push_back($sformatf("LEG_END m=%0d", leg + 1 < legs_used));
         value = weight(candidate);
         better = !have_best || count < outcome.best_unsat ||
             (count == outcome.best_unsat && value < outcome.best_weight);
@@ -2206,6 +2209,7 @@ module tb_engine_ctrl;
   longint     first_capture_cycle = -1;
   bit         gamma_check = 1'b0;
   int         last_run_iters = 1;
+  int         eval_requests = 0;
   int         gamma_expected           [POSITIONS];
   int         gamma_draws = 0;
 
@@ -2326,6 +2330,15 @@ module tb_engine_ctrl;
           events.push_back($sformatf("EVAL u=%0d", chk_unsat));
         end
       end
+
+      // The evaluation pass starts with the first step of the leg-end sweep
+      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL && !(leg_sweep_valid_sw0 &&
+          leg_sweep_op_sw0 == LBP_SWEEP_LEG_END && leg_sweep_step_sw0 == 0)) begin
+        fail("evaluation request", "with leg-end step 0", $sformatf(
+             "sweep valid %0b op %0d step %0d", leg_sweep_valid_sw0, leg_sweep_op_sw0,
+             leg_sweep_step_sw0));
+      end
+      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL) eval_requests++;
 
       if (sel_flip) best_select <= ~best_select;
       if (sel_done) events.push_back($sformatf("SEL flip=%0d found=%0d", sel_flip, sel_found));
@@ -2908,7 +2921,8 @@ module tb_engine_ctrl;
     test_name = "checkers";
     $display("runs: %0d early, %0d waited, %0d converged, %0d capped", decisions_early,
              decisions_wait, ends_converged, ends_capped);
-    if (decisions_early == 0 || decisions_wait == 0 || ends_converged == 0 || ends_capped == 0) begin
+    if (decisions_early == 0 || decisions_wait == 0 || ends_converged == 0 || ends_capped == 0 ||
+        eval_requests == 0) begin
       fail("run decisions", "every outcome seen", "an outcome missing");
     end
     if (u_sched.u_checker.passes_checked == 0 || u_sched.u_checker.writes_checked == 0 ||
