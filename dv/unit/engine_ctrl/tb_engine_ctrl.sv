@@ -2919,10 +2919,10 @@ module tb_engine_ctrl;
     // The checkers must have seen the traffic, and the run model every
     // outcome of the decision
     test_name = "checkers";
-    $display("runs: %0d early, %0d waited, %0d converged, %0d capped", decisions_early,
-             decisions_wait, ends_converged, ends_capped);
+    $display("runs: %0d early, %0d waited, %0d converged, %0d capped, %0d reads modelled",
+             decisions_early, decisions_wait, ends_converged, ends_capped, model_reads);
     if (decisions_early == 0 || decisions_wait == 0 || ends_converged == 0 || ends_capped == 0 ||
-        eval_requests == 0) begin
+        eval_requests == 0 || model_reads == 0) begin
       fail("run decisions", "every outcome seen", "an outcome missing");
     end
     if (u_sched.u_checker.passes_checked == 0 || u_sched.u_checker.writes_checked == 0 ||
