@@ -13,16 +13,20 @@ module lbp_leg_ctrl_checker #(
     input logic              rst_n,
     input logic              host_job_start,
     input logic              host_swap_req,
+    input logic              host_cfg_flooding,
     input logic              ing_win_ready,
     input logic              leg_win_take,
     input logic              leg_ctx_busy,
     input logic              leg_pass_req,
+    input logic [       1:0] leg_pass_mode,
+    input logic [       7:0] leg_pass_cap,
     input logic              sch_busy,
     input logic              leg_sweep_valid_sw0,
     input logic [  OP_W-1:0] leg_sweep_op_sw0,
     input logic [STEP_W-1:0] leg_sweep_step_sw0,
     input logic              leg_sweep_mix_sw0,
     input logic              leg_sweep_last_sw0,
+    input logic              leg_capture_snap,
     input logic              leg_win_start,
     input logic              leg_sel_req,
     input logic              cmt_dump_busy,
@@ -113,10 +117,28 @@ module lbp_leg_ctrl_checker #(
       leg_sweep_mix_sw0 |-> leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_LEG_END)
   else $error("mix outside a leg-end sweep");
 
+  // Only the leg-end sweep runs beside a pass, and only beside the
+  // evaluation pass, which reads nothing the sweep writes
+  logic eval_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_running <= 1'b0;
+    end else if (leg_pass_req) begin
+      eval_running <= leg_pass_mode == 2'd1;
+    end
+  end
+
   a_sweep_no_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sweep_valid_sw0 |-> !sch_busy && !leg_pass_req)
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END |-> !sch_busy && !leg_pass_req)
   else $error("sweep step while a pass runs");
+
+  a_leg_end_beside_eval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_LEG_END |->
+      (!sch_busy || eval_running) && (!leg_pass_req || leg_pass_mode == 2'd1))
+  else $error("leg-end sweep beside a pass other than the evaluation");
 
   a_capture_no_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,34 +155,72 @@ module lbp_leg_ctrl_checker #(
   // A pass reads the posteriors from HZ, three cycles after its request.
   // Every step of an earlier sweep, the leg-end writes of P among them, has
   // landed SWEEP_LAT cycles after its SW0, and no pass request comes before.
+  // The evaluation pass reads only the candidate bits, so it waits for
+  // every sweep but a leg-end sweep started with it.
   int since_step;
+  int since_other_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_step <= SWEEP_LAT + 1;
-    end else if (leg_sweep_valid_sw0) begin
-      since_step <= 1;
-    end else if (since_step <= SWEEP_LAT) begin
-      since_step <= since_step + 1;
+      since_step       <= SWEEP_LAT + 1;
+      since_other_step <= SWEEP_LAT + 1;
+    end else begin
+      if (leg_sweep_valid_sw0) begin
+        since_step <= 1;
+      end else if (since_step <= SWEEP_LAT) begin
+        since_step <= since_step + 1;
+      end
+      if (leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END) begin
+        since_other_step <= 1;
+      end else if (since_other_step <= SWEEP_LAT) begin
+        since_other_step <= since_other_step + 1;
+      end
     end
   end
 
   a_pass_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_pass_req |-> !leg_sweep_valid_sw0 && since_step > SWEEP_LAT)
+      leg_pass_req && leg_pass_mode != 2'd1 |-> !leg_sweep_valid_sw0 && since_step > SWEEP_LAT)
   else $error("pass requested %0d cycles after a sweep step", since_step);
+
+  a_eval_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_pass_req && leg_pass_mode == 2'd1 |-> since_other_step > SWEEP_LAT &&
+      !(leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END))
+  else $error("evaluation requested %0d cycles after a sweep step", since_other_step);
 
   a_pass_idle :
   assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> !sch_busy)
   else $error("pass requested while the scheduler is busy");
 
+  a_pass_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> leg_pass_cap != '0)
+  else $error("pass requested with a cap of 0");
+
+  a_capture_snap :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_capture_snap |->
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_CAPTURE && !host_cfg_flooding)
+  else $error("snapshot capture outside a layered capture sweep");
+
   // --------------------------------------------------------------------------
   // Selection
   // --------------------------------------------------------------------------
+  // A selection follows the last step of a leg-end sweep, with no pass
+  // running, and before any other sweep
+  logic leg_end_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_end_seen <= 1'b0;
+    end else if (leg_sel_req || (leg_sweep_valid_sw0 && leg_sweep_op_sw0 != OP_LEG_END)) begin
+      leg_end_seen <= 1'b0;
+    end else if (leg_sweep_last_sw0 && leg_sweep_op_sw0 == OP_LEG_END) begin
+      leg_end_seen <= 1'b1;
+    end
+  end
+
   a_sel_after_leg_end :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> $past(
-      leg_sweep_last_sw0 && leg_sweep_op_sw0 == OP_LEG_END
-  ))
-  else $error("selection request not right after a leg-end sweep");
+  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> leg_end_seen && !sch_busy)
+  else $error("selection request without a finished leg-end sweep and evaluation");
 
 endmodule
