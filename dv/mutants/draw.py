@@ -102,7 +102,9 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in rows}
-    next_id = len(rows) + 1
+    # Rows whose lines are gone leave the table, so numbering goes on from
+    # the highest id ever used
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for spec in sys.argv[2:]:
         unit, rest = spec.split("=")
         test, count = rest.split(":")

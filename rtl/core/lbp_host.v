@@ -516,8 +516,7 @@ module lbp_host (
         job_dump_q       <= queue_out_data[64];
         cfg_norm_a_q     <= reg_dec_norm_q[4:0];
         cfg_norm_b_q     <= reg_dec_norm_q[11:8];
-        // Only the flooding order is built, so ORDER is read back but not used
-        cfg_flooding_q   <= 1'b1;
+        cfg_flooding_q   <= reg_dec_mode_q[0];
         cfg_legs_q       <= {1'b0, reg_dec_mode_q[11:8]} + 5'd1;
         cfg_sol_target_q <= sol_target;
         cfg_gamma_min_q  <= reg_dec_gamma_q[7:0];

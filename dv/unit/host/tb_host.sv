@@ -1188,7 +1188,7 @@ module tb_host;
       fail($sformatf("norm %0d %0d", norm[4:0], norm[11:8]),
            $sformatf("%0d %0d", host_cfg_norm_a, host_cfg_norm_b));
     end
-    if (host_cfg_flooding !== 1'b1) fail($sformatf("flooding %0d, ORDER %0d", host_cfg_flooding, mode[0]), "other");
+    if (host_cfg_flooding !== mode[0]) fail($sformatf("flooding %0d", mode[0]), $sformatf("%0d", host_cfg_flooding));
     if (int'(host_cfg_legs) != int'(mode[11:8]) + 1) begin
       fail($sformatf("legs %0d", int'(mode[11:8]) + 1), $sformatf("%0d", host_cfg_legs));
     end

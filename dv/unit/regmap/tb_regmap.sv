@@ -500,11 +500,11 @@ module tb_regmap;
     reg_write(hv("LBP_JOB_FLAGS_OFFSET"), field("LBP_JOB_FLAGS_DUMP", 1));
     reg_write(hv("LBP_CTRL_OFFSET"), hv("LBP_CTRL_PUSH_MASK"));
     while (starts == 0) @(posedge clk);
-    // ORDER is written 0, but only the flooding order is built
-    if (host_cfg_norm_a !== 5'd21 || host_cfg_norm_b !== 4'd9 || host_cfg_flooding !== 1'b1 ||
+    // ORDER is written 0, the layered order
+    if (host_cfg_norm_a !== 5'd21 || host_cfg_norm_b !== 4'd9 || host_cfg_flooding !== 1'b0 ||
         host_cfg_legs !== 5'd11 || host_cfg_sol_target !== 5'd13 ||
         host_cfg_gamma_min !== 8'hA5 || host_cfg_gamma_max !== 8'h3C) begin
-      fail("settings 21 9 1 11 13 a5 3c", $sformatf("%0d %0d %0d %0d %0d %h %h", host_cfg_norm_a,
+      fail("settings 21 9 0 11 13 a5 3c", $sformatf("%0d %0d %0d %0d %0d %h %h", host_cfg_norm_a,
            host_cfg_norm_b, host_cfg_flooding, host_cfg_legs, host_cfg_sol_target,
            host_cfg_gamma_min, host_cfg_gamma_max));
     end
