@@ -703,7 +703,5 @@ but never hang the block.
 11. Status
 ==========
 
-The flooding order, one or more legs, selection, commit, the loader and
-the host interface are built. The layered order (section 4.3) is not built
-yet. Until it is, DEC_MODE.ORDER reads back as written and every job decodes
-in flooding order.
+Both decoding orders, one or more legs, selection, commit, the loader and
+the host interface are built.

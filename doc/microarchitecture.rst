@@ -56,9 +56,9 @@ RX     4         Read crossbar, R from the store, bits for parity, Q = P - R
 CN1    5         Q8 saturation, first min-tree levels
 CN2    6         Last tree level, merge into the lane's row state
 FN     row       Cycle after CN2 of the group's last segment: normalization, parity
-OUT    >= FN+1   R', P' or D delta for one segment, in read order
+OUT    >= FN+1   R' and R' - R for one segment, in read order
 WX     OUT+1     Write crossbar
-WB     OUT+2     Posterior bank write (D in flooding), message store write
+WB     OUT+2     D += R' - R in the posterior bank, message store write
 =====  ========  =====================================================================
 
 2.2 Control from the scheduler
@@ -73,7 +73,9 @@ taken only on an address that also has GROUP_LAST. ITER_START and ITER_END
 mark addresses 0 and L_IT - 1 of an ITER pass, and LAYER_START marks
 ITER_START and every address after a LAYER_END (section 5.2). The
 group bits of ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``,
-and every later control word is registered. ``sch_addr_hz`` and
+and every later control word is registered. In a layered run PASS_LAST is
+set on the ITER_END address of every iteration, so the units that count
+per pass count per iteration. ``sch_addr_hz`` and
 ``sch_addr_wb`` carry the segment address.
 
 Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
@@ -149,7 +151,7 @@ following table.
 Op         Steps                Work
 =========  ===================  ============================================================
 INIT       STEPS, sweep order   P = lambda; clear D, pending, tags and snapshots
-UPDATE     16, entry e          Every bank: P = sat12(P + D), D = 0 (flooding)
+UPDATE     16, entry e          Every bank: P = sat12(P + D), D = 0
 CAPTURE    1                    Candidate bits (the non-best array) take the solution
 LEG_END    STEPS, sweep order   Weight; clear D; with mix, P = effective prior
 =========  ===================  ============================================================
@@ -351,8 +353,9 @@ After the run the leg controller runs, in order: the UPDATE sweep
 (P = sat12(P + D) and D = 0 in every bank, 16 cycles), which folds the
 sums that no read has folded; the CAPTURE, which takes SNAP where TAG is
 current and the sign of P elsewhere after a converged run, and the sign of
-P everywhere after a run that reached its cap; the EVAL pass after a capped
-run; and the LEG_END sweep and selection as in flooding. The iteration
+P everywhere after a run that reached its cap; then the EVAL pass (after a
+capped run only) and the LEG_END sweep, which start in the same cycle; and
+selection once both have finished, as in flooding. The iteration
 count and ITERATIONS take ``sch_run_iters``. ``leg_ctx_busy`` stays high
 from the take of the window to its report, so a swap cannot land between
 the run and LEG_END.

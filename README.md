@@ -105,9 +105,6 @@ instances themselves were not simulated in RTL.
   STAT_LATENCY with it. The host and ingest unit tests check the parts.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
-- In a leg that reaches its cap, the evaluation pass runs after the update
-  sweep and before the leg-end sweep instead of beside it, adding about one
-  sweep (16 cycles small, 64 large) to the latency of such a leg.
 - The check-node array keeps its segment and row queues in flip-flops,
   about 2,800 a lane (about 90,000 in the large build).
 - The large-build variant of the engine control unit test builds in about
