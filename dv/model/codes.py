@@ -173,6 +173,67 @@ def planar_sparse(rows, columns, column_weight, seed_name, planes=8):
     return code
 
 
+def spread_weights(count, total, low, high, rng, peaks=0):
+    """Integer weights in [low, high] summing to total, with peaks entries at high."""
+    weights = rng.integers(low, high + 1, size=count)
+    weights[rng.permutation(count)[:peaks]] = high
+    fixed = np.zeros(count, dtype=bool)
+    fixed[np.flatnonzero(weights == high)[:peaks]] = True
+    while weights.sum() != total:
+        step = 1 if weights.sum() < total else -1
+        index = int(rng.integers(count))
+        if not fixed[index] and low <= weights[index] + step <= high:
+            weights[index] += step
+    return weights
+
+
+def random_degrees(row_weights, column_weights, rng, tries=50):
+    """Random matrix with the given row and column weights and no repeated edge."""
+    rows, columns = len(row_weights), len(column_weights)
+    for _ in range(tries):
+        h = np.zeros((rows, columns), dtype=np.uint8)
+        room = np.array(row_weights, dtype=np.int64)
+        ok = True
+        for column in sorted(range(columns), key=lambda c: (-column_weights[c], rng.random())):
+            weight = int(column_weights[column])
+            candidates = np.flatnonzero(room > 0)
+            if candidates.size < weight:
+                ok = False
+                break
+            # Rows with the most room first, drawn with a random spread
+            key = room[candidates] * rng.uniform(0.6, 1.0, size=candidates.size)
+            chosen = candidates[np.argsort(-key, kind="stable")[:weight]]
+            h[chosen, column] = 1
+            room[chosen] -= 1
+        if ok and not room.any():
+            return h
+    raise RuntimeError("no random matrix with these weights found")
+
+
+def random_limits(rows, columns, edges, row_range, column_range, seed_name):
+    """Random checks with spread row and column weights, some at each upper limit."""
+    rng = rng_for(seed_name)
+    row_weights = spread_weights(rows, edges, row_range[0], row_range[1], rng, peaks=max(1, rows // 32))
+    column_weights = spread_weights(columns, edges, column_range[0], column_range[1], rng,
+                                    peaks=max(1, columns // 64))
+    h = random_degrees(row_weights, column_weights, rng)
+    return Code("limits_%dx%d_%s" % (rows, columns, seed_name), np.zeros((0, columns), dtype=np.uint8), h,
+                classical_observables(h))
+
+
+def two_block_qc(size, a_count, b_count, seed_name):
+    """Two-block quasi-cyclic code from random circulant terms.
+
+    Even term counts make both polynomials divisible by 1 + x, so the code
+    keeps at least two logical qubits.
+    """
+    rng = rng_for(seed_name)
+    powers = rng.permutation(size)
+    a_terms = [("x", int(power)) for power in sorted(powers[:a_count])]
+    b_terms = [("x", int(power)) for power in sorted(powers[a_count:a_count + b_count])]
+    return bivariate_bicycle(size, 1, a_terms, b_terms, "qc%d_%s" % (size, seed_name))
+
+
 def explicit_code(h, name, observables=None):
     h = np.asarray(h, dtype=np.uint8)
     lz = classical_observables(h) if observables is None else np.asarray(observables, dtype=np.uint8)
@@ -207,6 +268,12 @@ def named_code(name, seed_name="code"):
         return random_sparse(192, 512, 12, seed_name, row_weight=32)
     if name == "sparse_768x2048_w32":
         return random_sparse(768, 2048, 12, seed_name, row_weight=32)
+    if name == "limits_1024x4096":
+        return random_limits(1024, 4096, 24576, (16, 32), (3, 12), seed_name)
+    if name == "limits_256x768":
+        return random_limits(256, 768, 5696, (14, 30), (3, 12), seed_name)
+    if name == "qc_256_w22":
+        return two_block_qc(256, 12, 10, seed_name)
     raise ValueError("unknown code %s" % name)
 
 

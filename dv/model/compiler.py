@@ -19,6 +19,13 @@ PLANES = 8
 SLOTS = 8
 MAX_GROUP_SEGMENTS = 32
 
+# Pipeline timing of the layered order (Microarchitecture, Layered Order)
+TF_TO_HZ = 3
+HZ_TO_FN = 4
+OUT_TO_WB = 2
+FLIGHT_LIMIT = 64
+WRITE_GAP = 6
+
 # Search weights
 EXCESS_COST = [0, 1, 8, 64, 512, 4096]
 OVERFLOW_COST = 16
@@ -38,6 +45,14 @@ class Compiled:
     row_segments: object = None
     shared_groups: int = 0
     layer_sizes: list = None
+    reads: list = None
+    group_last: list = None
+    layer_last: list = None
+    timing: dict = None
+
+    def expected_holds(self, iterations):
+        """Interlock holds and iteration periods of a layered run of this table."""
+        return simulate_layered(self.reads, self.group_last, self.layer_last, iterations)
 
     def inverse(self):
         """Column of every physical ID, -1 where the ID is unused."""
@@ -293,6 +308,204 @@ def spread_groups(groups, row_columns, rand, lookback=8):
         order.append(best[1])
         remaining.remove(best[1])
     return [groups[index] for index in order]
+
+
+def round_groups(window, rows, segments, lanes, row_columns, rand):
+    """Groups that each keep to one round of a windowed code, or None without round structure."""
+    if window.w < 2 or len(rows) != window.w * window.r_d:
+        return None
+    groups = []
+    for r in range(window.w):
+        members = [row for row in rows if row // window.r_d == r]
+        groups += make_groups(members, segments, lanes, row_columns, rand)
+    return groups
+
+
+# ============================================================================
+# Layers and the hold model
+# ============================================================================
+
+
+def plan_layers(groups, lengths, row_columns, rand, trials=12):
+    """Group order and layer sizes for the layered order.
+
+    Groups are placed one at a time. A group starts a new layer when every
+    group of an earlier layer that shares a variable with it was issued at
+    least its own length plus WRITE_GAP addresses before, so its writes have
+    landed. Otherwise it joins the current layer when that is free of holds,
+    and else goes where the shortfall is least. The iteration wrap counts
+    as a boundary. Of several randomized plans the one with the fewest
+    holds in the cycle model wins, then the one with more layers.
+    """
+    count = len(groups)
+    if count <= 1:
+        return list(range(count)), [count] if count else []
+    variables = [set().union(*[set(row_columns[row]) for row in group]) for group in groups]
+    shares = [[bool(variables[a] & variables[b]) for b in range(count)] for a in range(count)]
+    total = sum(lengths)
+    best = None
+    for trial in range(trials):
+        order, sizes = _greedy_layers(shares, lengths, total, rand, first=trial % count)
+        reads = []
+        group_last, layer_last = [], []
+        ends = set(np.cumsum(sizes) - 1)
+        for position, g in enumerate(order):
+            members = np.fromiter(variables[g], dtype=np.int64)
+            for k in range(lengths[g]):
+                reads.append(members)
+                group_last.append(k == lengths[g] - 1)
+                layer_last.append(k == lengths[g] - 1 and position in ends)
+        timing = simulate_layered(reads, group_last, layer_last, 3)
+        key = (timing["steady_holds"], -len(sizes), trial)
+        if best is None or key < best[0]:
+            best = (key, order, sizes)
+    return best[1], best[2]
+
+
+def _greedy_layers(shares, lengths, total, rand, first):
+    count = len(lengths)
+    remaining = set(range(count)) - {first}
+    order, layer, start = [first], [0], [0]
+    position = lengths[first]
+
+    def shortfall(candidate, new_layer):
+        """Addresses missing before the writes that the candidate's reads wait for have landed."""
+        worst = 0
+        end = position + lengths[candidate]
+        for index, g in enumerate(order):
+            if not shares[candidate][g]:
+                continue
+            if new_layer or layer[index] != layer[-1]:
+                gap = position - (start[index] + lengths[g])
+                worst = max(worst, lengths[g] + WRITE_GAP - gap)
+            # The next iteration reads this group again after the wrap
+            gap = total - end + start[index]
+            worst = max(worst, lengths[candidate] + WRITE_GAP - gap)
+        return worst
+
+    while remaining:
+        choices = []
+        for candidate in remaining:
+            pressure = sum(shares[candidate][other] for other in remaining)
+            new_short = shortfall(candidate, True)
+            join_short = shortfall(candidate, False)
+            joined = sum(shares[candidate][order[i]] for i in range(len(order)) if layer[i] == layer[-1])
+            if new_short <= 0:
+                choices.append(((0, 0, -pressure, rand.random()), candidate, True))
+            elif join_short <= 0:
+                choices.append(((1, 0, -joined, rand.random()), candidate, False))
+            else:
+                new_layer = new_short < join_short
+                choices.append(((2, min(new_short, join_short), -pressure, rand.random()), candidate, new_layer))
+        _, g, new_layer = min(choices)
+        order.append(g)
+        start.append(position)
+        layer.append(layer[-1] + 1 if new_layer else layer[-1])
+        position += lengths[g]
+        remaining.discard(g)
+    sizes = []
+    for index in range(len(order)):
+        if index == 0 or layer[index] != layer[index - 1]:
+            sizes.append(0)
+        sizes[-1] += 1
+    return order, sizes
+
+
+def address_reads(result):
+    """Columns read at every iteration address, with the group and layer ends."""
+    reads, group_last, layer_last = [], [], []
+    for g in range(result["iteration_groups"]):
+        slots = result["packed"][g]
+        for t in range(slots.shape[0]):
+            columns = slots[t][slots[t] >= 0]
+            reads.append(np.unique(columns))
+            last = t == slots.shape[0] - 1
+            group_last.append(last)
+            layer_last.append(last and g in result["layer_last"])
+    return reads, group_last, layer_last
+
+
+def simulate_layered(reads, group_last, layer_last, iterations):
+    """Cycle model of layered issue with the posterior interlock.
+
+    A segment passes HZ unless a variable it reads for the first time in its
+    layer still has a write pending from an earlier read; the write of
+    segment k of a group whose last segment passed HZ in cycle t lands at WB
+    in t + 7 + k when OUT is free, and frees the read from the next cycle.
+    Issue stops while 64 segments are between TF and WB. Returns the hold
+    cycles and the period of every iteration, a period running from the HZ
+    read of address 0 to the next one.
+    """
+    length = len(reads)
+    if length == 0:
+        return {"holds": [], "periods": [], "steady_holds": 0, "steady_period": 0, "total_holds": 0}
+    segments = length * iterations
+    layer_of = np.zeros(length, dtype=np.int64)
+    for address in range(1, length):
+        layer_of[address] = layer_of[address - 1] + int(layer_last[address - 1])
+    layers_per_iteration = int(layer_of[-1]) + 1
+
+    last_reader = {}
+    open_layer = {}
+    hz_cycle = [None] * segments
+    wb_cycle = [None] * segments
+    tf_cycle = [None] * segments
+    group_open = []
+    last_out = -1
+    stalls = []
+    pipeline = [None, None, None]
+    issued = 0
+    cycle = 0
+    in_flight = []
+
+    while hz_cycle[segments - 1] is None:
+        segment = pipeline[2]
+        stall = False
+        if segment is not None:
+            address = segment % length
+            layer = (segment // length) * layers_per_iteration + layer_of[address]
+            for column in reads[address]:
+                column = int(column)
+                if open_layer.get(column) == layer:
+                    continue
+                reader = last_reader.get(column)
+                if reader is not None and (wb_cycle[reader] is None or wb_cycle[reader] >= cycle):
+                    stall = True
+                    break
+            if stall:
+                stalls.append(cycle)
+            else:
+                hz_cycle[segment] = cycle
+                for column in reads[address]:
+                    column = int(column)
+                    open_layer[column] = layer
+                    last_reader[column] = segment
+                group_open.append(segment)
+                if group_last[address]:
+                    fn = cycle + HZ_TO_FN
+                    for member in group_open:
+                        last_out = max(fn + 1, last_out + 1)
+                        wb_cycle[member] = last_out + OUT_TO_WB
+                    group_open = []
+
+        # Issue at TF while fewer than FLIGHT_LIMIT segments are between TF and WB
+        in_flight = [s for s in in_flight if wb_cycle[s] is None or wb_cycle[s] >= cycle]
+        issue = not stall and issued < segments and len(in_flight) < FLIGHT_LIMIT
+        if not stall:
+            pipeline = [issued if issue else None, pipeline[0], pipeline[1]]
+        if issue:
+            tf_cycle[issued] = cycle
+            in_flight.append(issued)
+            issued += 1
+        cycle += 1
+        if cycle > 400 * segments:
+            raise RuntimeError("hold model does not progress")
+
+    starts = [hz_cycle[i * length] for i in range(iterations)]
+    periods = [b - a for a, b in zip(starts, starts[1:])]
+    holds = [sum(1 for c in stalls if a <= c < b) for a, b in zip(starts, starts[1:])]
+    return {"holds": holds, "periods": periods, "steady_holds": holds[-1] if holds else len(stalls),
+            "steady_period": periods[-1] if periods else length, "total_holds": len(stalls)}
 
 
 # ============================================================================
@@ -712,8 +925,12 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     best = None
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
-                               order_groups, plane_hint, plane_budget, bank_budget)
-        score = (result["l_it"] + result["l_cm"], result["l_it"])
+                               order_groups, plane_hint, plane_budget, bank_budget, layers)
+        result["layer_last"] = layer_ends(layers if layers is not None else result["layer_plan"],
+                                          result["iteration_groups"])
+        reads, group_last, layer_last = address_reads(result)
+        result["timing"] = simulate_layered(reads, group_last, layer_last, 3)
+        score = (result["timing"]["steady_period"], result["l_it"] + result["l_cm"])
         if best is None or score < best[0]:
             best = (score, result)
     result = best[1]
@@ -723,7 +940,6 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
         raise ValueError("table needs %d + %d addresses" % (result["l_it"], result["l_cm"]))
     if inject_conflict:
         _inject_conflict(result, build)
-    result["layer_last"] = layer_ends(layers, result["iteration_groups"])
     fits = result["l_it"] <= build.iter_addresses and result["l_it"] + result["l_cm"] <= build.total_addresses
     words = _image(build, window, result) if fits else []
     compiled = Compiled(build, words, result["ids"], result["l_it"], result["l_cm"], result["iteration_segments"],
@@ -732,11 +948,13 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     compiled.shared_groups = result["shared_groups"]
     ends = sorted(result["layer_last"])
     compiled.layer_sizes = [int(end - start) for start, end in zip([-1] + ends[:-1], ends)]
+    compiled.reads, compiled.group_last, compiled.layer_last = address_reads(result)
+    compiled.timing = result["timing"]
     return compiled
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, bank_budget):
+                  plane_hint, plane_budget, bank_budget, layers):
     rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
@@ -748,16 +966,25 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     iteration = list(range(first_fold))
     folds = list(range(first_fold, len(row_columns)))
     fixed = groups is not None
+    round_of = None
     if fixed:
         iteration_groups = [list(group) for group in groups]
     else:
         iteration_groups = make_groups(iteration, segments, build.lanes, row_columns, rand)
+        by_round = round_groups(window, iteration, segments, build.lanes, row_columns, rand)
+        if by_round is not None and len(by_round) <= len(iteration_groups):
+            iteration_groups = by_round
+            round_of = [row_check[group[0]] // window.r_d for group in iteration_groups]
     if commit_groups is None:
         fold_groups = make_groups(folds, segments, build.lanes, row_columns, rand)
     else:
         fold_groups = [[first_fold + row for row in group] for group in commit_groups]
     all_groups = iteration_groups + fold_groups
-    sections = [0] * len(iteration_groups) + [1] * len(fold_groups)
+    # Even sections are iteration groups, and rows move only between groups of one section
+    if round_of is None:
+        sections = [0] * len(iteration_groups) + [1] * len(fold_groups)
+    else:
+        sections = [2 * r for r in round_of] + [1] * len(fold_groups)
     for group in all_groups:
         if len(group) > build.lanes:
             raise ValueError("a group holds more rows than the build has lanes")
@@ -775,9 +1002,15 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     all_groups, limit, sections, padding = search.result()
     if max(limit) > MAX_GROUP_SEGMENTS:
         raise ValueError("a group needs %d segments" % max(limit))
-    iteration_groups = [group for group, section in zip(all_groups, sections) if section == 0]
+    iteration_groups = [group for group, section in zip(all_groups, sections) if section % 2 == 0]
+    iteration_limit = [size for size, section in zip(limit, sections) if section % 2 == 0]
+    layer_plan = None
     if order_groups and not fixed:
-        iteration_groups = spread_groups(iteration_groups, row_columns, rand)
+        if layers is None:
+            order, layer_plan = plan_layers(iteration_groups, iteration_limit, row_columns, rand)
+            iteration_groups = [iteration_groups[index] for index in order]
+        else:
+            iteration_groups = spread_groups(iteration_groups, row_columns, rand)
     fold_groups = [group for group, section in zip(all_groups, sections) if section == 1]
     order = {id(group): index for index, group in enumerate(all_groups)}
     all_groups = iteration_groups + fold_groups
@@ -805,7 +1038,7 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
                  if len({c for row in group for c in row_columns[row]}) < sum(len(row_columns[row]) for row in group))
     iteration_segments = limit[:len(iteration_groups)]
     commit_segments = limit[len(iteration_groups):]
-    return {"ids": ids, "plane": plane, "bank": bank, "entry": entry, "groups": all_groups,
+    return {"ids": ids, "plane": plane, "bank": bank, "entry": entry, "groups": all_groups, "layer_plan": layer_plan,
             "iteration_groups": len(iteration_groups), "packed": packed, "limit": limit,
             "row_check": row_check, "l_it": sum(iteration_segments), "l_cm": sum(commit_segments),
             "padding": padding, "iteration_segments": iteration_segments, "commit_segments": commit_segments,

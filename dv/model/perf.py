@@ -1,0 +1,265 @@
+# ============================================================================
+# perf.py : throughput and latency cases on the large build
+# ============================================================================
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from dataclasses import dataclass
+
+from dv.model import cases, codes, compiler, noise
+from dv.model import lbp_model as lbp
+from dv.model.lbp_model import BUILDS, Job, Model, job_beats
+
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+# Targets of the requirements
+ITERATION_TARGET = 128
+LATENCY_TARGET = 2400
+LATENCY_ITERATIONS = 16
+REG_STAT_HOLDS = 0x09C
+
+# Latency budget left for everything but the iterations of the leg
+LATENCY_FIXED = LATENCY_TARGET - LATENCY_ITERATIONS * ITERATION_TARGET
+
+
+@dataclass
+class PerfCode:
+    label: str
+    code: str
+    code_seed: str
+    table_seed: str
+    noise_seed: str
+    w: int
+    c: int
+    measurement: bool
+    p: float
+
+
+CODES = [
+    PerfCode("random", "limits_1024x4096", "perf_random_code", "perf_random_table", "perf_random_errors",
+             1, 1, False, 0.09),
+    PerfCode("qc", "qc_256_w22", "perf_qc_code", "perf_qc_table", "perf_qc_errors", 4, 2, True, 0.06),
+]
+
+ORDERS = {"layered": lbp.ORDER_LAYERED, "flooding": lbp.ORDER_FLOODING}
+
+# The full form runs one leg of 16 iterations. The short form runs 2, and
+# its latency bound keeps the fixed part of the full budget and 128 cycles
+# an iteration.
+FORMS = {"full": 16, "short": 2}
+
+
+def latency_bound(cap):
+    return LATENCY_FIXED + cap * ITERATION_TARGET
+
+
+# ============================================================================
+# Case generation
+# ============================================================================
+
+
+class PerfError(Exception):
+    pass
+
+
+def window_of(spec, code):
+    return noise.build_window(code.hz, code.lz, spec.w, spec.c, spec.p, spec.p, spec.measurement)
+
+
+def compile_table(spec):
+    code = codes.named_code(spec.code, spec.code_seed)
+    window = window_of(spec, code)
+    compiled = compiler.compile_window(BUILDS["large"], window, spec.table_seed)
+    return code, window, compiled
+
+
+def generate(spec, order_name, cap, directory, table=None):
+    """Case directory with one job of two windows whose first window runs its leg to the cap."""
+    build = BUILDS["large"]
+    code, window, compiled = table or compile_table(spec)
+    name = "perf_%s_%s" % (spec.label, order_name)
+    definition = {"build": "large", "job_id_base": 0x300, "junk": False,
+                  "seeds": {"job": name + "_job"}}
+    case = cases.Case(name, definition)
+    context = cases.standard_start(case, "main", compiled.words)
+    settings = cases.make_settings({"order": ORDERS[order_name], "legs": 1, "caps": [cap]})
+    windows = 2
+
+    def draw(rng):
+        sample_job = noise.sample_job(code.hz, code.lz, window, windows, spec.p, spec.p, rng)
+        job = Job(0, windows, codes.seed_value("%s/job0" % definition["seeds"]["job"]) & 0xFFFFFFFF, False,
+                  settings, context)
+        outcome = Model(build).run([job], job_beats(sample_job.rounds, window.r_d))[0]
+        first = outcome.records[0]
+        return sample_job if first.iterations == cap and not first.converged else None
+
+    sample_job = cases.search(spec.noise_seed, draw, limit=20)
+    case.comment("%s code, %s order, cap %d, no dump, sink always ready" % (spec.label, order_name, cap))
+    outcomes = cases.one_run(case, definition, code, window, compiled, context, [sample_job], settings, False)
+
+    # Interlock holds of the job from the cycle model, layered order only
+    if order_name == "layered":
+        holds = sum(compiled.expected_holds(record.iterations)["total_holds"] for record in outcomes[0].records)
+        case.comment("STAT_HOLDS from the compiler's cycle model")
+        case.read(REG_STAT_HOLDS, holds)
+    failures = case.gf2_failures()
+    if failures:
+        raise PerfError("GF(2) check: " + "; ".join(failures[:3]))
+    case.save(directory)
+    return case, compiled, outcomes[0]
+
+
+# ============================================================================
+# Runs and report
+# ============================================================================
+
+
+def parse_log(text):
+    periods = [(int(m.group(1)), int(m.group(2)), int(m.group(3)), int(m.group(4)))
+               for m in re.finditer(r"PERF_ITER leg=(\d+) iteration=(\d+) cycles=(\d+) holds=(\d+)", text)]
+    legs = [(int(m.group(1)), m.group(2), int(m.group(3)))
+            for m in re.finditer(r"PERF_LEG leg=(\d+) order=(\w+) iterations=(\d+)", text)]
+    latency = {int(m.group(1)): int(m.group(2)) for m in re.finditer(r"LATENCY window=(\d+) cycles=(\d+)", text)}
+    return periods, legs, latency
+
+
+def run_case(directory, timeout):
+    command = ["bash", "dv/scripts/run_top.sh", directory, "large", "baseline"]
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        status, output = result.returncode, result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        status, output = -1, "time-out after %d s" % timeout
+    log = directory + ".large.baseline.log"
+    text = open(log).read() if os.path.exists(log) else ""
+    return status, output, text, time.time() - start
+
+
+def measure(spec, order_name, cap, out, table, timeout):
+    """Generate and run one case; returns a result row."""
+    directory = os.path.join(out, "perf_%s_%s" % (spec.label, order_name))
+    row = {"code": spec.label, "order": order_name, "cap": cap, "problems": []}
+    case, compiled, outcome = generate(spec, order_name, cap, directory, table)
+    timing = compiled.expected_holds(cap)
+    row.update({"l_it": compiled.l_it, "layers": len(compiled.layer_sizes), "model_periods": timing["periods"],
+                "model_holds": timing["total_holds"], "iterations": outcome.records[0].iterations})
+    status, output, text, seconds = run_case(directory, timeout)
+    row["seconds"] = seconds
+    if status != 0:
+        row["problems"].append("run failed: " + " | ".join(output.strip().splitlines()[-3:]))
+    periods, legs, latency = parse_log(text)
+    first = [period for period in periods if period[0] == 0]
+    if legs:
+        row["rtl_order"] = legs[0][1]
+        row["rtl_iterations"] = legs[0][2]
+    if first:
+        cycles = [period[2] for period in first]
+        row["mean"] = sum(cycles) / len(cycles)
+        row["worst"] = max(cycles)
+        row["holds"] = sum(period[3] for period in first)
+    if 0 in latency:
+        row["latency"] = latency[0]
+    return row
+
+
+def check_row(row):
+    """Every row needs its figures; only layered rows have targets."""
+    problems = row["problems"]
+    if "worst" not in row:
+        problems.append("no iteration period measured")
+    if "latency" not in row:
+        problems.append("no latency measured")
+    if row["order"] != "layered":
+        return
+    if row.get("rtl_order") != "layered":
+        problems.append("the RTL ran the leg in %s order" % row.get("rtl_order", "no"))
+    if "worst" in row and row["worst"] > ITERATION_TARGET:
+        problems.append("iteration %d cycles, target %d" % (row["worst"], ITERATION_TARGET))
+    bound = latency_bound(row["cap"])
+    if "latency" in row and row["latency"] > bound:
+        problems.append("latency %d cycles, bound %d" % (row["latency"], bound))
+
+
+def model_row(spec, table, cap):
+    """Layered figures of the compiler's cycle model."""
+    compiled = table[2]
+    timing = compiled.expected_holds(cap)
+    periods = timing["periods"]
+    return {"code": spec.label, "l_it": compiled.l_it, "l_cm": compiled.l_cm, "layers": len(compiled.layer_sizes),
+            "mean": sum(periods) / len(periods) if periods else compiled.l_it,
+            "worst": max(periods) if periods else compiled.l_it, "holds": timing["total_holds"]}
+
+
+def report(rows, models, form, cap):
+    lines = ["Performance run, form %s (cap %d), large build" % (form, cap), ""]
+    lines.append("Compiler cycle model, layered order (model figures, not RTL):")
+    lines.append("%-8s %5s %5s %7s %8s %6s %6s" % ("code", "L_IT", "L_CM", "layers", "mean", "worst", "holds"))
+    for row in models:
+        lines.append("%-8s %5d %5d %7d %8.2f %6d %6d" % (row["code"], row["l_it"], row["l_cm"], row["layers"],
+                                                         row["mean"], row["worst"], row["holds"]))
+    lines.append("")
+    lines.append("RTL simulation (iteration period over the first window's leg, window latency):")
+    lines.append("%-8s %-9s %-9s %5s %8s %6s %6s %8s %7s %6s  %s" % (
+        "code", "order", "ran as", "iters", "mean", "worst", "holds", "latency", "bound", "time", "result"))
+    for row in rows:
+        mean = "%8.2f" % row["mean"] if "mean" in row else "%8s" % "-"
+        worst = "%6d" % row["worst"] if "worst" in row else "%6s" % "-"
+        holds = "%6d" % row["holds"] if "holds" in row else "%6s" % "-"
+        latency = "%8d" % row["latency"] if "latency" in row else "%8s" % "-"
+        bound = "%7d" % latency_bound(row["cap"]) if row["order"] == "layered" else "%7s" % "info"
+        verdict = "FAIL: " + "; ".join(row["problems"]) if row["problems"] else "pass"
+        lines.append("%-8s %-9s %-9s %5s %s %s %s %s %s %5.0fs  %s" % (
+            row["code"], row["order"], row.get("rtl_order", "-"), row.get("rtl_iterations", "-"), mean, worst,
+            holds, latency, bound, row.get("seconds", 0), verdict))
+    return "\n".join(lines) + "\n"
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Throughput and latency on the large build")
+    parser.add_argument("--form", choices=sorted(FORMS), default="full")
+    parser.add_argument("--out", default=os.path.join(ROOT, "build", "perf"))
+    parser.add_argument("--codes", default=",".join(spec.label for spec in CODES))
+    parser.add_argument("--orders", default="layered,flooding")
+    parser.add_argument("--model-only", action="store_true", help="compile and print the cycle model only")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one simulation in s")
+    args = parser.parse_args(argv)
+
+    cap = FORMS[args.form]
+    out = os.path.join(args.out, args.form)
+    os.makedirs(out, exist_ok=True)
+    chosen = [spec for spec in CODES if spec.label in args.codes.split(",")]
+    rows, models, status = [], [], 0
+    for spec in chosen:
+        table = compile_table(spec)
+        models.append(model_row(spec, table, cap))
+        if args.model_only:
+            continue
+        for order_name in args.orders.split(","):
+            try:
+                row = measure(spec, order_name, cap, out, table, args.timeout)
+            except (PerfError, cases.CaseError) as error:
+                row = {"code": spec.label, "order": order_name, "cap": cap, "problems": [str(error)]}
+            check_row(row)
+            rows.append(row)
+            print("%s %s done" % (spec.label, order_name), flush=True)
+    text = report(rows, models, args.form, cap)
+    with open(os.path.join(out, "report.txt"), "w") as handle:
+        handle.write(text)
+    print(text, end="")
+    for model in models:
+        if model["worst"] > ITERATION_TARGET:
+            print("model: %s layered iteration %d cycles, target %d" % (model["code"], model["worst"],
+                                                                        ITERATION_TARGET))
+    status = int(any(row["problems"] for row in rows) or args.model_only and
+                 any(model["worst"] > ITERATION_TARGET for model in models))
+    print("PERF %s" % ("FAILED" if status else "PASSED"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
