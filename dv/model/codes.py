@@ -29,6 +29,7 @@ class Code:
     hz: np.ndarray
     lz: np.ndarray
     plane_hint: object = None
+    layout: object = None
 
     @property
     def n(self):
@@ -234,6 +235,59 @@ def two_block_qc(size, a_count, b_count, seed_name):
     return bivariate_bicycle(size, 1, a_terms, b_terms, "qc%d_%s" % (size, seed_name))
 
 
+def two_block_balanced(size, a_count, b_count, seed_name, planes=8):
+    """Two-block quasi-cyclic code whose circulants spread evenly over the planes.
+
+    Column j of either block sits in plane j mod 8, so row i meets the
+    column of term t in plane (i - t) mod 8. The residues -t mod 8 of the
+    terms fill every plane three times a row, and the two planes that get
+    only two data terms are left to the measurement columns.
+    """
+    rng = rng_for(seed_name)
+    terms = a_count + b_count
+    per_plane = -(-(terms + 2) // planes)
+    if planes * per_plane != terms + 2 or size % planes:
+        raise ValueError("the term counts do not fill the planes evenly")
+    spare = [int(p) for p in rng.permutation(planes)[:2]]
+    residues = []
+    for p in range(planes):
+        residues += [p] * (per_plane - (1 if p in spare else 0))
+    quotients = rng.permutation(size // planes)
+    powers = [int(quotient) * planes + (-residue) % planes
+              for residue, quotient in zip(rng.permutation(residues), quotients)]
+    order = rng.permutation(terms)
+    a_terms = [("x", powers[index]) for index in sorted(order[:a_count])]
+    b_terms = [("x", powers[index]) for index in sorted(order[a_count:])]
+    code = bivariate_bicycle(size, 1, a_terms, b_terms, "qcb%d_%s" % (size, seed_name))
+    code.layout = {"size": size, "spare": spare, "planes": planes}
+    return code
+
+
+def two_block_window_layout(code, window, lanes):
+    """Plane and bank of every window column, and row groups, of a balanced two-block window.
+
+    A group holds the rows of one round with one residue i mod 8. Each term
+    then puts all of the group's edges in one plane, one in every bank, so
+    every (plane, bank) cell carries three edges.
+    """
+    layout = code.layout
+    size, planes = layout["size"], layout["planes"]
+    if window.r_d != size or size != lanes * planes:
+        raise ValueError("the window does not match the layout")
+    plane = np.zeros(window.columns, dtype=np.int64)
+    bank = np.zeros(window.columns, dtype=np.int64)
+    for column in range(window.columns):
+        r, offset = divmod(column, window.per_round)
+        j = offset % size
+        plane[column] = j % planes
+        if offset >= 2 * size:
+            plane[column] = (j + layout["spare"][r % 2]) % planes
+        bank[column] = (j // planes) % lanes
+    groups = [[r * window.r_d + residue + planes * k for k in range(lanes)]
+              for r in range(window.w) for residue in range(planes)]
+    return plane, bank, groups
+
+
 def explicit_code(h, name, observables=None):
     h = np.asarray(h, dtype=np.uint8)
     lz = classical_observables(h) if observables is None else np.asarray(observables, dtype=np.uint8)
@@ -274,6 +328,8 @@ def named_code(name, seed_name="code"):
         return random_limits(256, 768, 5696, (14, 30), (3, 12), seed_name)
     if name == "qc_256_w22":
         return two_block_qc(256, 12, 10, seed_name)
+    if name == "qcb_256_w22":
+        return two_block_balanced(256, 12, 10, seed_name)
     raise ValueError("unknown code %s" % name)
 
 

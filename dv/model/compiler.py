@@ -253,6 +253,103 @@ def assign_planes(row_columns, columns, capacity, rng, budget=None, hint=None):
     return np.array(plane, dtype=np.int64), np.array(count, dtype=np.int64).reshape(rows, PLANES)
 
 
+def refine_planes(row_columns, plane, capacity, rng, budget):
+    """Swap columns between planes to bring more rows down to ceil(weight / 8) per plane.
+
+    Each step takes a column from the most crowded plane of a row above its
+    target and exchanges it with the best column of a plane the row has
+    room in, scoring every candidate column at once.
+    """
+    rand = random.Random(int(rng.integers(1 << 62)))
+    draw = np.random.default_rng(rand.getrandbits(62))
+    rows, columns = len(row_columns), len(plane)
+    plane = np.asarray(plane, dtype=np.int64).copy()
+    column_rows = columns_by_row(row_columns, columns)
+    width = max(1, max(len(members) for members in column_rows))
+    padded = np.full((columns, width), rows, dtype=np.int64)
+    for column, members in enumerate(column_rows):
+        padded[column, :len(members)] = members
+    target = np.array([row_target(len(members)) for members in row_columns] + [1 << 20], dtype=np.int64)
+    count = np.zeros((rows + 1, PLANES), dtype=np.int64)
+    for row, members in enumerate(row_columns):
+        np.add.at(count[row], plane[members], 1)
+    load = np.bincount(plane, minlength=PLANES)
+    table = np.array(EXCESS_COST + [EXCESS_COST[-1] * 4] * 64, dtype=np.int64)
+
+    def cost(values, limits):
+        return table[np.clip(values - limits, 0, len(table) - 1)]
+
+    over = IndexedSet(row for row in range(rows) if count[row].max() > target[row])
+    sample = min(columns, 12 * 96)
+
+    def shift(column, source, destination):
+        touched = padded[column]
+        count[touched, source] -= 1
+        count[touched, destination] += 1
+        plane[column] = destination
+        load[source] -= 1
+        load[destination] += 1
+
+    def delta(column, source, destination):
+        touched = padded[column]
+        limits = target[touched]
+        return int((cost(count[touched, source] - 1, limits) - cost(count[touched, source], limits)
+                    + cost(count[touched, destination] + 1, limits)
+                    - cost(count[touched, destination], limits)).sum())
+
+    for step in range(budget):
+        if not over:
+            break
+        temperature = 0.6 * (1 - step / budget) + 0.05
+        row = over.pick(rand)
+        counts = count[row]
+        top = counts.max()
+        source = rand.choice([p for p in range(PLANES) if counts[p] == top])
+        room = [p for p in range(PLANES) if counts[p] < target[row]] or \
+            [p for p in range(PLANES) if counts[p] < top - 1]
+        if not room:
+            continue
+        destination = rand.choice(room)
+        members = [c for c in row_columns[row] if plane[c] == source]
+        column = rand.choice(members)
+        first = delta(column, source, destination)
+        shift(column, source, destination)
+        if load[destination] <= capacity:
+            total = first
+            partner = None
+        else:
+            candidates = draw.integers(0, columns, size=sample)
+            candidates = candidates[(plane[candidates] == destination) & (candidates != column)]
+            if not candidates.size:
+                shift(column, destination, source)
+                continue
+            touched = padded[candidates]
+            limits = target[touched]
+            scores = (cost(count[touched, destination] - 1, limits) - cost(count[touched, destination], limits)
+                      + cost(count[touched, source] + 1, limits) - cost(count[touched, source], limits)).sum(axis=1)
+            best = int(np.argmin(scores))
+            partner = int(candidates[best])
+            total = first + int(scores[best])
+        if total < 0 or (total == 0 and rand.random() < 0.5) or \
+                (total > 0 and rand.random() < math.exp(-total / temperature)):
+            if partner is not None:
+                shift(partner, destination, source)
+                changed = np.concatenate([padded[column], padded[partner]])
+            else:
+                changed = padded[column]
+            for touched_row in set(changed.tolist()):
+                if touched_row == rows:
+                    continue
+                if count[touched_row].max() > target[touched_row]:
+                    over.add(touched_row)
+                else:
+                    over.discard(touched_row)
+        else:
+            shift(column, destination, source)
+    return plane, count[:rows]
+
+
+
 # ============================================================================
 # Row groups
 # ============================================================================
@@ -580,7 +677,8 @@ class CellSearch:
     """
 
     def __init__(self, row_columns, plane, groups, sections, limit, lanes, banks, entries, rand,
-                 exchange=True, move_planes=True):
+                 exchange=True, move_planes=True, bank_hint=None):
+        self.bank_hint = bank_hint
         self.row_columns = [np.asarray(members, dtype=np.int64) for members in row_columns]
         self.groups = [list(group) for group in groups]
         self.sections = list(sections)
@@ -747,6 +845,12 @@ class CellSearch:
     # Search
     def initial(self):
         """Greedy banks in the given planes, most connected columns first."""
+        if self.bank_hint is not None:
+            for column in range(len(self.plane)):
+                self.place(column, self.plane[column], int(self.bank_hint[column]))
+            if self.fill.max() > self.entries:
+                raise ValueError("bank hint exceeds a cell")
+            return
         order = sorted(range(len(self.plane)), key=lambda column: (-len(self.column_rows[column]),
                                                                      self.rand.random()))
         for column in order:
@@ -769,10 +873,40 @@ class CellSearch:
         self.limit[g] += 1
         self.padded.add(g)
 
+    def step(self, cells, rows):
+        """One move on a column of an overfull cell or of a row over its group's length."""
+        over_cells = np.argwhere(cells)
+        over_rows = np.argwhere(rows)
+        pick = self.rand.randrange(len(over_cells) + len(over_rows))
+        if pick >= len(over_cells):
+            row, p = over_rows[pick - len(over_cells)]
+            members = self.row_columns[row]
+            column = int(self.rand.choice(members[self.plane[members] == p]))
+            if self.move_planes:
+                self.try_plane(column, TEMPERATURE)
+            elif self.exchange:
+                self.try_exchange(int(row), TEMPERATURE)
+            return
+        g, p, b = over_cells[pick]
+        members = np.concatenate([self.row_columns[row] for row in self.groups[g]])
+        members = members[(self.plane[members] == p) & (self.bank[members] == b)]
+        column = int(self.rand.choice(members))
+        action = self.rand.random()
+        if self.exchange and action < 0.15:
+            self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
+                self.column_rows[column]] == g])), TEMPERATURE)
+        elif self.move_planes and action < 0.3:
+            self.try_plane(column, TEMPERATURE)
+        elif self.bank_hint is None:
+            self.try_bank(column, TEMPERATURE)
+        elif self.exchange:
+            self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
+                self.column_rows[column]] == g])), TEMPERATURE)
+
     def run(self, budget, patience):
         """Search, lengthening a group whenever the overflow stops falling for patience steps."""
         best, stale = None, 0
-        for step in range(budget):
+        for _ in range(budget):
             total, cells, rows = self.overflow()
             if total == 0:
                 return
@@ -783,32 +917,52 @@ class CellSearch:
                 best, stale = None, 0
                 continue
             stale += 1
-            over_cells = np.argwhere(cells)
-            over_rows = np.argwhere(rows)
-            pick = self.rand.randrange(len(over_cells) + len(over_rows))
-            if pick >= len(over_cells):
-                row, p = over_rows[pick - len(over_cells)]
-                members = self.row_columns[row]
-                column = int(self.rand.choice(members[self.plane[members] == p]))
-                if self.move_planes:
-                    self.try_plane(column, TEMPERATURE)
-                elif self.exchange:
-                    self.try_exchange(int(row), TEMPERATURE)
-                continue
-            g, p, b = over_cells[pick]
-            members = np.concatenate([self.row_columns[row] for row in self.groups[g]])
-            members = members[(self.plane[members] == p) & (self.bank[members] == b)]
-            column = int(self.rand.choice(members))
-            action = self.rand.random()
-            if self.exchange and action < 0.15:
-                self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
-                    self.column_rows[column]] == g])), TEMPERATURE)
-            elif self.move_planes and action < 0.3:
-                self.try_plane(column, TEMPERATURE)
-            else:
-                self.try_bank(column, TEMPERATURE)
+            self.step(cells, rows)
         while self.overflow()[0]:
             self.relax()
+
+    def settle(self, budget, patience):
+        """Search at fixed lengths; True once nothing overflows."""
+        best, stale = None, 0
+        for _ in range(budget):
+            total, cells, rows = self.overflow()
+            if total == 0:
+                return True
+            if best is None or total < best:
+                best, stale = total, 0
+            elif stale > patience:
+                return False
+            stale += 1
+            self.step(cells, rows)
+        return self.overflow()[0] == 0
+
+    def snapshot(self):
+        return (self.plane.copy(), self.bank.copy(), self.count.copy(), self.multiplicity.copy(), self.load.copy(),
+                self.fill.copy(), [list(group) for group in self.groups], self.group_of.copy(), self.limit.copy())
+
+    def restore(self, state):
+        (self.plane, self.bank, self.count, self.multiplicity, self.load, self.fill, self.groups, self.group_of,
+         self.limit) = state
+
+    def shrink(self, floor, budget, patience, rounds=2):
+        """Shorten one group at a time, keeping a shorter length only when every limit still holds.
+
+        The groups with the least load for their length go first.
+        """
+        for _ in range(rounds):
+            changed = False
+            fill = self.load.sum(axis=(1, 2)) / np.maximum(self.limit, 1)
+            for g in sorted(range(len(self.groups)), key=lambda g: (fill[g], g)):
+                if not self.groups[g] or self.limit[g] <= floor[g]:
+                    continue
+                state = self.snapshot()
+                self.limit[g] -= 1
+                if self.settle(budget, patience):
+                    changed = True
+                else:
+                    self.restore(state)
+            if not changed:
+                break
 
     def result(self):
         """Groups without empty ones, their lengths and the count of groups lengthened by the search."""
@@ -900,12 +1054,15 @@ def bank_rule_holds(slots, bank):
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
                    inject_conflict=False, attempts=2, plane_hint=None, plane_budget=None, enforce_limits=True,
-                   bank_budget=None, layers=None):
+                   bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None):
     """Compile a window into a table image for a build.
 
     groups, when given, fixes the iteration row groups and their order (lists of row indices).
     layers is None for the default policy, "groups" for one layer a group, "single" for one layer
     an iteration, or the number of groups of each layer in table order.
+    shrink shortens groups after the search; by default it runs for tables of more than 64 addresses.
+    bank_hint fixes the bank of every column (with plane_hint), and group_rows the rows of the
+    iteration groups, leaving their order to the compiler.
     """
     rng = codes.rng_for("compile:" + seed_name)
     matrix = sparse.csr_matrix(window.h)
@@ -925,7 +1082,8 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     best = None
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
-                               order_groups, plane_hint, plane_budget, bank_budget, layers)
+                               order_groups, plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint,
+                               group_rows)
         result["layer_last"] = layer_ends(layers if layers is not None else result["layer_plan"],
                                           result["iteration_groups"])
         reads, group_last, layer_last = address_reads(result)
@@ -954,10 +1112,12 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, bank_budget, layers):
+                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows):
     rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
+    if plane_hint is None and plane_budget is None:
+        plane, count = refine_planes(row_columns, plane, build.plane_size, rng, 4 * sum(map(len, row_columns)))
     segments = np.maximum(count.max(axis=1), 1).tolist()
     if max(segments) > MAX_GROUP_SEGMENTS:
         raise ValueError("a row needs %d segments" % max(segments))
@@ -969,6 +1129,9 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     round_of = None
     if fixed:
         iteration_groups = [list(group) for group in groups]
+    elif group_rows is not None:
+        iteration_groups = [list(group) for group in group_rows]
+        round_of = list(range(len(iteration_groups)))
     else:
         iteration_groups = make_groups(iteration, segments, build.lanes, row_columns, rand)
         by_round = round_groups(window, iteration, segments, build.lanes, row_columns, rand)
@@ -994,11 +1157,16 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     if not fixed:
         all_groups = balance_groups(all_groups, sections, count, limit, row_columns, rand)
     search = CellSearch(row_columns, plane, all_groups, sections, limit, build.lanes, build.banks,
-                        build.entries, rand, exchange=not fixed, move_planes=plane_hint is None)
+                        build.entries, rand, exchange=not fixed, move_planes=plane_hint is None,
+                        bank_hint=bank_hint)
     search.initial()
     edges = sum(len(row) for row in row_columns)
     budget = 4 * edges if bank_budget is None else bank_budget
     search.run(budget, patience=max(200, budget // 40))
+    if shrink or (shrink is None and int(search.limit.sum()) > 64):
+        floor = [max(row_target(len(row_columns[row])) for row in group) if group else 1
+                 for group in search.groups]
+        search.shrink(floor, max(2000, budget // 16), max(400, budget // 80))
     all_groups, limit, sections, padding = search.result()
     if max(limit) > MAX_GROUP_SEGMENTS:
         raise ValueError("a group needs %d segments" % max(limit))

@@ -42,7 +42,7 @@ class PerfCode:
 CODES = [
     PerfCode("random", "limits_1024x4096", "perf_random_code", "perf_random_table", "perf_random_errors",
              1, 1, False, 0.09),
-    PerfCode("qc", "qc_256_w22", "perf_qc_code", "perf_qc_table", "perf_qc_errors", 4, 2, True, 0.06),
+    PerfCode("qc", "qcb_256_w22", "perf_qc_code", "perf_qc_table", "perf_qc_errors", 4, 2, True, 0.06),
 ]
 
 ORDERS = {"layered": lbp.ORDER_LAYERED, "flooding": lbp.ORDER_FLOODING}
@@ -73,7 +73,12 @@ def window_of(spec, code):
 def compile_table(spec):
     code = codes.named_code(spec.code, spec.code_seed)
     window = window_of(spec, code)
-    compiled = compiler.compile_window(BUILDS["large"], window, spec.table_seed)
+    build = BUILDS["large"]
+    options = {}
+    if code.layout is not None:
+        plane, bank, groups = codes.two_block_window_layout(code, window, build.lanes)
+        options = {"plane_hint": plane, "bank_hint": bank, "group_rows": groups}
+    compiled = compiler.compile_window(build, window, spec.table_seed, **options)
     return code, window, compiled
 
 
