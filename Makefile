@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths mutants clean
+        lengths perf perf-short perf-model mutants clean
 
 all: lint elab test
 
@@ -52,6 +52,18 @@ accuracy:
 lengths:
 	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build small
 	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build large
+
+# ----------------------------------------------------------------------------
+# Performance: iteration period and window latency on the large build
+# ----------------------------------------------------------------------------
+perf:
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full
+
+perf-short:
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form short
+
+perf-model:
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full --model-only
 
 mutants:
 	@bash dv/mutants/run_mutants.sh

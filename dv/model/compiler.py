@@ -443,19 +443,30 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
     best = None
     for trial in range(trials):
         order, sizes = _greedy_layers(shares, lengths, total, rand, first=trial % count)
-        reads = []
-        group_last, layer_last = [], []
-        ends = set(np.cumsum(sizes) - 1)
-        for position, g in enumerate(order):
-            members = np.fromiter(variables[g], dtype=np.int64)
-            for k in range(lengths[g]):
-                reads.append(members)
-                group_last.append(k == lengths[g] - 1)
-                layer_last.append(k == lengths[g] - 1 and position in ends)
-        timing = simulate_layered(reads, group_last, layer_last, 3)
-        key = (timing["steady_holds"], -len(sizes), trial)
-        if best is None or key < best[0]:
-            best = (key, order, sizes)
+        # The last group of a layer sets the hold at the boundary, so a variant ends each layer with its shortest
+        # A longer group ahead of it delays its write-back, so another variant sorts each layer longest first
+        shortest_last, descending = [], []
+        start = 0
+        for size in sizes:
+            members = order[start:start + size]
+            last = max(range(size), key=lambda index: (-lengths[members[index]], index))
+            shortest_last += members[:last] + members[last + 1:] + [members[last]]
+            descending += sorted(members, key=lambda g: -lengths[g])
+            start += size
+        for variant in (order, shortest_last, descending):
+            reads = []
+            group_last, layer_last = [], []
+            ends = set(np.cumsum(sizes) - 1)
+            for position, g in enumerate(variant):
+                members = np.fromiter(variables[g], dtype=np.int64)
+                for k in range(lengths[g]):
+                    reads.append(members)
+                    group_last.append(k == lengths[g] - 1)
+                    layer_last.append(k == lengths[g] - 1 and position in ends)
+            timing = simulate_layered(reads, group_last, layer_last, 3)
+            key = (timing["steady_holds"], -len(sizes), trial)
+            if best is None or key < best[0]:
+                best = (key, list(variant), sizes)
     return best[1], best[2]
 
 
@@ -506,6 +517,50 @@ def _greedy_layers(shares, lengths, total, rand, first):
             sizes.append(0)
         sizes[-1] += 1
     return order, sizes
+
+
+def order_segments(result, reach=3):
+    """Reorder the segments of each plane in groups next to a layer boundary to cut holds.
+
+    In a group before a boundary, the slots whose variables the next layer
+    reads soon go first, so they are written early. In a group after a
+    boundary, the slots whose variables the previous layer wrote go last.
+    A plane's slots move between addresses as a whole, which keeps the bank
+    rule. The new order is kept only when the cycle model shows fewer holds.
+    """
+    count = result["iteration_groups"]
+    groups = result["groups"][:count]
+    packed = result["packed"]
+    variables = [set(np.unique(packed[g][packed[g] >= 0]).tolist()) for g in range(count)]
+    ends = sorted(result["layer_last"])
+    layer_of = np.searchsorted(ends, np.arange(count))
+    before = result["timing"]["steady_holds"]
+    saved = [slots.copy() for slots in packed[:count]]
+    for g in range(count):
+        later, earlier = set(), set()
+        for step in range(1, reach + 1):
+            after, prior = (g + step) % count, (g - step) % count
+            if layer_of[after] != layer_of[g] or g + step >= count:
+                later |= variables[after]
+            if layer_of[prior] != layer_of[g] or g - step < 0:
+                earlier |= variables[prior]
+        if not later and not earlier:
+            continue
+        slots = packed[g]
+        for p in range(PLANES):
+            keys = []
+            for t in range(slots.shape[0]):
+                members = [int(column) for column in slots[t, :, p] if column >= 0]
+                keys.append((sum(column in earlier for column in members)
+                             - sum(column in later for column in members), t))
+            order = [t for _, t in sorted(keys)]
+            slots[:, :, p] = slots[order, :, p]
+    reads, group_last, layer_last = address_reads(result)
+    timing = simulate_layered(reads, group_last, layer_last, 3)
+    if timing["steady_holds"] < before:
+        result["timing"] = timing
+    else:
+        packed[:count] = saved
 
 
 def address_reads(result):
@@ -1053,7 +1108,7 @@ def bank_rule_holds(slots, bank):
 
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
-                   inject_conflict=False, attempts=2, plane_hint=None, plane_budget=None, enforce_limits=True,
+                   inject_conflict=False, attempts=None, plane_hint=None, plane_budget=None, enforce_limits=True,
                    bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None):
     """Compile a window into a table image for a build.
 
@@ -1079,6 +1134,9 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     row_check = list(range(len(iteration_rows))) + fold_targets
     first_fold = len(iteration_rows)
 
+    # Large tables take one attempt, because each costs about a minute
+    if attempts is None:
+        attempts = 1 if sum(map(len, row_columns)) > 8192 else 2
     best = None
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
@@ -1088,6 +1146,8 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
                                           result["iteration_groups"])
         reads, group_last, layer_last = address_reads(result)
         result["timing"] = simulate_layered(reads, group_last, layer_last, 3)
+        if result["timing"]["steady_holds"] and not inject_conflict:
+            order_segments(result)
         score = (result["timing"]["steady_period"], result["l_it"] + result["l_cm"])
         if best is None or score < best[0]:
             best = (score, result)
@@ -1316,6 +1376,7 @@ def length_row(build, label, window, compiled, seconds):
             "above": int(np.sum(compiled.row_segments > targets)), "groups": len(compiled.group_segments),
             "padded": compiled.padding_groups, "shared": compiled.shared_groups, "l_it": compiled.l_it,
             "l_cm": compiled.l_cm, "bound": math.ceil(edges / (SLOTS * build.lanes)),
+            "layers": len(compiled.layer_sizes), "period": compiled.timing["steady_period"],
             "fits": compiled.l_it <= build.iter_addresses
             and compiled.l_it + compiled.l_cm <= build.total_addresses, "seconds": seconds}
 
@@ -1354,14 +1415,14 @@ def case_lengths(build_name):
 
 
 def print_lengths(rows):
-    print("%-34s %5s %5s %4s %4s %6s %5s %6s %6s %6s %5s %5s %5s %4s %6s" % (
+    print("%-34s %5s %5s %4s %4s %6s %5s %6s %6s %6s %5s %5s %5s %6s %6s %4s %6s" % (
         "table", "rows", "cols", "wr", "wc", "edges", "above", "groups", "padded", "shared", "L_IT", "bound",
-        "L_CM", "fits", "time"))
+        "L_CM", "layers", "period", "fits", "time"))
     for row in rows:
-        print("%-34s %5d %5d %4d %4d %6d %5d %6d %6d %6d %5d %5d %5d %4s %5.1fs" % (
+        print("%-34s %5d %5d %4d %4d %6d %5d %6d %6d %6d %5d %5d %5d %6d %6d %4s %5.1fs" % (
             row["label"], row["rows"], row["columns"], row["row_weight"], row["column_weight"], row["edges"],
             row["above"], row["groups"], row["padded"], row["shared"], row["l_it"], row["bound"], row["l_cm"],
-            "yes" if row["fits"] else "no", row["seconds"]))
+            row["layers"], row["period"], "yes" if row["fits"] else "no", row["seconds"]))
 
 
 def main():

@@ -149,7 +149,9 @@ def measure(spec, order_name, cap, out, table, timeout):
     """Generate and run one case; returns a result row."""
     directory = os.path.join(out, "perf_%s_%s" % (spec.label, order_name))
     row = {"code": spec.label, "order": order_name, "cap": cap, "problems": []}
+    start = time.time()
     case, compiled, outcome = generate(spec, order_name, cap, directory, table)
+    print("  generated %s in %.0f s" % (os.path.basename(directory), time.time() - start), flush=True)
     timing = compiled.expected_holds(cap)
     row.update({"l_it": compiled.l_it, "layers": len(compiled.layer_sizes), "model_periods": timing["periods"],
                 "model_holds": timing["total_holds"], "iterations": outcome.records[0].iterations})
@@ -164,6 +166,7 @@ def measure(spec, order_name, cap, out, table, timeout):
         row["rtl_iterations"] = legs[0][2]
     if first:
         cycles = [period[2] for period in first]
+        row["period_sum"] = sum(cycles)
         row["mean"] = sum(cycles) / len(cycles)
         row["worst"] = max(cycles)
         row["holds"] = sum(period[3] for period in first)
@@ -197,16 +200,30 @@ def model_row(spec, table, cap):
     periods = timing["periods"]
     return {"code": spec.label, "l_it": compiled.l_it, "l_cm": compiled.l_cm, "layers": len(compiled.layer_sizes),
             "mean": sum(periods) / len(periods) if periods else compiled.l_it,
-            "worst": max(periods) if periods else compiled.l_it, "holds": timing["total_holds"]}
+            "worst": max(periods) if periods else compiled.l_it, "holds": timing["total_holds"],
+            "period_sum": sum(periods)}
+
+
+def latency_estimate(model, rows):
+    """Layered latency from the flooding run, with its iteration periods replaced by the model's."""
+    for row in rows:
+        if row["code"] == model["code"] and row["order"] == "flooding" and "latency" in row and \
+                "period_sum" in row:
+            return row["latency"] - row["period_sum"] + model["period_sum"]
+    return None
 
 
 def report(rows, models, form, cap):
     lines = ["Performance run, form %s (cap %d), large build" % (form, cap), ""]
-    lines.append("Compiler cycle model, layered order (model figures, not RTL):")
-    lines.append("%-8s %5s %5s %7s %8s %6s %6s" % ("code", "L_IT", "L_CM", "layers", "mean", "worst", "holds"))
+    lines.append("Compiler cycle model, layered order (model figures, not RTL). The latency estimate is the")
+    lines.append("flooding RTL latency with the flooding iteration periods replaced by the model's:")
+    lines.append("%-8s %5s %5s %7s %8s %6s %6s %9s" % ("code", "L_IT", "L_CM", "layers", "mean", "worst", "holds",
+                                                      "latency"))
     for row in models:
-        lines.append("%-8s %5d %5d %7d %8.2f %6d %6d" % (row["code"], row["l_it"], row["l_cm"], row["layers"],
-                                                         row["mean"], row["worst"], row["holds"]))
+        estimate = latency_estimate(row, rows)
+        lines.append("%-8s %5d %5d %7d %8.2f %6d %6d %9s" % (
+            row["code"], row["l_it"], row["l_cm"], row["layers"], row["mean"], row["worst"], row["holds"],
+            "~%d" % estimate if estimate is not None else "-"))
     lines.append("")
     lines.append("RTL simulation (iteration period over the first window's leg, window latency):")
     lines.append("%-8s %-9s %-9s %5s %8s %6s %6s %8s %7s %6s  %s" % (
@@ -240,7 +257,10 @@ def main(argv=None):
     chosen = [spec for spec in CODES if spec.label in args.codes.split(",")]
     rows, models, status = [], [], 0
     for spec in chosen:
+        start = time.time()
         table = compile_table(spec)
+        print("compiled %s table: L_IT %d, L_CM %d, %d layers, in %.0f s" % (
+            spec.label, table[2].l_it, table[2].l_cm, len(table[2].layer_sizes), time.time() - start), flush=True)
         models.append(model_row(spec, table, cap))
         if args.model_only:
             continue
@@ -251,7 +271,7 @@ def main(argv=None):
                 row = {"code": spec.label, "order": order_name, "cap": cap, "problems": [str(error)]}
             check_row(row)
             rows.append(row)
-            print("%s %s done" % (spec.label, order_name), flush=True)
+            print("  ran %s %s in %.0f s" % (spec.label, order_name, row.get("seconds", 0)), flush=True)
     text = report(rows, models, args.form, cap)
     with open(os.path.join(out, "report.txt"), "w") as handle:
         handle.write(text)
