@@ -470,6 +470,43 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
     return best[1], best[2]
 
 
+def cut_layers(groups, lengths, row_columns):
+    """Layer sizes for groups in a fixed order: a new layer wherever it costs no hold."""
+    count = len(groups)
+    if count <= 1:
+        return [count] if count else []
+    variables = [set().union(*[set(row_columns[row]) for row in group]) for group in groups]
+    shares = [[bool(variables[a] & variables[b]) for b in range(count)] for a in range(count)]
+    total = sum(lengths)
+    start = np.concatenate([[0], np.cumsum(lengths)[:-1]])
+    layer = [0]
+    for g in range(1, count):
+        free = True
+        for h in range(g):
+            if not shares[g][h]:
+                continue
+            if start[g] - (start[h] + lengths[h]) < lengths[h] + WRITE_GAP:
+                free = False
+            if total - (start[g] + lengths[g]) + start[h] < lengths[g] + WRITE_GAP:
+                free = False
+        layer.append(layer[-1] + 1 if free else layer[-1])
+    candidates = [np.bincount(layer).tolist(), [count]]
+    best = None
+    for sizes in candidates:
+        ends = set(np.cumsum(sizes) - 1)
+        reads, group_last, layer_last = [], [], []
+        for position in range(count):
+            members = np.fromiter(variables[position], dtype=np.int64)
+            for k in range(lengths[position]):
+                reads.append(members)
+                group_last.append(k == lengths[position] - 1)
+                layer_last.append(k == lengths[position] - 1 and position in ends)
+        key = (simulate_layered(reads, group_last, layer_last, 3)["steady_holds"], -len(sizes))
+        if best is None or key < best[0]:
+            best = (key, sizes)
+    return best[1]
+
+
 def _greedy_layers(shares, lengths, total, rand, first):
     count = len(lengths)
     remaining = set(range(count)) - {first}
@@ -1177,7 +1214,8 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
     if plane_hint is None and plane_budget is None:
-        plane, count = refine_planes(row_columns, plane, build.plane_size, rng, 4 * sum(map(len, row_columns)))
+        budget = 8 * sum(map(len, row_columns))
+        plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget)
     segments = np.maximum(count.max(axis=1), 1).tolist()
     if max(segments) > MAX_GROUP_SEGMENTS:
         raise ValueError("a row needs %d segments" % max(segments))
@@ -1239,6 +1277,8 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
             iteration_groups = [iteration_groups[index] for index in order]
         else:
             iteration_groups = spread_groups(iteration_groups, row_columns, rand)
+    elif layers is None:
+        layer_plan = cut_layers(iteration_groups, iteration_limit, row_columns)
     fold_groups = [group for group, section in zip(all_groups, sections) if section == 1]
     order = {id(group): index for index, group in enumerate(all_groups)}
     all_groups = iteration_groups + fold_groups
@@ -1437,6 +1477,8 @@ def main():
     print("build %s, iteration section limit %d, total limit %d, %d lanes" % (
         args.build, build.iter_addresses, build.total_addresses, build.lanes))
     rows = random_lengths(args.build, code, args.seeds)
+    if args.build == "large" and args.code is None:
+        rows += random_lengths(args.build, "limits_1024x4096", args.seeds, seed_prefix="limits")
     if not args.no_cases:
         rows += case_lengths(args.build)
     print_lengths(rows)

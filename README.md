@@ -83,8 +83,13 @@ against them so far. Each names the make target that measured it.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | 456 vs 451, 1,499 vs 1,499, 3,557 vs 3,527 at p = 0.010, 0.015, 0.020: met | `make accuracy` |
-| Throughput | one layered iteration in at most 128 cycles at large size | not measured (layered order not built) | none yet |
-| Latency | at most 2,400 cycles for one 16-iteration leg at large size | not measured | none yet |
+| Throughput | one layered iteration in at most 128 cycles at large size | RTL: not measured, the layered order is not built and `make perf` fails on it. Compiler model: 124 cycles (random code, one layer) and 96 cycles (two-block code, 32 layers). RTL in flooding order, for information: 151 and 132 cycles | `make perf` |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL: not measured in layered order. RTL in flooding order, for information: 2,741 and 2,421 cycles. Layered estimate from the model: about 2,336 and 1,881 cycles | `make perf` |
+
+The throughput and latency figures come from the full form of `make perf`
+(one 16-iteration leg, about 5 minutes, not part of `make test`) on two
+codes at the large build's maximum size. The definitions and the short
+form (`make perf-short`) are in the verification plan, section 7.
 
 The accuracy figures come from the bit-exact Python model of the decoder
 against the float64 model on identical instances. The RTL matches the
