@@ -407,6 +407,15 @@ def spread_groups(groups, row_columns, rand, lookback=8):
     return [groups[index] for index in order]
 
 
+def shared_edges(groups, row_columns):
+    """Edges of every group less its distinct variables."""
+    total = 0
+    for group in groups:
+        members = [column for row in group for column in row_columns[row]]
+        total += len(members) - len(set(members))
+    return total
+
+
 def round_groups(window, rows, segments, lanes, row_columns, rand):
     """Groups that each keep to one round of a windowed code, or None without round structure."""
     if window.w < 2 or len(rows) != window.w * window.r_d:
@@ -1146,7 +1155,8 @@ def bank_rule_holds(slots, bank):
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
                    inject_conflict=False, attempts=None, plane_hint=None, plane_budget=None, enforce_limits=True,
-                   bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None):
+                   bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None,
+                   refine_budget=None):
     """Compile a window into a table image for a build.
 
     groups, when given, fixes the iteration row groups and their order (lists of row indices).
@@ -1154,7 +1164,8 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     an iteration, or the number of groups of each layer in table order.
     shrink shortens groups after the search; by default it runs for tables of more than 64 addresses.
     bank_hint fixes the bank of every column (with plane_hint), and group_rows the rows of the
-    iteration groups, leaving their order to the compiler.
+    iteration groups, leaving their order to the compiler. refine_budget sets the steps of the
+    plane refinement (4 for every edge by default).
     """
     rng = codes.rng_for("compile:" + seed_name)
     matrix = sparse.csr_matrix(window.h)
@@ -1178,7 +1189,7 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
                                order_groups, plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint,
-                               group_rows)
+                               group_rows, refine_budget)
         result["layer_last"] = layer_ends(layers if layers is not None else result["layer_plan"],
                                           result["iteration_groups"])
         reads, group_last, layer_last = address_reads(result)
@@ -1209,12 +1220,12 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows):
+                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows, refine_budget):
     rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
     if plane_hint is None and plane_budget is None:
-        budget = 8 * sum(map(len, row_columns))
+        budget = refine_budget if refine_budget is not None else 4 * sum(map(len, row_columns))
         plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget)
     segments = np.maximum(count.max(axis=1), 1).tolist()
     if max(segments) > MAX_GROUP_SEGMENTS:
@@ -1232,8 +1243,13 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
         round_of = list(range(len(iteration_groups)))
     else:
         iteration_groups = make_groups(iteration, segments, build.lanes, row_columns, rand)
+        # Groups inside one round share more variables, which the bank rule pays for, so they are
+        # taken only when that sharing stays small
         by_round = round_groups(window, iteration, segments, build.lanes, row_columns, rand)
-        if by_round is not None and len(by_round) <= len(iteration_groups):
+        edges = sum(len(row_columns[row]) for row in iteration)
+        if by_round is not None and len(by_round) <= len(iteration_groups) and \
+                shared_edges(by_round, row_columns) <= max(2 * shared_edges(iteration_groups, row_columns),
+                                                           edges // 50):
             iteration_groups = by_round
             round_of = [row_check[group[0]] // window.r_d for group in iteration_groups]
     if commit_groups is None:

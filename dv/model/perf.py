@@ -74,10 +74,10 @@ def compile_table(spec):
     code = codes.named_code(spec.code, spec.code_seed)
     window = window_of(spec, code)
     build = BUILDS["large"]
-    options = {}
+    options = {"refine_budget": 8 * window.h.nnz}
     if code.layout is not None:
         plane, bank, groups = codes.two_block_window_layout(code, window, build.lanes)
-        options = {"plane_hint": plane, "bank_hint": bank, "group_rows": groups}
+        options.update({"plane_hint": plane, "bank_hint": bank, "group_rows": groups})
     compiled = compiler.compile_window(build, window, spec.table_seed, **options)
     return code, window, compiled
 
