@@ -517,8 +517,7 @@ def cut_layers(groups, lengths, row_columns):
 
 
 def _greedy_layers(shares, lengths, total, rand, first):
-    count = len(lengths)
-    remaining = set(range(count)) - {first}
+    remaining = set(range(len(lengths))) - {first}
     order, layer, start = [first], [0], [0]
     position = lengths[first]
 
@@ -647,17 +646,16 @@ def simulate_layered(reads, group_last, layer_last, iterations):
     open_layer = {}
     hz_cycle = [None] * segments
     wb_cycle = [None] * segments
-    tf_cycle = [None] * segments
     group_open = []
     last_out = -1
     stalls = []
-    pipeline = [None, None, None]
+    pipeline = [None] * TF_TO_HZ
     issued = 0
     cycle = 0
     in_flight = []
 
     while hz_cycle[segments - 1] is None:
-        segment = pipeline[2]
+        segment = pipeline[-1]
         stall = False
         if segment is not None:
             address = segment % length
@@ -690,9 +688,8 @@ def simulate_layered(reads, group_last, layer_last, iterations):
         in_flight = [s for s in in_flight if wb_cycle[s] is None or wb_cycle[s] >= cycle]
         issue = not stall and issued < segments and len(in_flight) < FLIGHT_LIMIT
         if not stall:
-            pipeline = [issued if issue else None, pipeline[0], pipeline[1]]
+            pipeline = [issued if issue else None] + pipeline[:-1]
         if issue:
-            tf_cycle[issued] = cycle
             in_flight.append(issued)
             issued += 1
         cycle += 1
@@ -1058,6 +1055,10 @@ class CellSearch:
                     continue
                 state = self.snapshot()
                 self.limit[g] -= 1
+                # A group far over its shorter length is left alone, because the search rarely fits it
+                if self.overflow()[0] > self.lanes:
+                    self.restore(state)
+                    continue
                 if self.settle(budget, patience):
                     changed = True
                 else:

@@ -10,6 +10,8 @@ import sys
 import time
 from dataclasses import dataclass
 
+import numpy as np
+
 from dv.model import cases, codes, compiler, noise
 from dv.model import lbp_model as lbp
 from dv.model.lbp_model import BUILDS, Job, Model, job_beats
@@ -116,6 +118,37 @@ def generate(spec, order_name, cap, directory, table=None):
         raise PerfError("GF(2) check: " + "; ".join(failures[:3]))
     case.save(directory)
     return case, compiled, outcomes[0]
+
+
+# ============================================================================
+# Hold model check
+# ============================================================================
+
+
+def hold_model_problems():
+    """The cycle model against hand-worked timings of the Microarchitecture, section 5.7.
+
+    Group A reads one variable at each of its 3 addresses (HZ cycles 0 to 2,
+    so t = 2 and segment k is written at 9 + k). Group B, one address, reads
+    A's variable of segment k, and the first period of a 2-iteration run is
+    checked. With B in its own layer, B passes HZ at t + 8 + k = 10 + k
+    (7 + k holds), and for k = 0 A's first read of the next iteration waits
+    for B's write as well (B at 10, written at 17, so 7 more). With one
+    layer, B does not wait, its write lands at 12 behind A's three, and the
+    next iteration's first read passes at 13 if it reads B's variable (k = 0,
+    9 holds) and at 10 otherwise (6 holds).
+    """
+    problems = []
+    for k in range(3):
+        reads = [np.array([10]), np.array([11]), np.array([12]), np.array([10 + k])]
+        group_last = [False, False, True, True]
+        expected = {"two layers": 7 + k + (7 if k == 0 else 0), "one layer": 9 if k == 0 else 6}
+        for label, layer_last in (("two layers", [False, False, True, True]),
+                                  ("one layer", [False, False, False, True])):
+            holds = compiler.simulate_layered(reads, group_last, layer_last, 2)["holds"][0]
+            if holds != expected[label]:
+                problems.append("%s, segment %d: %d holds, expected %d" % (label, k, holds, expected[label]))
+    return problems
 
 
 # ============================================================================
@@ -254,6 +287,9 @@ def main(argv=None):
     cap = FORMS[args.form]
     out = os.path.join(args.out, args.form)
     os.makedirs(out, exist_ok=True)
+    model_problems = hold_model_problems()
+    for problem in model_problems:
+        print("hold model: " + problem)
     chosen = [spec for spec in CODES if spec.label in args.codes.split(",")]
     rows, models, status = [], [], 0
     for spec in chosen:
@@ -280,7 +316,7 @@ def main(argv=None):
         if model["worst"] > ITERATION_TARGET:
             print("model: %s layered iteration %d cycles, target %d" % (model["code"], model["worst"],
                                                                         ITERATION_TARGET))
-    status = int(any(row["problems"] for row in rows) or args.model_only and
+    status = int(bool(model_problems) or any(row["problems"] for row in rows) or args.model_only and
                  any(model["worst"] > ITERATION_TARGET for model in models))
     print("PERF %s" % ("FAILED" if status else "PASSED"))
     return status
