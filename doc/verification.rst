@@ -256,10 +256,18 @@ p = q      Jobs      Fixed failed   Float failed   Limit
 
 Slot i of a segment is wired to plane i, so a row needs as many segments as
 its most crowded plane. The compiler first gives every column a plane by a
-greedy pass and then moves columns out of the most crowded plane of each
-row, which keeps a row near ceil(weight / 8) segments. Rows of equal segment
-count are put in one group, and a group prefers rows that share no variable
-with it.
+greedy pass and moves columns out of the most crowded plane of each row.
+It then refines the planes by exchanges. A column in the most crowded
+plane of a row above ceil(weight / 8) is swapped with the best of about a
+hundred columns drawn from a plane that the row has room in, every
+candidate scored at once, so the plane loads stay as they are. On the
+random code at the large build's limits the refinement brings the rows
+above their target from about 720 to about 60 of 1,024.
+
+Rows of equal segment count are put in one group, and a group prefers rows
+that share no variable with it. In a window of several rounds the groups
+keep to one round when that needs no extra group, so that a group shares
+variables only with groups of its own round and of the rounds next to it.
 
 A group of S segments can be packed exactly when no row holds more than S
 variables of one plane and no bank of a plane carries more than S of the
@@ -268,96 +276,375 @@ The addresses then come from an edge colouring of lanes against banks in
 each plane, so a variable shared by two rows of a group is placed at two
 different addresses. A search over the plane and bank of every column and
 over the rows of every group brings the loads within these limits. A group
-that the search cannot fit is lengthened by one segment.
+that the search cannot fit is lengthened by one segment. For tables of more
+than 64 addresses a second pass then tries to shorten one group at a time,
+the least loaded first, and keeps a shorter group only when the search fits
+every group again.
+
+A code generator that knows the structure of its code can fix the plane and
+bank of every column and the rows of every group (the compile options
+``plane_hint``, ``bank_hint`` and ``group_rows``). The compiler then only
+orders the groups and cuts the layers. The balanced two-block code of
+section 7 is compiled this way.
 
 Every edge takes one of the 8 x LANES slots of an address, so the iteration
 section needs at least edges / (8 x LANES) addresses, which is the bound
 given below. A variable held by k rows also needs k addresses.
 
-6.2 Results
+6.2 Layers and Group Order
+--------------------------
+
+In the layered order a read waits while a write of the same variable by an
+earlier layer is pending, and the last layer of an iteration is followed by
+the first layer of the next. The ``layers`` option of ``compile_window``
+sets the layer boundaries. The values are listed in the following table.
+LAYER_LAST is set on the last address of the iteration section in every
+case.
+
+==============  ==================================================================
+Value           Layers
+==============  ==================================================================
+None            The default policy below
+"groups"        One layer for every row group
+"single"        One layer for the whole iteration
+List of sizes   The number of row groups of each layer, in table order
+==============  ==================================================================
+
+The default policy orders the groups and cuts the layers in one greedy
+pass. A group starts a new layer when every group of an earlier layer that
+shares a variable with it was issued at least its own length plus 6
+addresses before, the wrap to the next iteration included. Otherwise it
+joins the current layer if its reads do not wait there either, and failing
+both it goes where the shortfall is least. Twelve passes, each from another
+first group and each also tried with every layer's shortest group last and
+with every layer sorted longest first, are run through the cycle model of
+section 6.3, with every group reading all its variables at each of its
+addresses. The plan with the fewest holds, then the most layers, is kept.
+
+Where a layer boundary still holds, the compiler reorders the slots of each
+plane across the addresses of the groups next to it. Slots whose variables
+the next layer reads go early, and slots whose variables the previous layer
+wrote go late. A plane's slots move between addresses as a whole, so the
+bank rule is kept. The new order is kept only when the cycle model shows
+fewer holds.
+
+A code whose groups all share variables, such as a random code at the
+weight limits, gets one layer and holds only at the wrap. A window of
+several rounds gets layers of groups from rounds that share no variable,
+and a boundary costs nothing when the groups on both sides are far enough
+apart.
+
+6.3 Hold Model
+--------------
+
+The compiler's cycle model (``simulate_layered`` in ``compiler.py``) issues
+the iteration section again and again and applies the issue and hold rules
+of the Lynton-BPD Microarchitecture, section 5:
+
+* a segment reaches HZ three cycles after TF, and a hold at HZ freezes TF
+  to HZ;
+* a segment passes HZ unless a variable that it reads for the first time in
+  its layer (every variable, for the first segment of a layer) was read
+  earlier and that write has not landed before the cycle;
+* segment k of a group whose last segment passed HZ in cycle t leaves OUT
+  at t + 5 + k, or one cycle after the segment before it left if that is
+  later, and is written at WB two cycles after OUT;
+* TF issues nothing while 64 segments are between TF and WB.
+
+The period of an iteration runs from the HZ read of address 0 to that of
+the next iteration, and its holds are the hold cycles in between.
+``Compiled.expected_holds(n)`` returns the periods and the holds of a run
+of n iterations, and ``Compiled.timing`` those of a run of three.
+
+Because write-back drains in read order at one segment a cycle, a group's
+writes are late by as many cycles as the longest group issued since the
+last hold is longer than it. The hold at the wrap of a one-layer iteration
+is therefore about 6 cycles plus the longest group.
+
+6.4 Results
 -----------
 
-The figures of this section were printed by the following commands, which
-take about 90 seconds for the small build and 50 seconds for the large
-build. Each exits non-zero when a table breaks the specification's limit of
-256 iteration addresses or 512 addresses in total.
+The figures of this section were printed by ``make lengths``, which runs
+the following commands and takes about 2 minutes for the small build and
+4 minutes for the large build. Each exits non-zero when a table breaks the
+specification's limit of 256 iteration addresses or 512 addresses in
+total. The period column is the steady iteration period of the compiler's
+cycle model in layered order, a model figure.
 
 .. code-block:: sh
 
    PYTHONPATH=. python3 -m dv.model.compiler --build small
    PYTHONPATH=. python3 -m dv.model.compiler --build large
 
-The random codes at the weight limits fill the build's edges with rows of
-weight 32 and columns of weight 12 in a window of one round. Their lengths
-are listed in the following table. The last column counts the groups that
-the search lengthened.
+The random codes at the weight limits fill the build's edges in a window of
+one round. The ``sparse`` codes have rows of weight 32 and columns of
+weight 12, and the ``limits`` codes spread the row weights from 16 to 32 and
+the column weights from 3 to 12. Their lengths are listed in the following
+table. The Lengthened column counts the groups that the search lengthened.
 
-=====  ===============  ======  ======  ====  =====  ==========
-Build  Seed             Edges   Groups  L_IT  Bound  Lengthened
-=====  ===============  ======  ======  ====  =====  ==========
-Small  weight_limit_0   6,144   24      122   96     1
-Small  weight_limit_1   6,144   24      122   96     1
-Small  weight_limit_2   6,144   24      122   96     2
-Large  weight_limit_0   24,576  24      121   96     0
-Large  weight_limit_1   24,576  24      120   96     0
-Large  weight_limit_2   24,576  24      120   96     0
-=====  ===============  ======  ======  ====  =====  ==========
+=====  ===================================  ======  ======  ====  =====  ==========  ======  ======
+Build  Code and seed                        Edges   Groups  L_IT  Bound  Lengthened  Layers  Period
+=====  ===================================  ======  ======  ====  =====  ==========  ======  ======
+Small  sparse_192x512_w32/weight_limit_0    6,144   24      122   96     1           1       132
+Small  sparse_192x512_w32/weight_limit_1    6,144   24      122   96     1           1       133
+Small  sparse_192x512_w32/weight_limit_2    6,144   24      123   96     3           1       135
+Large  sparse_768x2048_w32/weight_limit_0   24,576  24      121   96     0           1       133
+Large  sparse_768x2048_w32/weight_limit_1   24,576  24      120   96     0           1       131
+Large  sparse_768x2048_w32/weight_limit_2   24,576  24      120   96     0           1       131
+Large  limits_1024x4096/limits_0            24,576  32      115   96     1           1       126
+Large  limits_1024x4096/limits_1            24,576  32      113   96     0           1       124
+Large  limits_1024x4096/limits_2            24,576  32      116   96     1           1       127
+=====  ===================================  ======  ======  ====  =====  ==========  ======  ======
 
-Every table fits the limit of 256 iteration addresses. The lengths are about
-1.25 times the bound, because nearly every row of weight 32 keeps 5
-variables in at least one plane (190 or 191 of 192 rows in the small build
-and 756 to 761 of 768 in the large build), so nearly every group is 5
-segments long.
+Every table fits the limit of 256 iteration addresses. Rows of weight 32
+are the hardest to place, because a row fits 4 segments only when each of
+its planes holds exactly 4 of its variables, which few random rows allow.
+In the ``sparse`` codes nearly every row keeps 5 variables in one plane
+(753 to 760 of 768), so nearly every group is 5 segments long and the
+model's period is 131 to 133 cycles, over the target of 128. The
+``limits`` codes keep 110 to 124 of their 1,024 rows above
+ceil(weight / 8), and their periods are 124 to 127 cycles.
 
 The tables that the top-level cases load are listed in the following table,
 one row for each distinct table, named by the first case that loads it. All
 fit.
 
-=============================  =====  ======  ====  =====  ====
-Table                          Rows   Edges   L_IT  Bound  L_CM
-=============================  =====  ======  ====  =====  ====
-backpressure                   216    1,692   38    27     5
-bank_conflict_abort            216    1,692   37    27     5
-cap_one_capture                216    1,692   37    27     5
-cap_satisfying                 216    1,692   38    27     5
-dense_observables              216    1,692   39    27     5
-equal_minima                   216    1,692   37    27     5
-flooding_sequence              216    1,692   38    27     5
-fold_job                       144    1,116   23    18     5
-framing_lost_tlast             256    1,920   40    30     16
-loader_errors                  216    1,692   36    27     5
-mixed_segments                 48     835     15    14     0
-multi_leg_strengths            216    1,692   37    27     5
-phenom_random_a                216    1,692   37    27     5
-phenom_random_b                216    1,692   37    27     5
-phenom_random_hgp              120    816     15    13     3
-phenom_random_sparse           256    1,984   44    31     8
-prior_zero_saturated           36     216     6     4      0
-reset_mid_traffic              216    1,692   36    27     5
-reset_mid_traffic, spare       216    1,692   37    27     5
-row_weight_1_32                22     160     6     3      0
-row_weight_single_group        8      39      4     1      0
-posterior_saturation           17     63      12    1      0
-shared_variable_group          144    1,116   36    18     5
-single_error_commit            216    1,692   37    27     5
-swap_in_flight                 216    1,692   37    27     5
-swap_in_flight, second         216    1,692   37    27     5
-unsatisfiable                  36     216     6     4      0
-weight_limit_rows              192    6,144   122   96     0
-zero_syndrome                  216    1,692   37    27     5
-large_smoke (large build)      1,024  24,576  128   96     0
-=============================  =====  ======  ====  =====  ====
+=============================  =====  ======  ====  =====  ====  ======  ======
+Table                          Rows   Edges   L_IT  Bound  L_CM  Layers  Period
+=============================  =====  ======  ====  =====  ====  ======  ======
+backpressure                   216    1,692   38    27     5     1       45
+bank_conflict_abort            216    1,692   38    27     5     1       45
+cap_one_capture                216    1,692   36    27     5     1       43
+cap_satisfying                 216    1,692   38    27     5     1       44
+dense_observables              216    1,692   37    27     5     1       44
+equal_minima                   216    1,692   37    27     5     1       43
+flooding_sequence              216    1,692   37    27     5     1       44
+fold_job                       144    1,116   24    18     5     1       30
+framing_lost_tlast             256    1,920   41    30     16    4       50
+loader_errors                  216    1,692   36    27     5     1       42
+mixed_segments                 48     835     15    14     0     1       25
+multi_leg_strengths            216    1,692   39    27     5     1       46
+phenom_random_a                216    1,692   38    27     5     1       44
+phenom_random_b                216    1,692   36    27     5     1       43
+phenom_random_hgp              120    816     15    13     3     1       22
+phenom_random_sparse           256    1,984   44    31     8     1       51
+prior_zero_saturated           36     216     6     4      0     1       14
+reset_mid_traffic              216    1,692   36    27     5     1       43
+reset_mid_traffic, spare       216    1,692   37    27     5     1       43
+row_weight_1_32                22     160     6     3      0     1       16
+row_weight_single_group        8      39      4     1      0     1       11
+posterior_saturation           17     63      12    1      0     1       23
+shared_variable_group          144    1,116   36    18     5     2       36
+single_error_commit            216    1,692   38    27     5     1       45
+swap_in_flight                 216    1,692   37    27     5     1       43
+swap_in_flight, second         216    1,692   37    27     5     1       43
+unsatisfiable                  36     216     6     4      0     1       14
+weight_limit_rows              192    6,144   121   96     0     1       133
+zero_syndrome                  216    1,692   36    27     5     1       42
+large_phenom_random (large)    1,024  24,576  115   96     8     1       126
+large_phenom_qc (large)        1,024  24,320  124   95     8     1       134
+large_smoke (large)            1,024  24,576  120   96     0     1       130
+=============================  =====  ======  ====  =====  ====  ======  ======
 
 The windows of the [[72,12,6]] code have rows of weight 7 and 8, which would
-take one segment each. From 29 to 43 of their 216 rows keep two variables in
-one plane, and 4 to 7 groups are lengthened for the bank rule, so these
-tables take 36 to 39 addresses. shared_variable_group needs 2 segments in every
-group, because each group holds variables shared by two of its rows.
+take one segment each. From 32 to 38 of their 216 rows keep two variables
+in one plane, and several groups are lengthened for the bank rule, so these
+tables take 36 to 39 addresses. Their groups mix rounds, so they form one layer
+with a hold of about 7 cycles at the wrap. shared_variable_group needs 2
+segments in every group, because each group holds variables shared by two
+of its rows, and its fixed groups are cut into two layers without a hold.
 posterior_saturation needs 12 addresses for one variable held by 12 rows.
-The rows of large_smoke have weight 24, and 990 of its 1,024 rows keep 4
-variables in one plane, so its groups are 4 segments long.
+The large-build windows are compiled without hints, and grouping their rows
+by round would share about 30 % of their edges inside groups, so their
+groups mix rounds and form one layer. The rows of large_smoke all have
+weight 24 and need exactly 3 variables in every plane to fit 3 segments.
+Of its 1,024 rows, 767 keep 4 in some plane, so most of its groups are 4
+segments long and the model's period is 130 cycles, over the
+target. This is the regular (6,24) code of review finding 1.7.
 
-7. Open Items
+7. Performance
+==============
+
+7.1 Targets and Definitions
+---------------------------
+
+The throughput and latency targets of the requirements are measured on the
+large build at its maximum size. They are listed in the following table.
+
+==========  =========================================================  =============
+Figure      Target                                                     Make target
+==========  =========================================================  =============
+Iteration   At most 128 cycles for one layered iteration               ``make perf``
+Latency     At most 2,400 cycles for a window of one 16-iteration leg  ``make perf``
+==========  =========================================================  =============
+
+The iteration period is counted in the RTL by ``lbp_perf_monitor``, which
+is bound into ``lbp_sched`` in both testbench builds. An iteration starts
+in the cycle in which address 0 of the iteration section is read at HZ:
+``sch_valid_hz`` high, ``sch_stall`` low, the mode field of ``sch_ctl_hz``
+ITER and ``sch_addr_hz`` zero. Its period runs to the same event of the
+next iteration of the same leg, where the leg starts with the FIRST_IT
+control bit. A leg of n iterations therefore has n - 1 periods. The mean
+and the worst are taken over the periods of the first window's leg, and
+the worst must meet the target. The monitor also counts the cycles with
+``sch_stall`` high in each period (holds) and reports the order from the
+FLOODING control bit.
+
+The window latency is counted by the scoreboard from the acceptance of the
+window's last syndrome beat to the acceptance of the last beat of its
+record, the same definition as STAT_LATENCY in the Lynton-BPD Interface
+Specification, section 9. The sink is always ready, the dump is off,
+LEGS = 1 and CAP[0] = 16, and the syndrome is drawn (from a named seed)
+until the model shows that the first window runs its leg to the cap
+without converging. The job has two windows and every beat is queued at
+once. The first window is measured, so the decoder is idle when its last
+beat arrives and its record follows every step of the path: window
+assembly, the init sweep, 16 iterations, the update sweep, the capture,
+the evaluation pass, the leg-end sweep and selection, the commit pass over
+the commit section and the observable sweep, and the record beats.
+
+7.2 Codes and Runs
+------------------
+
+Two codes fill the large build. They are listed in the following table.
+
+==========  ==========================================================  ======  =======  ======
+Code        Window                                                      Checks  Columns  Edges
+==========  ==========================================================  ======  =======  ======
+random      Random checks (``limits_1024x4096``), row weights 16 to     1,024   4,096    24,576
+            32, column weights 3 to 12, one round without measurement
+            errors, p = 0.09
+qc          Balanced two-block quasi-cyclic code (``qcb_256_w22``),     1,024   3,072    24,320
+            circulants of 256 with 12 and 10 terms, k = 2, window of
+            W = 4 and C = 2 rounds with measurement errors,
+            p = q = 0.06
+==========  ==========================================================  ======  =======  ======
+
+A window of a two-block code has two data columns and one measurement
+column for every check of a round, so the check limit is reached at 3,072
+columns. The terms of the qc code are drawn so that every row has three
+variables in each plane (``two_block_balanced`` in ``codes.py``), and its
+table is compiled with the plane, bank and group layout of its circulants.
+A group then holds the rows of one round with one residue modulo 8, and
+every bank of a plane carries three of its edges. The random code is
+compiled without hints.
+
+Each code is run in the layered order (DEC_MODE.ORDER = 0) and in the
+flooding order (ORDER = 1). A layered run passes when its records match
+the model, the monitor reports the layered order, STAT_HOLDS equals the
+holds that the compiler's cycle model gives for the job, the worst period
+is within its target and the latency within its bound. A flooding run has
+no target but must complete with its records matched and both figures
+present. A run that fails, a missing figure or an unparsed log fails the
+command.
+
+The commands are listed in the following table. None of them is part of
+``make test``. The times were taken on a shared machine.
+
+=====================  =========================================================  ==========
+Command                Runs                                                       Time
+=====================  =========================================================  ==========
+``make perf``          Full form: CAP[0] = 16, both codes, both orders            5 to 7 min
+``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            5 to 6 min
+``make perf-model``    The compiler's figures and the hold model check only       about 2 min
+=====================  =========================================================  ==========
+
+The full form stays within the ten-minute aim of CI, and the short form
+saves little, because most of a run is the table compile, the load and
+the model. The short form checks one period against 128 cycles and the
+latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
+cycles are left for the steps outside the iterations, and the short bound
+keeps them and allows 128 cycles for each of its two iterations
+(352 + 2 x 128). The report is written to ``build/perf/<form>/report.txt``.
+
+Before any run, the command checks the cycle model against timings worked
+by hand from the Lynton-BPD Microarchitecture, section 5.7: a dependent
+read of segment k of a 3-segment group by the next layer, and the same read
+within one layer, each followed by the wrap (``hold_model_problems`` in
+``perf.py``). A mismatch fails the command.
+
+7.3 Results
+-----------
+
+The figures of the full form of ``make perf`` are listed in the following
+table. RTL figures come from simulation of the large build, model figures
+from the compiler's cycle model of section 6.3 (also printed by ``make
+perf-model``). The layered order is not built in
+the RTL yet, and DEC_MODE.ORDER = 0 decodes in flooding order, so ``make
+perf`` fails on both layered rows and no layered figure has been measured
+in the RTL. The latency estimate of a layered row is the flooding latency
+of the same code with its 15 flooding periods replaced by the model's.
+
+======  ========  ======  ====  ======  ======  ======  =====  =================
+Code    Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
+======  ========  ======  ====  ======  ======  ======  =====  =================
+random  layered   model   113   1       124     124     11     ~2,336 (estimate)
+qc      layered   model   96    32      96      96      0      ~1,881 (estimate)
+random  flooding  RTL     113   1       151     151     0      2,741
+qc      flooding  RTL     96    32      132     132     0      2,421
+======  ========  ======  ====  ======  ======  ======  =====  =================
+
+The Mean and Worst columns are iteration periods in cycles, and Holds
+counts the hold cycles of one period.
+
+A flooding iteration of these tables takes 36 to 38 cycles more than its
+length, for the drain of the pipeline and the update sweep of 16 cycles
+that follow every flooding iteration. In the random table every group
+shares variables with every other group, so the compiler keeps one layer
+and the model holds 11 cycles at the wrap, which is 6 cycles plus its
+longest group of 5 segments. The qc table is cut into 32 one-group layers
+whose neighbours come from rounds or residues that share no variable, and
+the model shows no hold.
+
+7.4 Review Findings
+-------------------
+
+The findings of the Lynton-BPD Design Review that these runs measure are
+listed in the following table.
+
+======  ==================================================  ==========================================
+Review  What was measured                                   Status
+======  ==================================================  ==========================================
+1.7     Holds of random codes at the weight limits whose    Model only. The random code of the
+        groups all share variables, against the 128-cycle   performance runs holds 11 cycles a
+        iteration                                           period at the wrap and takes 124
+                                                            cycles. The regular (6,24) code of
+                                                            large_smoke takes 130 cycles and the
+                                                            weight-32 codes 131 to 133 (section
+                                                            6.4), so the finding stands for them
+2.1     An iteration of 32 groups of 3 segments with        Model only. The qc table has 32 layers,
+        dependent neighbours, cut into layers               no hold and 96 cycles a period
+1.10    Window latency with every step of the path          RTL in flooding order, for information:
+        counted, the evaluation pass included               2,741 and 2,421 cycles. Layered estimate
+                                                            about 2,336 and 1,881 cycles
+======  ==================================================  ==========================================
+
+7.5 Large-Build Cases
+---------------------
+
+Two top-level cases of ``make test`` decode random phenomenological
+windows on the large build at its maximum size against the model, in
+flooding order. They are listed in the following table.
+
+===================  =============================================================
+Case                 Window
+===================  =============================================================
+large_phenom_random  Random checks ``limits_256x768`` (row weights 14 to 30,
+                     column weights 3 to 12) in a window of W = 4 and C = 2
+                     rounds, 1,024 checks, 4,096 columns and 24,576 edges
+large_phenom_qc      The balanced two-block code of section 7.2 in the same window
+                     shape, 1,024 checks, 3,072 columns and 24,320 edges
+===================  =============================================================
+
+Both run one job of three windows at p = q = 0.004 with two legs of at most
+8 iterations, memory strengths and the dump. Their tables are compiled
+without hints. They share the large testbench build with large_smoke. Each
+simulation takes about 75 seconds, and generating each case, most of it
+the table compile, takes about a minute. The layered variants of these cases
+are to be listed as ``name:layered`` lines of ``dv/tests/top_cases.txt``
+once the layered order is built.
+
+8. Open Items
 =============
 
 The following table lists what is not yet checked and why.
@@ -367,10 +654,18 @@ Item                                       Reason
 =========================================  ====================================================
 Layered order, snapshot convergence        Not built (section 11 of the specification)
 Watchdog abort (code 2)                    Flooding has no interlock, so no case can hold
-Throughput of a layered iteration          Needs the layered order. The compiled iteration
-                                           sections at large-build full size already take 120
-                                           to 128 addresses (section 6)
-Holds between consecutive groups           Needs the layered order
+Throughput and latency in layered order    Needs the layered order in the RTL, so ``make perf``
+                                           fails on its layered rows. The compiler's model
+                                           gives 124 and 96 cycles an iteration (section 7.3)
+Holds in the RTL against the cycle model   Needs the layered order. ``make perf`` compares
+                                           STAT_HOLDS with the model for each layered job
+Random codes with every row of weight 24   The model gives 130 cycles an iteration for
+or 32                                      the regular (6,24) code and 131 to 133 for the
+                                           weight-32 codes at large size, over the target,
+                                           because most of their rows need a segment more than
+                                           ceil(weight / 8) (section 6.4)
+Performance run in ``make test``           ``make perf`` and ``make perf-short`` run outside
+                                           ``make test``
 Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of
                                            windows, iterations, legs and outcomes are read
 Bank conflict in the commit section        The model raises it only in a non-last window;
