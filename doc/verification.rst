@@ -544,8 +544,8 @@ The commands are listed in the following table. None of them is part of
 =====================  =========================================================  ==========
 Command                Runs                                                       Time
 =====================  =========================================================  ==========
-``make perf``          Full form: CAP[0] = 16, both codes, both orders            5 to 7 min
-``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            5 to 6 min
+``make perf``          Full form: CAP[0] = 16, both codes, both orders            4 to 7 min
+``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            about 6 min
 ``make perf-model``    The compiler's figures and the hold model check only       about 2 min
 =====================  =========================================================  ==========
 
