@@ -253,7 +253,7 @@ def assign_planes(row_columns, columns, capacity, rng, budget=None, hint=None):
     return np.array(plane, dtype=np.int64), np.array(count, dtype=np.int64).reshape(rows, PLANES)
 
 
-def refine_planes(row_columns, plane, capacity, rng, budget):
+def refine_planes(row_columns, plane, capacity, rng, budget, targets=None, weights=None):
     """Swap columns between planes to bring more rows down to ceil(weight / 8) per plane.
 
     Each step takes a column from the most crowded plane of a row above its
@@ -269,15 +269,18 @@ def refine_planes(row_columns, plane, capacity, rng, budget):
     padded = np.full((columns, width), rows, dtype=np.int64)
     for column, members in enumerate(column_rows):
         padded[column, :len(members)] = members
-    target = np.array([row_target(len(members)) for members in row_columns] + [1 << 20], dtype=np.int64)
+    if targets is None:
+        targets = [row_target(len(members)) for members in row_columns]
+    target = np.array(list(targets) + [1 << 20], dtype=np.int64)
+    weight = np.array(list(weights if weights is not None else [1] * rows) + [0], dtype=np.int64)
     count = np.zeros((rows + 1, PLANES), dtype=np.int64)
     for row, members in enumerate(row_columns):
         np.add.at(count[row], plane[members], 1)
     load = np.bincount(plane, minlength=PLANES)
     table = np.array(EXCESS_COST + [EXCESS_COST[-1] * 4] * 64, dtype=np.int64)
 
-    def cost(values, limits):
-        return table[np.clip(values - limits, 0, len(table) - 1)]
+    def cost(values, limits, scale):
+        return table[np.clip(values - limits, 0, len(table) - 1)] * scale
 
     over = IndexedSet(row for row in range(rows) if count[row].max() > target[row])
     sample = min(columns, 12 * 96)
@@ -292,10 +295,10 @@ def refine_planes(row_columns, plane, capacity, rng, budget):
 
     def delta(column, source, destination):
         touched = padded[column]
-        limits = target[touched]
-        return int((cost(count[touched, source] - 1, limits) - cost(count[touched, source], limits)
-                    + cost(count[touched, destination] + 1, limits)
-                    - cost(count[touched, destination], limits)).sum())
+        limits, scale = target[touched], weight[touched]
+        return int((cost(count[touched, source] - 1, limits, scale) - cost(count[touched, source], limits, scale)
+                    + cost(count[touched, destination] + 1, limits, scale)
+                    - cost(count[touched, destination], limits, scale)).sum())
 
     for step in range(budget):
         if not over:
@@ -324,9 +327,11 @@ def refine_planes(row_columns, plane, capacity, rng, budget):
                 shift(column, destination, source)
                 continue
             touched = padded[candidates]
-            limits = target[touched]
-            scores = (cost(count[touched, destination] - 1, limits) - cost(count[touched, destination], limits)
-                      + cost(count[touched, source] + 1, limits) - cost(count[touched, source], limits)).sum(axis=1)
+            limits, scale = target[touched], weight[touched]
+            scores = (cost(count[touched, destination] - 1, limits, scale)
+                      - cost(count[touched, destination], limits, scale)
+                      + cost(count[touched, source] + 1, limits, scale)
+                      - cost(count[touched, source], limits, scale)).sum(axis=1)
             best = int(np.argmin(scores))
             partner = int(candidates[best])
             total = first + int(scores[best])
@@ -348,6 +353,26 @@ def refine_planes(row_columns, plane, capacity, rng, budget):
             shift(column, destination, source)
     return plane, count[:rows]
 
+
+
+def focus_targets(row_columns, count, extra):
+    """Targets of a second refinement that works on fewer rows.
+
+    A row shortens its group only when every row of the group meets its
+    target, so the second pass asks the target of the rows that meet it and
+    of the extra rows closest to it. The other rows with a target below 4
+    may take one more variable a plane, at eight times the cost.
+    """
+    targets = [row_target(len(members)) for members in row_columns]
+    excess = [int(np.maximum(count[row] - targets[row], 0).sum()) for row in range(len(row_columns))]
+    met = sum(1 for value in excess if value == 0)
+    focus = set(sorted(range(len(row_columns)), key=lambda row: (excess[row], row))[:met + extra])
+    weights = [1] * len(row_columns)
+    for row in range(len(row_columns)):
+        if row not in focus and targets[row] < 4:
+            targets[row] += 1
+            weights[row] = 8
+    return targets, weights
 
 
 # ============================================================================
@@ -1183,14 +1208,17 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     row_check = list(range(len(iteration_rows))) + fold_targets
     first_fold = len(iteration_rows)
 
-    # Large tables take one attempt, because each costs about a minute
+    # A large table without plane hint takes a second attempt with a focused
+    # plane refinement, kept only when the cycle model finds it faster
+    large = sum(map(len, row_columns)) > 8192
+    focused = large and attempts is None and plane_hint is None and plane_budget is None
     if attempts is None:
-        attempts = 1 if sum(map(len, row_columns)) > 8192 else 2
+        attempts = 2 if focused or not large else 1
     best = None
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
                                order_groups, plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint,
-                               group_rows, refine_budget)
+                               group_rows, refine_budget, focus=focused and attempt == 1)
         result["layer_last"] = layer_ends(layers if layers is not None else result["layer_plan"],
                                           result["iteration_groups"])
         reads, group_last, layer_last = address_reads(result)
@@ -1221,13 +1249,17 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows, refine_budget):
+                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows, refine_budget,
+                  focus=False):
     rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
     if plane_hint is None and plane_budget is None:
         budget = refine_budget if refine_budget is not None else 4 * sum(map(len, row_columns))
         plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget)
+        if focus:
+            targets, weights = focus_targets(row_columns, count, 5 * build.lanes)
+            plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget, targets, weights)
     segments = np.maximum(count.max(axis=1), 1).tolist()
     if max(segments) > MAX_GROUP_SEGMENTS:
         raise ValueError("a row needs %d segments" % max(segments))
@@ -1447,7 +1479,7 @@ def random_lengths(build_name, code_name, seeds, seed_prefix="weight_limit"):
         code = codes.named_code(code_name, seed_name)
         window = noise.build_window(code.hz, code.lz, 1, 1, 0.01, 0.01, measurement=False)
         start = time.time()
-        compiled = compile_window(build, window, seed_name, enforce_limits=False, attempts=1)
+        compiled = compile_window(build, window, seed_name, enforce_limits=False)
         rows.append(length_row(build, "%s/%s" % (code_name, seed_name), window, compiled, time.time() - start))
     return rows
 
