@@ -261,8 +261,17 @@ It then refines the planes by exchanges. A column in the most crowded
 plane of a row above ceil(weight / 8) is swapped with the best of about a
 hundred columns drawn from a plane that the row has room in, every
 candidate scored at once, so the plane loads stay as they are. On the
-random code at the large build's limits the refinement brings the rows
-above their target from about 720 to about 60 of 1,024.
+random codes with spread weights at the large build's limits the
+refinement brings the rows above their target from about 720 to 98 to 117
+of 1,024.
+
+A large table without plane hints gets a second attempt. Its second
+refinement asks the target only of the rows that meet it and of the
+5 x LANES rows closest to it, and lets every other row with a target below
+4 take one more variable a plane at eight times the cost. A group shortens
+only when all of its rows meet their target, so this trades many rows
+just above it for whole groups. The attempt whose iteration is faster in
+the cycle model of section 6.3 is kept.
 
 Rows of equal segment count are put in one group, and a group prefers rows
 that share no variable with it. In a window of several rounds the groups
@@ -366,7 +375,7 @@ is therefore about 6 cycles plus the longest group.
 
 The figures of this section were printed by ``make lengths``, which runs
 the following commands and takes about 2 minutes for the small build and
-4 minutes for the large build. Each exits non-zero when a table breaks the
+13 minutes for the large build. Each exits non-zero when a table breaks the
 specification's limit of 256 iteration addresses or 512 addresses in
 total. The period column is the steady iteration period of the compiler's
 cycle model in layered order, a model figure.
@@ -385,25 +394,25 @@ table. The Lengthened column counts the groups that the search lengthened.
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
 Build  Code and seed                        Edges   Groups  L_IT  Bound  Lengthened  Layers  Period
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
-Small  sparse_192x512_w32/weight_limit_0    6,144   24      122   96     1           1       132
+Small  sparse_192x512_w32/weight_limit_0    6,144   24      121   96     1           1       132
 Small  sparse_192x512_w32/weight_limit_1    6,144   24      122   96     1           1       133
-Small  sparse_192x512_w32/weight_limit_2    6,144   24      123   96     3           1       135
-Large  sparse_768x2048_w32/weight_limit_0   24,576  24      121   96     0           1       133
+Small  sparse_192x512_w32/weight_limit_2    6,144   24      122   96     2           1       134
+Large  sparse_768x2048_w32/weight_limit_0   24,576  24      120   96     0           1       131
 Large  sparse_768x2048_w32/weight_limit_1   24,576  24      120   96     0           1       131
 Large  sparse_768x2048_w32/weight_limit_2   24,576  24      120   96     0           1       131
 Large  limits_1024x4096/limits_0            24,576  32      115   96     1           1       126
 Large  limits_1024x4096/limits_1            24,576  32      113   96     0           1       124
-Large  limits_1024x4096/limits_2            24,576  32      116   96     1           1       127
+Large  limits_1024x4096/limits_2            24,576  32      113   96     1           1       124
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
 
 Every table fits the limit of 256 iteration addresses. Rows of weight 32
 are the hardest to place, because a row fits 4 segments only when each of
 its planes holds exactly 4 of its variables, which few random rows allow.
 In the ``sparse`` codes nearly every row keeps 5 variables in one plane
-(753 to 760 of 768), so nearly every group is 5 segments long and the
-model's period is 131 to 133 cycles, over the target of 128. The
-``limits`` codes keep 110 to 124 of their 1,024 rows above
-ceil(weight / 8), and their periods are 124 to 127 cycles.
+(750 to 760 of 768), so nearly every group is 5 segments long and the
+model's period is 131 cycles, over the target of 128. The ``limits``
+codes keep 98 to 117 of their 1,024 rows above ceil(weight / 8), and their
+periods are 124 to 126 cycles.
 
 The tables that the top-level cases load are listed in the following table,
 one row for each distinct table, named by the first case that loads it. All
@@ -443,7 +452,7 @@ weight_limit_rows              192    6,144   121   96     0     1       133
 zero_syndrome                  216    1,692   36    27     5     1       42
 large_phenom_random (large)    1,024  24,576  115   96     8     1       126
 large_phenom_qc (large)        1,024  24,320  124   95     8     1       134
-large_smoke (large)            1,024  24,576  120   96     0     1       130
+large_smoke (large)            1,024  24,576  118   96     0     1       128
 =============================  =====  ======  ====  =====  ====  ======  ======
 
 The windows of the [[72,12,6]] code have rows of weight 7 and 8, which would
@@ -458,9 +467,9 @@ The large-build windows are compiled without hints, and grouping their rows
 by round would share about 30 % of their edges inside groups, so their
 groups mix rounds and form one layer. The rows of large_smoke all have
 weight 24 and need exactly 3 variables in every plane to fit 3 segments.
-Of its 1,024 rows, 767 keep 4 in some plane, so most of its groups are 4
-segments long and the model's period is 130 cycles, over the
-target. This is the regular (6,24) code of review finding 1.7.
+Of its 1,024 rows, 698 keep 4 in some plane, so most of its groups are 4
+segments long and the model's period is 128 cycles, at the target with no
+margin. This is the regular (6,24) code of review finding 1.7.
 
 7. Performance
 ==============
@@ -544,9 +553,9 @@ The commands are listed in the following table. None of them is part of
 =====================  =========================================================  ==========
 Command                Runs                                                       Time
 =====================  =========================================================  ==========
-``make perf``          Full form: CAP[0] = 16, both codes, both orders            4 to 7 min
-``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            about 6 min
-``make perf-model``    The compiler's figures and the hold model check only       about 2 min
+``make perf``          Full form: CAP[0] = 16, both codes, both orders            5 to 8 min
+``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            5 to 7 min
+``make perf-model``    The compiler's figures and the hold model check only       2 to 4 min
 =====================  =========================================================  ==========
 
 The full form stays within the ten-minute aim of CI, and the short form
@@ -609,9 +618,10 @@ Review  What was measured                                   Status
         groups all share variables, against the 128-cycle   performance runs holds 11 cycles a
         iteration                                           period at the wrap and takes 124
                                                             cycles. The regular (6,24) code of
-                                                            large_smoke takes 130 cycles and the
-                                                            weight-32 codes 131 to 133 (section
-                                                            6.4), so the finding stands for them
+                                                            large_smoke takes 128 cycles, with no
+                                                            margin, and the weight-32 codes 131
+                                                            (section 6.4), so the finding stands
+                                                            for codes whose rows all have weight 32
 2.1     An iteration of 32 groups of 3 segments with        Model only. The qc table has 32 layers,
         dependent neighbours, cut into layers               no hold and 96 cycles a period
 1.10    Window latency with every step of the path          RTL in flooding order, for information:
@@ -640,7 +650,7 @@ Both run one job of three windows at p = q = 0.004 with two legs of at most
 8 iterations, memory strengths and the dump. Their tables are compiled
 without hints. They share the large testbench build with large_smoke. Each
 simulation takes about 75 seconds, and generating each case, most of it
-the table compile, takes about a minute. The layered variants of these cases
+the table compile, takes one to two minutes. The layered variants of these cases
 are to be listed as ``name:layered`` lines of ``dv/tests/top_cases.txt``
 once the layered order is built.
 
@@ -659,11 +669,10 @@ Throughput and latency in layered order    Needs the layered order in the RTL, s
                                            gives 124 and 96 cycles an iteration (section 7.3)
 Holds in the RTL against the cycle model   Needs the layered order. ``make perf`` compares
                                            STAT_HOLDS with the model for each layered job
-Random codes with every row of weight 24   The model gives 130 cycles an iteration for
-or 32                                      the regular (6,24) code and 131 to 133 for the
-                                           weight-32 codes at large size, over the target,
-                                           because most of their rows need a segment more than
-                                           ceil(weight / 8) (section 6.4)
+Random codes with every row of weight 32   The model gives 131 cycles an iteration for them
+                                           at large size, over the target, because most of
+                                           their rows need 5 segments (section 6.4). The
+                                           regular (6,24) code takes 128, with no margin
 Performance run in ``make test``           ``make perf`` and ``make perf-short`` run outside
                                            ``make test``
 Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of

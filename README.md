@@ -87,7 +87,7 @@ against them so far. Each names the make target that measured it.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL: not measured in layered order. RTL in flooding order, for information: 2,741 and 2,421 cycles. Layered estimate from the model: about 2,336 and 1,881 cycles | `make perf` |
 
 The throughput and latency figures come from the full form of `make perf`
-(one 16-iteration leg, 4 to 7 minutes, not part of `make test`) on two
+(one 16-iteration leg, 5 to 8 minutes, not part of `make test`) on two
 codes at the large build's maximum size. The definitions and the short
 form (`make perf-short`) are in the verification plan, section 7.
 
