@@ -29,6 +29,7 @@ class Code:
     hz: np.ndarray
     lz: np.ndarray
     plane_hint: object = None
+    layout: object = None
 
     @property
     def n(self):
@@ -173,6 +174,120 @@ def planar_sparse(rows, columns, column_weight, seed_name, planes=8):
     return code
 
 
+def spread_weights(count, total, low, high, rng, peaks=0):
+    """Integer weights in [low, high] summing to total, with peaks entries at high."""
+    weights = rng.integers(low, high + 1, size=count)
+    weights[rng.permutation(count)[:peaks]] = high
+    fixed = np.zeros(count, dtype=bool)
+    fixed[np.flatnonzero(weights == high)[:peaks]] = True
+    while weights.sum() != total:
+        step = 1 if weights.sum() < total else -1
+        index = int(rng.integers(count))
+        if not fixed[index] and low <= weights[index] + step <= high:
+            weights[index] += step
+    return weights
+
+
+def random_degrees(row_weights, column_weights, rng, tries=50):
+    """Random matrix with the given row and column weights and no repeated edge."""
+    rows, columns = len(row_weights), len(column_weights)
+    for _ in range(tries):
+        h = np.zeros((rows, columns), dtype=np.uint8)
+        room = np.array(row_weights, dtype=np.int64)
+        ok = True
+        for column in sorted(range(columns), key=lambda c: (-column_weights[c], rng.random())):
+            weight = int(column_weights[column])
+            candidates = np.flatnonzero(room > 0)
+            if candidates.size < weight:
+                ok = False
+                break
+            # Rows with the most room first, drawn with a random spread
+            key = room[candidates] * rng.uniform(0.6, 1.0, size=candidates.size)
+            chosen = candidates[np.argsort(-key, kind="stable")[:weight]]
+            h[chosen, column] = 1
+            room[chosen] -= 1
+        if ok and not room.any():
+            return h
+    raise RuntimeError("no random matrix with these weights found")
+
+
+def random_limits(rows, columns, edges, row_range, column_range, seed_name):
+    """Random checks with spread row and column weights, some at each upper limit."""
+    rng = rng_for(seed_name)
+    row_weights = spread_weights(rows, edges, row_range[0], row_range[1], rng, peaks=max(1, rows // 32))
+    column_weights = spread_weights(columns, edges, column_range[0], column_range[1], rng,
+                                    peaks=max(1, columns // 64))
+    h = random_degrees(row_weights, column_weights, rng)
+    return Code("limits_%dx%d_%s" % (rows, columns, seed_name), np.zeros((0, columns), dtype=np.uint8), h,
+                classical_observables(h))
+
+
+def two_block_qc(size, a_count, b_count, seed_name):
+    """Two-block quasi-cyclic code from random circulant terms.
+
+    Even term counts make both polynomials divisible by 1 + x, so the code
+    keeps at least two logical qubits.
+    """
+    rng = rng_for(seed_name)
+    powers = rng.permutation(size)
+    a_terms = [("x", int(power)) for power in sorted(powers[:a_count])]
+    b_terms = [("x", int(power)) for power in sorted(powers[a_count:a_count + b_count])]
+    return bivariate_bicycle(size, 1, a_terms, b_terms, "qc%d_%s" % (size, seed_name))
+
+
+def two_block_balanced(size, a_count, b_count, seed_name, planes=8):
+    """Two-block quasi-cyclic code whose circulants spread evenly over the planes.
+
+    Column j of either block sits in plane j mod 8, so row i meets the
+    column of term t in plane (i - t) mod 8. The residues -t mod 8 of the
+    terms fill every plane three times a row, and the two planes that get
+    only two data terms are left to the measurement columns.
+    """
+    rng = rng_for(seed_name)
+    terms = a_count + b_count
+    per_plane = -(-(terms + 2) // planes)
+    if planes * per_plane != terms + 2 or size % planes:
+        raise ValueError("the term counts do not fill the planes evenly")
+    spare = [int(p) for p in rng.permutation(planes)[:2]]
+    residues = []
+    for p in range(planes):
+        residues += [p] * (per_plane - (1 if p in spare else 0))
+    quotients = rng.permutation(size // planes)
+    powers = [int(quotient) * planes + (-residue) % planes
+              for residue, quotient in zip(rng.permutation(residues), quotients)]
+    order = rng.permutation(terms)
+    a_terms = [("x", powers[index]) for index in sorted(order[:a_count])]
+    b_terms = [("x", powers[index]) for index in sorted(order[a_count:])]
+    code = bivariate_bicycle(size, 1, a_terms, b_terms, "qcb%d_%s" % (size, seed_name))
+    code.layout = {"size": size, "spare": spare, "planes": planes}
+    return code
+
+
+def two_block_window_layout(code, window, lanes):
+    """Plane and bank of every window column, and row groups, of a balanced two-block window.
+
+    A group holds the rows of one round with one residue i mod 8. Each term
+    then puts all of the group's edges in one plane, one in every bank, so
+    every (plane, bank) cell carries three edges.
+    """
+    layout = code.layout
+    size, planes = layout["size"], layout["planes"]
+    if window.r_d != size or size != lanes * planes:
+        raise ValueError("the window does not match the layout")
+    plane = np.zeros(window.columns, dtype=np.int64)
+    bank = np.zeros(window.columns, dtype=np.int64)
+    for column in range(window.columns):
+        r, offset = divmod(column, window.per_round)
+        j = offset % size
+        plane[column] = j % planes
+        if offset >= 2 * size:
+            plane[column] = (j + layout["spare"][r % 2]) % planes
+        bank[column] = (j // planes) % lanes
+    groups = [[r * window.r_d + residue + planes * k for k in range(lanes)]
+              for r in range(window.w) for residue in range(planes)]
+    return plane, bank, groups
+
+
 def explicit_code(h, name, observables=None):
     h = np.asarray(h, dtype=np.uint8)
     lz = classical_observables(h) if observables is None else np.asarray(observables, dtype=np.uint8)
@@ -207,6 +322,14 @@ def named_code(name, seed_name="code"):
         return random_sparse(192, 512, 12, seed_name, row_weight=32)
     if name == "sparse_768x2048_w32":
         return random_sparse(768, 2048, 12, seed_name, row_weight=32)
+    if name == "limits_1024x4096":
+        return random_limits(1024, 4096, 24576, (16, 32), (3, 12), seed_name)
+    if name == "limits_256x768":
+        return random_limits(256, 768, 5696, (14, 30), (3, 12), seed_name)
+    if name == "qc_256_w22":
+        return two_block_qc(256, 12, 10, seed_name)
+    if name == "qcb_256_w22":
+        return two_block_balanced(256, 12, 10, seed_name)
     raise ValueError("unknown code %s" % name)
 
 

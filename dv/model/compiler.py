@@ -19,6 +19,13 @@ PLANES = 8
 SLOTS = 8
 MAX_GROUP_SEGMENTS = 32
 
+# Pipeline timing of the layered order (Microarchitecture, Layered Order)
+TF_TO_HZ = 3
+HZ_TO_FN = 4
+OUT_TO_WB = 2
+FLIGHT_LIMIT = 64
+WRITE_GAP = 6
+
 # Search weights
 EXCESS_COST = [0, 1, 8, 64, 512, 4096]
 OVERFLOW_COST = 16
@@ -38,6 +45,14 @@ class Compiled:
     row_segments: object = None
     shared_groups: int = 0
     layer_sizes: list = None
+    reads: list = None
+    group_last: list = None
+    layer_last: list = None
+    timing: dict = None
+
+    def expected_holds(self, iterations):
+        """Interlock holds and iteration periods of a layered run of this table."""
+        return simulate_layered(self.reads, self.group_last, self.layer_last, iterations)
 
     def inverse(self):
         """Column of every physical ID, -1 where the ID is unused."""
@@ -238,6 +253,128 @@ def assign_planes(row_columns, columns, capacity, rng, budget=None, hint=None):
     return np.array(plane, dtype=np.int64), np.array(count, dtype=np.int64).reshape(rows, PLANES)
 
 
+def refine_planes(row_columns, plane, capacity, rng, budget, targets=None, weights=None):
+    """Swap columns between planes to bring more rows down to ceil(weight / 8) per plane.
+
+    Each step takes a column from the most crowded plane of a row above its
+    target and exchanges it with the best column of a plane the row has
+    room in, scoring every candidate column at once.
+    """
+    rand = random.Random(int(rng.integers(1 << 62)))
+    draw = np.random.default_rng(rand.getrandbits(62))
+    rows, columns = len(row_columns), len(plane)
+    plane = np.asarray(plane, dtype=np.int64).copy()
+    column_rows = columns_by_row(row_columns, columns)
+    width = max(1, max(len(members) for members in column_rows))
+    padded = np.full((columns, width), rows, dtype=np.int64)
+    for column, members in enumerate(column_rows):
+        padded[column, :len(members)] = members
+    if targets is None:
+        targets = [row_target(len(members)) for members in row_columns]
+    target = np.array(list(targets) + [1 << 20], dtype=np.int64)
+    weight = np.array(list(weights if weights is not None else [1] * rows) + [0], dtype=np.int64)
+    count = np.zeros((rows + 1, PLANES), dtype=np.int64)
+    for row, members in enumerate(row_columns):
+        np.add.at(count[row], plane[members], 1)
+    load = np.bincount(plane, minlength=PLANES)
+    table = np.array(EXCESS_COST + [EXCESS_COST[-1] * 4] * 64, dtype=np.int64)
+
+    def cost(values, limits, scale):
+        return table[np.clip(values - limits, 0, len(table) - 1)] * scale
+
+    over = IndexedSet(row for row in range(rows) if count[row].max() > target[row])
+    sample = min(columns, 12 * 96)
+
+    def shift(column, source, destination):
+        touched = padded[column]
+        count[touched, source] -= 1
+        count[touched, destination] += 1
+        plane[column] = destination
+        load[source] -= 1
+        load[destination] += 1
+
+    def delta(column, source, destination):
+        touched = padded[column]
+        limits, scale = target[touched], weight[touched]
+        return int((cost(count[touched, source] - 1, limits, scale) - cost(count[touched, source], limits, scale)
+                    + cost(count[touched, destination] + 1, limits, scale)
+                    - cost(count[touched, destination], limits, scale)).sum())
+
+    for step in range(budget):
+        if not over:
+            break
+        temperature = 0.6 * (1 - step / budget) + 0.05
+        row = over.pick(rand)
+        counts = count[row]
+        top = counts.max()
+        source = rand.choice([p for p in range(PLANES) if counts[p] == top])
+        room = [p for p in range(PLANES) if counts[p] < target[row]] or \
+            [p for p in range(PLANES) if counts[p] < top - 1]
+        if not room:
+            continue
+        destination = rand.choice(room)
+        members = [c for c in row_columns[row] if plane[c] == source]
+        column = rand.choice(members)
+        first = delta(column, source, destination)
+        shift(column, source, destination)
+        if load[destination] <= capacity:
+            total = first
+            partner = None
+        else:
+            candidates = draw.integers(0, columns, size=sample)
+            candidates = candidates[(plane[candidates] == destination) & (candidates != column)]
+            if not candidates.size:
+                shift(column, destination, source)
+                continue
+            touched = padded[candidates]
+            limits, scale = target[touched], weight[touched]
+            scores = (cost(count[touched, destination] - 1, limits, scale)
+                      - cost(count[touched, destination], limits, scale)
+                      + cost(count[touched, source] + 1, limits, scale)
+                      - cost(count[touched, source], limits, scale)).sum(axis=1)
+            best = int(np.argmin(scores))
+            partner = int(candidates[best])
+            total = first + int(scores[best])
+        if total < 0 or (total == 0 and rand.random() < 0.5) or \
+                (total > 0 and rand.random() < math.exp(-total / temperature)):
+            if partner is not None:
+                shift(partner, destination, source)
+                changed = np.concatenate([padded[column], padded[partner]])
+            else:
+                changed = padded[column]
+            for touched_row in set(changed.tolist()):
+                if touched_row == rows:
+                    continue
+                if count[touched_row].max() > target[touched_row]:
+                    over.add(touched_row)
+                else:
+                    over.discard(touched_row)
+        else:
+            shift(column, destination, source)
+    return plane, count[:rows]
+
+
+
+def focus_targets(row_columns, count, extra):
+    """Targets of a second refinement that works on fewer rows.
+
+    A row shortens its group only when every row of the group meets its
+    target, so the second pass asks the target of the rows that meet it and
+    of the extra rows closest to it. The other rows with a target below 4
+    may take one more variable a plane, at eight times the cost.
+    """
+    targets = [row_target(len(members)) for members in row_columns]
+    excess = [int(np.maximum(count[row] - targets[row], 0).sum()) for row in range(len(row_columns))]
+    met = sum(1 for value in excess if value == 0)
+    focus = set(sorted(range(len(row_columns)), key=lambda row: (excess[row], row))[:met + extra])
+    weights = [1] * len(row_columns)
+    for row in range(len(row_columns)):
+        if row not in focus and targets[row] < 4:
+            targets[row] += 1
+            weights[row] = 8
+    return targets, weights
+
+
 # ============================================================================
 # Row groups
 # ============================================================================
@@ -293,6 +430,302 @@ def spread_groups(groups, row_columns, rand, lookback=8):
         order.append(best[1])
         remaining.remove(best[1])
     return [groups[index] for index in order]
+
+
+def shared_edges(groups, row_columns):
+    """Edges of every group less its distinct variables."""
+    total = 0
+    for group in groups:
+        members = [column for row in group for column in row_columns[row]]
+        total += len(members) - len(set(members))
+    return total
+
+
+def round_groups(window, rows, segments, lanes, row_columns, rand):
+    """Groups that each keep to one round of a windowed code, or None without round structure."""
+    if window.w < 2 or len(rows) != window.w * window.r_d:
+        return None
+    groups = []
+    for r in range(window.w):
+        members = [row for row in rows if row // window.r_d == r]
+        groups += make_groups(members, segments, lanes, row_columns, rand)
+    return groups
+
+
+# ============================================================================
+# Layers and the hold model
+# ============================================================================
+
+
+def plan_layers(groups, lengths, row_columns, rand, trials=12):
+    """Group order and layer sizes for the layered order.
+
+    Groups are placed one at a time. A group starts a new layer when every
+    group of an earlier layer that shares a variable with it was issued at
+    least its own length plus WRITE_GAP addresses before, so its writes have
+    landed. Otherwise it joins the current layer when that is free of holds,
+    and else goes where the shortfall is least. The iteration wrap counts
+    as a boundary. Of several randomized plans the one with the fewest
+    holds in the cycle model wins, then the one with more layers.
+    """
+    count = len(groups)
+    if count <= 1:
+        return list(range(count)), [count] if count else []
+    variables = [set().union(*[set(row_columns[row]) for row in group]) for group in groups]
+    shares = [[bool(variables[a] & variables[b]) for b in range(count)] for a in range(count)]
+    total = sum(lengths)
+    best = None
+    for trial in range(trials):
+        order, sizes = _greedy_layers(shares, lengths, total, rand, first=trial % count)
+        # The last group of a layer sets the hold at the boundary, so a variant ends each layer with its shortest
+        # A longer group ahead of it delays its write-back, so another variant sorts each layer longest first
+        shortest_last, descending = [], []
+        start = 0
+        for size in sizes:
+            members = order[start:start + size]
+            last = max(range(size), key=lambda index: (-lengths[members[index]], index))
+            shortest_last += members[:last] + members[last + 1:] + [members[last]]
+            descending += sorted(members, key=lambda g: -lengths[g])
+            start += size
+        for variant in (order, shortest_last, descending):
+            reads = []
+            group_last, layer_last = [], []
+            ends = set(np.cumsum(sizes) - 1)
+            for position, g in enumerate(variant):
+                members = np.fromiter(variables[g], dtype=np.int64)
+                for k in range(lengths[g]):
+                    reads.append(members)
+                    group_last.append(k == lengths[g] - 1)
+                    layer_last.append(k == lengths[g] - 1 and position in ends)
+            timing = simulate_layered(reads, group_last, layer_last, 3)
+            key = (timing["steady_holds"], -len(sizes), trial)
+            if best is None or key < best[0]:
+                best = (key, list(variant), sizes)
+    return best[1], best[2]
+
+
+def cut_layers(groups, lengths, row_columns):
+    """Layer sizes for groups in a fixed order: a new layer wherever it costs no hold."""
+    count = len(groups)
+    if count <= 1:
+        return [count] if count else []
+    variables = [set().union(*[set(row_columns[row]) for row in group]) for group in groups]
+    shares = [[bool(variables[a] & variables[b]) for b in range(count)] for a in range(count)]
+    total = sum(lengths)
+    start = np.concatenate([[0], np.cumsum(lengths)[:-1]])
+    layer = [0]
+    for g in range(1, count):
+        free = True
+        for h in range(g):
+            if not shares[g][h]:
+                continue
+            if start[g] - (start[h] + lengths[h]) < lengths[h] + WRITE_GAP:
+                free = False
+            if total - (start[g] + lengths[g]) + start[h] < lengths[g] + WRITE_GAP:
+                free = False
+        layer.append(layer[-1] + 1 if free else layer[-1])
+    candidates = [np.bincount(layer).tolist(), [count]]
+    best = None
+    for sizes in candidates:
+        ends = set(np.cumsum(sizes) - 1)
+        reads, group_last, layer_last = [], [], []
+        for position in range(count):
+            members = np.fromiter(variables[position], dtype=np.int64)
+            for k in range(lengths[position]):
+                reads.append(members)
+                group_last.append(k == lengths[position] - 1)
+                layer_last.append(k == lengths[position] - 1 and position in ends)
+        key = (simulate_layered(reads, group_last, layer_last, 3)["steady_holds"], -len(sizes))
+        if best is None or key < best[0]:
+            best = (key, sizes)
+    return best[1]
+
+
+def _greedy_layers(shares, lengths, total, rand, first):
+    remaining = set(range(len(lengths))) - {first}
+    order, layer, start = [first], [0], [0]
+    position = lengths[first]
+
+    def shortfall(candidate, new_layer):
+        """Addresses missing before the writes that the candidate's reads wait for have landed."""
+        worst = 0
+        end = position + lengths[candidate]
+        for index, g in enumerate(order):
+            if not shares[candidate][g]:
+                continue
+            if new_layer or layer[index] != layer[-1]:
+                gap = position - (start[index] + lengths[g])
+                worst = max(worst, lengths[g] + WRITE_GAP - gap)
+            # The next iteration reads this group again after the wrap
+            gap = total - end + start[index]
+            worst = max(worst, lengths[candidate] + WRITE_GAP - gap)
+        return worst
+
+    while remaining:
+        choices = []
+        for candidate in remaining:
+            pressure = sum(shares[candidate][other] for other in remaining)
+            new_short = shortfall(candidate, True)
+            join_short = shortfall(candidate, False)
+            joined = sum(shares[candidate][order[i]] for i in range(len(order)) if layer[i] == layer[-1])
+            if new_short <= 0:
+                choices.append(((0, 0, -pressure, rand.random()), candidate, True))
+            elif join_short <= 0:
+                choices.append(((1, 0, -joined, rand.random()), candidate, False))
+            else:
+                new_layer = new_short < join_short
+                choices.append(((2, min(new_short, join_short), -pressure, rand.random()), candidate, new_layer))
+        _, g, new_layer = min(choices)
+        order.append(g)
+        start.append(position)
+        layer.append(layer[-1] + 1 if new_layer else layer[-1])
+        position += lengths[g]
+        remaining.discard(g)
+    sizes = []
+    for index in range(len(order)):
+        if index == 0 or layer[index] != layer[index - 1]:
+            sizes.append(0)
+        sizes[-1] += 1
+    return order, sizes
+
+
+def order_segments(result, reach=3):
+    """Reorder the segments of each plane in groups next to a layer boundary to cut holds.
+
+    In a group before a boundary, the slots whose variables the next layer
+    reads soon go first, so they are written early. In a group after a
+    boundary, the slots whose variables the previous layer wrote go last.
+    A plane's slots move between addresses as a whole, which keeps the bank
+    rule. The new order is kept only when the cycle model shows fewer holds.
+    """
+    count = result["iteration_groups"]
+    groups = result["groups"][:count]
+    packed = result["packed"]
+    variables = [set(np.unique(packed[g][packed[g] >= 0]).tolist()) for g in range(count)]
+    ends = sorted(result["layer_last"])
+    layer_of = np.searchsorted(ends, np.arange(count))
+    before = result["timing"]["steady_holds"]
+    saved = [slots.copy() for slots in packed[:count]]
+    for g in range(count):
+        later, earlier = set(), set()
+        for step in range(1, reach + 1):
+            after, prior = (g + step) % count, (g - step) % count
+            if layer_of[after] != layer_of[g] or g + step >= count:
+                later |= variables[after]
+            if layer_of[prior] != layer_of[g] or g - step < 0:
+                earlier |= variables[prior]
+        if not later and not earlier:
+            continue
+        slots = packed[g]
+        for p in range(PLANES):
+            keys = []
+            for t in range(slots.shape[0]):
+                members = [int(column) for column in slots[t, :, p] if column >= 0]
+                keys.append((sum(column in earlier for column in members)
+                             - sum(column in later for column in members), t))
+            order = [t for _, t in sorted(keys)]
+            slots[:, :, p] = slots[order, :, p]
+    reads, group_last, layer_last = address_reads(result)
+    timing = simulate_layered(reads, group_last, layer_last, 3)
+    if timing["steady_holds"] < before:
+        result["timing"] = timing
+    else:
+        packed[:count] = saved
+
+
+def address_reads(result):
+    """Columns read at every iteration address, with the group and layer ends."""
+    reads, group_last, layer_last = [], [], []
+    for g in range(result["iteration_groups"]):
+        slots = result["packed"][g]
+        for t in range(slots.shape[0]):
+            columns = slots[t][slots[t] >= 0]
+            reads.append(np.unique(columns))
+            last = t == slots.shape[0] - 1
+            group_last.append(last)
+            layer_last.append(last and g in result["layer_last"])
+    return reads, group_last, layer_last
+
+
+def simulate_layered(reads, group_last, layer_last, iterations):
+    """Cycle model of layered issue with the posterior interlock.
+
+    A segment passes HZ unless a variable it reads for the first time in its
+    layer still has a write pending from an earlier read; the write of
+    segment k of a group whose last segment passed HZ in cycle t lands at WB
+    in t + 7 + k when OUT is free, and frees the read from the next cycle.
+    Issue stops while 64 segments are between TF and WB. Returns the hold
+    cycles and the period of every iteration, a period running from the HZ
+    read of address 0 to the next one.
+    """
+    length = len(reads)
+    if length == 0:
+        return {"holds": [], "periods": [], "steady_holds": 0, "steady_period": 0, "total_holds": 0}
+    segments = length * iterations
+    layer_of = np.zeros(length, dtype=np.int64)
+    for address in range(1, length):
+        layer_of[address] = layer_of[address - 1] + int(layer_last[address - 1])
+    layers_per_iteration = int(layer_of[-1]) + 1
+
+    last_reader = {}
+    open_layer = {}
+    hz_cycle = [None] * segments
+    wb_cycle = [None] * segments
+    group_open = []
+    last_out = -1
+    stalls = []
+    pipeline = [None] * TF_TO_HZ
+    issued = 0
+    cycle = 0
+    in_flight = []
+
+    while hz_cycle[segments - 1] is None:
+        segment = pipeline[-1]
+        stall = False
+        if segment is not None:
+            address = segment % length
+            layer = (segment // length) * layers_per_iteration + layer_of[address]
+            for column in reads[address]:
+                column = int(column)
+                if open_layer.get(column) == layer:
+                    continue
+                reader = last_reader.get(column)
+                if reader is not None and (wb_cycle[reader] is None or wb_cycle[reader] >= cycle):
+                    stall = True
+                    break
+            if stall:
+                stalls.append(cycle)
+            else:
+                hz_cycle[segment] = cycle
+                for column in reads[address]:
+                    column = int(column)
+                    open_layer[column] = layer
+                    last_reader[column] = segment
+                group_open.append(segment)
+                if group_last[address]:
+                    fn = cycle + HZ_TO_FN
+                    for member in group_open:
+                        last_out = max(fn + 1, last_out + 1)
+                        wb_cycle[member] = last_out + OUT_TO_WB
+                    group_open = []
+
+        # Issue at TF while fewer than FLIGHT_LIMIT segments are between TF and WB
+        in_flight = [s for s in in_flight if wb_cycle[s] is None or wb_cycle[s] >= cycle]
+        issue = not stall and issued < segments and len(in_flight) < FLIGHT_LIMIT
+        if not stall:
+            pipeline = [issued if issue else None] + pipeline[:-1]
+        if issue:
+            in_flight.append(issued)
+            issued += 1
+        cycle += 1
+        if cycle > 400 * segments:
+            raise RuntimeError("hold model does not progress")
+
+    starts = [hz_cycle[i * length] for i in range(iterations)]
+    periods = [b - a for a, b in zip(starts, starts[1:])]
+    holds = [sum(1 for c in stalls if a <= c < b) for a, b in zip(starts, starts[1:])]
+    return {"holds": holds, "periods": periods, "steady_holds": holds[-1] if holds else len(stalls),
+            "steady_period": periods[-1] if periods else length, "total_holds": len(stalls)}
 
 
 # ============================================================================
@@ -367,7 +800,8 @@ class CellSearch:
     """
 
     def __init__(self, row_columns, plane, groups, sections, limit, lanes, banks, entries, rand,
-                 exchange=True, move_planes=True):
+                 exchange=True, move_planes=True, bank_hint=None):
+        self.bank_hint = bank_hint
         self.row_columns = [np.asarray(members, dtype=np.int64) for members in row_columns]
         self.groups = [list(group) for group in groups]
         self.sections = list(sections)
@@ -534,6 +968,12 @@ class CellSearch:
     # Search
     def initial(self):
         """Greedy banks in the given planes, most connected columns first."""
+        if self.bank_hint is not None:
+            for column in range(len(self.plane)):
+                self.place(column, self.plane[column], int(self.bank_hint[column]))
+            if self.fill.max() > self.entries:
+                raise ValueError("bank hint exceeds a cell")
+            return
         order = sorted(range(len(self.plane)), key=lambda column: (-len(self.column_rows[column]),
                                                                      self.rand.random()))
         for column in order:
@@ -556,10 +996,40 @@ class CellSearch:
         self.limit[g] += 1
         self.padded.add(g)
 
+    def step(self, cells, rows):
+        """One move on a column of an overfull cell or of a row over its group's length."""
+        over_cells = np.argwhere(cells)
+        over_rows = np.argwhere(rows)
+        pick = self.rand.randrange(len(over_cells) + len(over_rows))
+        if pick >= len(over_cells):
+            row, p = over_rows[pick - len(over_cells)]
+            members = self.row_columns[row]
+            column = int(self.rand.choice(members[self.plane[members] == p]))
+            if self.move_planes:
+                self.try_plane(column, TEMPERATURE)
+            elif self.exchange:
+                self.try_exchange(int(row), TEMPERATURE)
+            return
+        g, p, b = over_cells[pick]
+        members = np.concatenate([self.row_columns[row] for row in self.groups[g]])
+        members = members[(self.plane[members] == p) & (self.bank[members] == b)]
+        column = int(self.rand.choice(members))
+        action = self.rand.random()
+        if self.exchange and action < 0.15:
+            self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
+                self.column_rows[column]] == g])), TEMPERATURE)
+        elif self.move_planes and action < 0.3:
+            self.try_plane(column, TEMPERATURE)
+        elif self.bank_hint is None:
+            self.try_bank(column, TEMPERATURE)
+        elif self.exchange:
+            self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
+                self.column_rows[column]] == g])), TEMPERATURE)
+
     def run(self, budget, patience):
         """Search, lengthening a group whenever the overflow stops falling for patience steps."""
         best, stale = None, 0
-        for step in range(budget):
+        for _ in range(budget):
             total, cells, rows = self.overflow()
             if total == 0:
                 return
@@ -570,32 +1040,56 @@ class CellSearch:
                 best, stale = None, 0
                 continue
             stale += 1
-            over_cells = np.argwhere(cells)
-            over_rows = np.argwhere(rows)
-            pick = self.rand.randrange(len(over_cells) + len(over_rows))
-            if pick >= len(over_cells):
-                row, p = over_rows[pick - len(over_cells)]
-                members = self.row_columns[row]
-                column = int(self.rand.choice(members[self.plane[members] == p]))
-                if self.move_planes:
-                    self.try_plane(column, TEMPERATURE)
-                elif self.exchange:
-                    self.try_exchange(int(row), TEMPERATURE)
-                continue
-            g, p, b = over_cells[pick]
-            members = np.concatenate([self.row_columns[row] for row in self.groups[g]])
-            members = members[(self.plane[members] == p) & (self.bank[members] == b)]
-            column = int(self.rand.choice(members))
-            action = self.rand.random()
-            if self.exchange and action < 0.15:
-                self.try_exchange(int(self.rand.choice(self.column_rows[column][self.group_of[
-                    self.column_rows[column]] == g])), TEMPERATURE)
-            elif self.move_planes and action < 0.3:
-                self.try_plane(column, TEMPERATURE)
-            else:
-                self.try_bank(column, TEMPERATURE)
+            self.step(cells, rows)
         while self.overflow()[0]:
             self.relax()
+
+    def settle(self, budget, patience):
+        """Search at fixed lengths; True once nothing overflows."""
+        best, stale = None, 0
+        for _ in range(budget):
+            total, cells, rows = self.overflow()
+            if total == 0:
+                return True
+            if best is None or total < best:
+                best, stale = total, 0
+            elif stale > patience:
+                return False
+            stale += 1
+            self.step(cells, rows)
+        return self.overflow()[0] == 0
+
+    def snapshot(self):
+        return (self.plane.copy(), self.bank.copy(), self.count.copy(), self.multiplicity.copy(), self.load.copy(),
+                self.fill.copy(), [list(group) for group in self.groups], self.group_of.copy(), self.limit.copy())
+
+    def restore(self, state):
+        (self.plane, self.bank, self.count, self.multiplicity, self.load, self.fill, self.groups, self.group_of,
+         self.limit) = state
+
+    def shrink(self, floor, budget, patience, rounds=2):
+        """Shorten one group at a time, keeping a shorter length only when every limit still holds.
+
+        The groups with the least load for their length go first.
+        """
+        for _ in range(rounds):
+            changed = False
+            fill = self.load.sum(axis=(1, 2)) / np.maximum(self.limit, 1)
+            for g in sorted(range(len(self.groups)), key=lambda g: (fill[g], g)):
+                if not self.groups[g] or self.limit[g] <= floor[g]:
+                    continue
+                state = self.snapshot()
+                self.limit[g] -= 1
+                # A group far over its shorter length is left alone, because the search rarely fits it
+                if self.overflow()[0] > self.lanes:
+                    self.restore(state)
+                    continue
+                if self.settle(budget, patience):
+                    changed = True
+                else:
+                    self.restore(state)
+            if not changed:
+                break
 
     def result(self):
         """Groups without empty ones, their lengths and the count of groups lengthened by the search."""
@@ -686,13 +1180,18 @@ def bank_rule_holds(slots, bank):
 
 
 def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
-                   inject_conflict=False, attempts=2, plane_hint=None, plane_budget=None, enforce_limits=True,
-                   bank_budget=None, layers=None):
+                   inject_conflict=False, attempts=None, plane_hint=None, plane_budget=None, enforce_limits=True,
+                   bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None,
+                   refine_budget=None):
     """Compile a window into a table image for a build.
 
     groups, when given, fixes the iteration row groups and their order (lists of row indices).
     layers is None for the default policy, "groups" for one layer a group, "single" for one layer
     an iteration, or the number of groups of each layer in table order.
+    shrink shortens groups after the search; by default it runs for tables of more than 64 addresses.
+    bank_hint fixes the bank of every column (with plane_hint), and group_rows the rows of the
+    iteration groups, leaving their order to the compiler. refine_budget sets the steps of the
+    plane refinement (4 for every edge by default).
     """
     rng = codes.rng_for("compile:" + seed_name)
     matrix = sparse.csr_matrix(window.h)
@@ -709,11 +1208,24 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     row_check = list(range(len(iteration_rows))) + fold_targets
     first_fold = len(iteration_rows)
 
+    # A large table without plane hint takes a second attempt with a focused
+    # plane refinement, kept only when the cycle model finds it faster
+    large = sum(map(len, row_columns)) > 8192
+    focused = large and attempts is None and plane_hint is None and plane_budget is None
+    if attempts is None:
+        attempts = 2 if focused or not large else 1
     best = None
     for attempt in range(attempts):
         result = _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups,
-                               order_groups, plane_hint, plane_budget, bank_budget)
-        score = (result["l_it"] + result["l_cm"], result["l_it"])
+                               order_groups, plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint,
+                               group_rows, refine_budget, focus=focused and attempt == 1)
+        result["layer_last"] = layer_ends(layers if layers is not None else result["layer_plan"],
+                                          result["iteration_groups"])
+        reads, group_last, layer_last = address_reads(result)
+        result["timing"] = simulate_layered(reads, group_last, layer_last, 3)
+        if result["timing"]["steady_holds"] and not inject_conflict:
+            order_segments(result)
+        score = (result["timing"]["steady_period"], result["l_it"] + result["l_cm"])
         if best is None or score < best[0]:
             best = (score, result)
     result = best[1]
@@ -723,7 +1235,6 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
         raise ValueError("table needs %d + %d addresses" % (result["l_it"], result["l_cm"]))
     if inject_conflict:
         _inject_conflict(result, build)
-    result["layer_last"] = layer_ends(layers, result["iteration_groups"])
     fits = result["l_it"] <= build.iter_addresses and result["l_it"] + result["l_cm"] <= build.total_addresses
     words = _image(build, window, result) if fits else []
     compiled = Compiled(build, words, result["ids"], result["l_it"], result["l_cm"], result["iteration_segments"],
@@ -732,14 +1243,23 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     compiled.shared_groups = result["shared_groups"]
     ends = sorted(result["layer_last"])
     compiled.layer_sizes = [int(end - start) for start, end in zip([-1] + ends[:-1], ends)]
+    compiled.reads, compiled.group_last, compiled.layer_last = address_reads(result)
+    compiled.timing = result["timing"]
     return compiled
 
 
 def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups, commit_groups, order_groups,
-                  plane_hint, plane_budget, bank_budget):
+                  plane_hint, plane_budget, bank_budget, layers, shrink, bank_hint, group_rows, refine_budget,
+                  focus=False):
     rand = random.Random(int(rng.integers(1 << 62)))
     columns = window.columns
     plane, count = assign_planes(row_columns, columns, build.plane_size, rng, plane_budget, plane_hint)
+    if plane_hint is None and plane_budget is None:
+        budget = refine_budget if refine_budget is not None else 4 * sum(map(len, row_columns))
+        plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget)
+        if focus:
+            targets, weights = focus_targets(row_columns, count, 5 * build.lanes)
+            plane, count = refine_planes(row_columns, plane, build.plane_size, rng, budget, targets, weights)
     segments = np.maximum(count.max(axis=1), 1).tolist()
     if max(segments) > MAX_GROUP_SEGMENTS:
         raise ValueError("a row needs %d segments" % max(segments))
@@ -748,16 +1268,33 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     iteration = list(range(first_fold))
     folds = list(range(first_fold, len(row_columns)))
     fixed = groups is not None
+    round_of = None
     if fixed:
         iteration_groups = [list(group) for group in groups]
+    elif group_rows is not None:
+        iteration_groups = [list(group) for group in group_rows]
+        round_of = list(range(len(iteration_groups)))
     else:
         iteration_groups = make_groups(iteration, segments, build.lanes, row_columns, rand)
+        # Groups inside one round share more variables, which the bank rule pays for, so they are
+        # taken only when that sharing stays small
+        by_round = round_groups(window, iteration, segments, build.lanes, row_columns, rand)
+        edges = sum(len(row_columns[row]) for row in iteration)
+        if by_round is not None and len(by_round) <= len(iteration_groups) and \
+                shared_edges(by_round, row_columns) <= max(2 * shared_edges(iteration_groups, row_columns),
+                                                           edges // 50):
+            iteration_groups = by_round
+            round_of = [row_check[group[0]] // window.r_d for group in iteration_groups]
     if commit_groups is None:
         fold_groups = make_groups(folds, segments, build.lanes, row_columns, rand)
     else:
         fold_groups = [[first_fold + row for row in group] for group in commit_groups]
     all_groups = iteration_groups + fold_groups
-    sections = [0] * len(iteration_groups) + [1] * len(fold_groups)
+    # Even sections are iteration groups, and rows move only between groups of one section
+    if round_of is None:
+        sections = [0] * len(iteration_groups) + [1] * len(fold_groups)
+    else:
+        sections = [2 * r for r in round_of] + [1] * len(fold_groups)
     for group in all_groups:
         if len(group) > build.lanes:
             raise ValueError("a group holds more rows than the build has lanes")
@@ -767,17 +1304,30 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
     if not fixed:
         all_groups = balance_groups(all_groups, sections, count, limit, row_columns, rand)
     search = CellSearch(row_columns, plane, all_groups, sections, limit, build.lanes, build.banks,
-                        build.entries, rand, exchange=not fixed, move_planes=plane_hint is None)
+                        build.entries, rand, exchange=not fixed, move_planes=plane_hint is None,
+                        bank_hint=bank_hint)
     search.initial()
     edges = sum(len(row) for row in row_columns)
     budget = 4 * edges if bank_budget is None else bank_budget
     search.run(budget, patience=max(200, budget // 40))
+    if shrink or (shrink is None and int(search.limit.sum()) > 64):
+        floor = [max(row_target(len(row_columns[row])) for row in group) if group else 1
+                 for group in search.groups]
+        search.shrink(floor, max(2000, budget // 16), max(400, budget // 80))
     all_groups, limit, sections, padding = search.result()
     if max(limit) > MAX_GROUP_SEGMENTS:
         raise ValueError("a group needs %d segments" % max(limit))
-    iteration_groups = [group for group, section in zip(all_groups, sections) if section == 0]
+    iteration_groups = [group for group, section in zip(all_groups, sections) if section % 2 == 0]
+    iteration_limit = [size for size, section in zip(limit, sections) if section % 2 == 0]
+    layer_plan = None
     if order_groups and not fixed:
-        iteration_groups = spread_groups(iteration_groups, row_columns, rand)
+        if layers is None:
+            order, layer_plan = plan_layers(iteration_groups, iteration_limit, row_columns, rand)
+            iteration_groups = [iteration_groups[index] for index in order]
+        else:
+            iteration_groups = spread_groups(iteration_groups, row_columns, rand)
+    elif layers is None:
+        layer_plan = cut_layers(iteration_groups, iteration_limit, row_columns)
     fold_groups = [group for group, section in zip(all_groups, sections) if section == 1]
     order = {id(group): index for index, group in enumerate(all_groups)}
     all_groups = iteration_groups + fold_groups
@@ -805,7 +1355,7 @@ def _compile_once(build, window, rng, row_columns, row_check, first_fold, groups
                  if len({c for row in group for c in row_columns[row]}) < sum(len(row_columns[row]) for row in group))
     iteration_segments = limit[:len(iteration_groups)]
     commit_segments = limit[len(iteration_groups):]
-    return {"ids": ids, "plane": plane, "bank": bank, "entry": entry, "groups": all_groups,
+    return {"ids": ids, "plane": plane, "bank": bank, "entry": entry, "groups": all_groups, "layer_plan": layer_plan,
             "iteration_groups": len(iteration_groups), "packed": packed, "limit": limit,
             "row_check": row_check, "l_it": sum(iteration_segments), "l_cm": sum(commit_segments),
             "padding": padding, "iteration_segments": iteration_segments, "commit_segments": commit_segments,
@@ -915,6 +1465,7 @@ def length_row(build, label, window, compiled, seconds):
             "above": int(np.sum(compiled.row_segments > targets)), "groups": len(compiled.group_segments),
             "padded": compiled.padding_groups, "shared": compiled.shared_groups, "l_it": compiled.l_it,
             "l_cm": compiled.l_cm, "bound": math.ceil(edges / (SLOTS * build.lanes)),
+            "layers": len(compiled.layer_sizes), "period": compiled.timing["steady_period"],
             "fits": compiled.l_it <= build.iter_addresses
             and compiled.l_it + compiled.l_cm <= build.total_addresses, "seconds": seconds}
 
@@ -928,7 +1479,7 @@ def random_lengths(build_name, code_name, seeds, seed_prefix="weight_limit"):
         code = codes.named_code(code_name, seed_name)
         window = noise.build_window(code.hz, code.lz, 1, 1, 0.01, 0.01, measurement=False)
         start = time.time()
-        compiled = compile_window(build, window, seed_name, enforce_limits=False, attempts=1)
+        compiled = compile_window(build, window, seed_name, enforce_limits=False)
         rows.append(length_row(build, "%s/%s" % (code_name, seed_name), window, compiled, time.time() - start))
     return rows
 
@@ -953,14 +1504,14 @@ def case_lengths(build_name):
 
 
 def print_lengths(rows):
-    print("%-34s %5s %5s %4s %4s %6s %5s %6s %6s %6s %5s %5s %5s %4s %6s" % (
+    print("%-34s %5s %5s %4s %4s %6s %5s %6s %6s %6s %5s %5s %5s %6s %6s %4s %6s" % (
         "table", "rows", "cols", "wr", "wc", "edges", "above", "groups", "padded", "shared", "L_IT", "bound",
-        "L_CM", "fits", "time"))
+        "L_CM", "layers", "period", "fits", "time"))
     for row in rows:
-        print("%-34s %5d %5d %4d %4d %6d %5d %6d %6d %6d %5d %5d %5d %4s %5.1fs" % (
+        print("%-34s %5d %5d %4d %4d %6d %5d %6d %6d %6d %5d %5d %5d %6d %6d %4s %5.1fs" % (
             row["label"], row["rows"], row["columns"], row["row_weight"], row["column_weight"], row["edges"],
             row["above"], row["groups"], row["padded"], row["shared"], row["l_it"], row["bound"], row["l_cm"],
-            "yes" if row["fits"] else "no", row["seconds"]))
+            row["layers"], row["period"], "yes" if row["fits"] else "no", row["seconds"]))
 
 
 def main():
@@ -975,6 +1526,8 @@ def main():
     print("build %s, iteration section limit %d, total limit %d, %d lanes" % (
         args.build, build.iter_addresses, build.total_addresses, build.lanes))
     rows = random_lengths(args.build, code, args.seeds)
+    if args.build == "large" and args.code is None:
+        rows += random_lengths(args.build, "limits_1024x4096", args.seeds, seed_prefix="limits")
     if not args.no_cases:
         rows += case_lengths(args.build)
     print_lengths(rows)
