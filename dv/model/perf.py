@@ -160,7 +160,7 @@ def parse_log(text):
     periods = [(int(m.group(1)), int(m.group(2)), int(m.group(3)), int(m.group(4)))
                for m in re.finditer(r"PERF_ITER leg=(\d+) iteration=(\d+) cycles=(\d+) holds=(\d+)", text)]
     legs = [(int(m.group(1)), m.group(2), int(m.group(3)))
-            for m in re.finditer(r"PERF_LEG leg=(\d+) order=(\w+) iterations=(\d+)", text)]
+            for m in re.finditer(r"PERF_LEG leg=(\d+) order=\s*(\w+) iterations=(\d+)", text)]
     latency = {int(m.group(1)): int(m.group(2)) for m in re.finditer(r"LATENCY window=(\d+) cycles=(\d+)", text)}
     return periods, legs, latency
 

@@ -372,7 +372,7 @@ def accuracy_case(case, rate, chunk, count, order, batch=4, seed_name="accuracy"
     from dv.model import accuracy
     build = case.build
     settings = Settings(order=order, legs=1, caps=[16] * lbp.MAX_LEGS, g_min=0, g_max=0)
-    accuracy.setup("bb72", 6, 3, windows, settings, seed_name)
+    accuracy.setup("bb72", 6, 3, windows, settings, seed_name, (order,))
     window, context_model, _, _ = accuracy.tables_for(rate)
     code = accuracy._SETUP["code"]
     compiled = accuracy._SETUP["compiled"]
