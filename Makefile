@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths mutants clean
+        lengths mutants synth clean
 
 all: lint elab test
 
@@ -55,6 +55,13 @@ lengths:
 
 mutants:
 	@bash dv/mutants/run_mutants.sh
+
+# ----------------------------------------------------------------------------
+# Synthesis: ORFS and OpenSTA at the slow corner, outside CI
+# ----------------------------------------------------------------------------
+# SYNTH_RUNS picks the runs, for example SYNTH_RUNS="large:lbp_vpu"
+synth:
+	@bash syn/run_synth.sh $(SYNTH_RUNS)
 
 clean:
 	rm -rf build

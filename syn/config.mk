@@ -1,0 +1,54 @@
+# ============================================================================
+# config.mk : ORFS synthesis settings for both builds
+# ============================================================================
+
+# Build and top module
+# LBP_BUILD selects the file list (small or large). LBP_TOP is lbp_top for
+# the whole design or one unit module for a unit-by-unit run. LBP_REPO is
+# the repository root, set by syn/run_synth.sh.
+ifeq ($(LBP_REPO),)
+  $(error LBP_REPO is not set)
+endif
+LBP_BUILD ?= small
+LBP_TOP   ?= lbp_top
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(LBP_TOP)
+export DESIGN_NICKNAME  = lbp_$(LBP_BUILD)_$(LBP_TOP)
+
+# Sources
+LBP_FILE_LIST           = $(LBP_REPO)/rtl/lbp_$(LBP_BUILD).f
+export VERILOG_FILES   := $(addprefix $(LBP_REPO)/,$(shell grep -E '\.v$$' $(LBP_FILE_LIST))) \
+                          $(sort $(wildcard $(LBP_REPO)/rtl/common/macro_models/*.v))
+export VERILOG_INCLUDE_DIRS = $(LBP_REPO)/rtl/include $(LBP_REPO)/rtl/include/$(LBP_BUILD)
+export VERILOG_DEFINES  = -D LBP_SYNTH_MACROS
+export SDC_FILE         = $(LBP_REPO)/syn/constraint.sdc
+
+# Front end and synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros
+# Every macro that the RAM wrappers can choose is listed, so any build and
+# any unit top links.
+LBP_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_64x21 \
+             fakeram7_64x25 fakeram7_64x28 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach m,$(LBP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(LBP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60

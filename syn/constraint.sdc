@@ -1,0 +1,44 @@
+# ============================================================================
+# constraint.sdc : core clock, port delays and exceptions
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clock
+# ----------------------------------------------------------------------------
+# 450 MHz, in ps as the ASAP7 libraries are
+set clk_period 2222
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# ----------------------------------------------------------------------------
+# Ports
+# ----------------------------------------------------------------------------
+# Every input comes from a register of the neighbouring block and every
+# output goes to one. The maximum delays leave that block 30% of the period
+# and the minimum delays one clock-to-Q and a short wire.
+set io_max_delay [expr {0.3 * $clk_period}]
+set io_min_delay 40
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -clock core_clock -max $io_max_delay $data_inputs
+set_input_delay  -clock core_clock -min $io_min_delay $data_inputs
+set_output_delay -clock core_clock -max $io_max_delay [all_outputs]
+set_output_delay -clock core_clock -min $io_min_delay [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# rst_n is asynchronous to core_clock. The top level synchronizes it in
+# lbp_rst_sync, and a unit run takes it as the output of that synchronizer.
+set_false_path -from [get_ports rst_n]
+
+# Before placement the reset tree is one unbuffered net to every flip-flop,
+# so its recovery and removal figures are meaningless. Only data pins are
+# timed until the layout flow has buffered the reset. Set LBP_TIME_RESETS to
+# 1 after placement to time the reset pins as well.
+if {![info exists ::env(LBP_TIME_RESETS)] || !$::env(LBP_TIME_RESETS)} {
+  set_false_path -to [all_registers -async_pins]
+}
