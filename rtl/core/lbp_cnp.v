@@ -18,6 +18,16 @@ module lbp_cnp (
     emem_slot_valid_rx,
     chk_syn_bit_rx,
     vpu_q8_cn1,
+    cnp_segq_in_ready,
+    cnp_segq_out_valid,
+    cnp_segq_count,
+    cnp_segq_head_out,
+    cnp_rowq_in_ready,
+    cnp_rowq_out_valid,
+    cnp_rowq_count,
+    cnp_rowq_head_out,
+    cnp_segq_entry_cn2,
+    cnp_rowq_entry_fn,
     cnp_r_out
 );
 
@@ -80,12 +90,30 @@ module lbp_cnp (
   input  wire                    sch_grp_first_cn1;
   input  wire                    sch_valid_cn2;
   input  wire                    sch_grp_first_cn2;
+  // The queue controls act in the array and are read here only by the
+  // bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input  wire                    sch_valid_fn;
   input  wire                    sch_valid_out;
   input  wire                    sch_grp_last_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   input  wire [LBP_SLOTS-1:0]    emem_slot_valid_rx;
   input  wire                    chk_syn_bit_rx;
   input  wire [LANE_MSG_W-1:0]   vpu_q8_cn1;
+  // The array keeps the queues of every lane. Ready and occupancy are read
+  // only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire                    cnp_segq_in_ready;
+  input  wire [COUNT_W-1:0]      cnp_segq_count;
+  input  wire                    cnp_rowq_in_ready;
+  input  wire [COUNT_W-1:0]      cnp_rowq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                    cnp_segq_out_valid;
+  input  wire [SEGQ_W-1:0]       cnp_segq_head_out;
+  input  wire                    cnp_rowq_out_valid;
+  input  wire [ROWQ_W-1:0]       cnp_rowq_head_out;
+  output wire [SEGQ_W-1:0]       cnp_segq_entry_cn2;
+  output wire [ROWQ_W-1:0]       cnp_rowq_entry_fn;
   output wire [LANE_MSG_W-1:0]   cnp_r_out;
   // verilog_format: on
 
@@ -316,71 +344,19 @@ module lbp_cnp (
   end
 
   // ==========================================================================
-  // Segment queue, pushed at CN2
+  // Segment queue entry, pushed at CN2
   // ==========================================================================
-  wire [ SEGQ_W-1:0] cnp_segq_entry_cn2;
-  wire               cnp_segq_out_valid;
-  wire [ SEGQ_W-1:0] cnp_segq_head_out;
-  // The scheduler bounds the segments in flight, so a push never meets a
-  // full queue. Ready and occupancy are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               cnp_segq_in_ready;
-  wire [COUNT_W-1:0] cnp_segq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign cnp_segq_entry_cn2 = {cnp_seg_ord_cn2, cnp_slot_valid_cn2, cnp_sign_cn2};
 
-  lbp_fifo #(
-      .WIDTH(SEGQ_W),
-      .DEPTH(LBP_FLIGHT_DEPTH)
-  ) u_segq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sch_valid_cn2),
-      .in_ready (cnp_segq_in_ready),
-      .in_data  (cnp_segq_entry_cn2),
-      .out_valid(cnp_segq_out_valid),
-      .out_ready(sch_valid_out),
-      .out_data (cnp_segq_head_out),
-      .count    (cnp_segq_count)
-  );
-
   // ==========================================================================
-  // FN: normalization and row queue
+  // FN: normalization into the row queue entry
   // ==========================================================================
-  wire [ ROWQ_W-1:0] cnp_rowq_entry_fn;
-  wire               cnp_rowq_out_valid;
-  wire               cnp_rowq_pop_out;
-  wire [ ROWQ_W-1:0] cnp_rowq_head_out;
-  // Ready and occupancy are read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               cnp_rowq_in_ready;
-  wire [COUNT_W-1:0] cnp_rowq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign cnp_rowq_entry_fn = {
     cnp_row_parity,
     normalize(cnp_row_min1, host_cfg_norm_a, host_cfg_norm_b),
     normalize(cnp_row_min2, host_cfg_norm_a, host_cfg_norm_b),
     cnp_row_edge
   };
-
-  assign cnp_rowq_pop_out = sch_valid_out & sch_grp_last_out;
-
-  lbp_fifo #(
-      .WIDTH(ROWQ_W),
-      .DEPTH(LBP_FLIGHT_DEPTH)
-  ) u_rowq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (sch_valid_fn),
-      .in_ready (cnp_rowq_in_ready),
-      .in_data  (cnp_rowq_entry_fn),
-      .out_valid(cnp_rowq_out_valid),
-      .out_ready(cnp_rowq_pop_out),
-      .out_data (cnp_rowq_head_out),
-      .count    (cnp_rowq_count)
-  );
 
   // ==========================================================================
   // OUT: R' of the oldest segment

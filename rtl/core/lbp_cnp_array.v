@@ -30,6 +30,20 @@ module lbp_cnp_array (
   // verilog_format: off
   localparam integer MSGS_W     = LBP_LANE_SLOTS * LBP_MSG_W;
   localparam integer LANE_MSG_W = LBP_SLOTS * LBP_MSG_W;
+
+  // Queue entries of one lane, as lbp_cnp packs them
+  localparam integer MAG_W      = LBP_MSG_W - 1;
+  localparam integer ORD_W      = 5;
+  localparam integer EDGE_IDX_W = ORD_W + 3;
+  localparam integer FLAGS_W    = 2 * LBP_SLOTS;
+  localparam integer SEGQ_W     = FLAGS_W + ORD_W;
+  localparam integer ROWQ_W     = EDGE_IDX_W + 2 * MAG_W + 1;
+  localparam integer COUNT_W    = LBP_FLIGHT_W + 1;
+
+  // Array queues: one segment ordinal and the flags of every lane, and the
+  // row entries of every lane
+  localparam integer SEGQ_ALL_W = LBP_LANES * FLAGS_W + ORD_W;
+  localparam integer ROWQ_ALL_W = LBP_LANES * ROWQ_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -58,12 +72,83 @@ module lbp_cnp_array (
   // verilog_format: on
 
   // ==========================================================================
+  // Queues
+  // ==========================================================================
+  // Every lane pushes and pops in the same cycles, so one queue of each kind
+  // serves the whole array and maps to register-file macros. Every lane
+  // counts segment ordinals from the same group controls, so lane 0's
+  // ordinal is stored for all.
+  wire [SEGQ_ALL_W-1:0] cnp_segq_in_data;
+  wire [SEGQ_ALL_W-1:0] cnp_segq_head_out;
+  wire                  cnp_segq_in_ready;
+  wire                  cnp_segq_out_valid;
+  wire [   COUNT_W-1:0] cnp_segq_count;
+  wire [ROWQ_ALL_W-1:0] cnp_rowq_in_data;
+  wire [ROWQ_ALL_W-1:0] cnp_rowq_head_out;
+  wire                  cnp_rowq_in_ready;
+  wire                  cnp_rowq_out_valid;
+  wire [   COUNT_W-1:0] cnp_rowq_count;
+  wire                  cnp_rowq_pop_out;
+  wire [     ORD_W-1:0] cnp_seg_ord_cn2;
+
+  assign cnp_segq_in_data[LBP_LANES*FLAGS_W+:ORD_W] = cnp_seg_ord_cn2;
+  assign cnp_rowq_pop_out = sch_valid_out & sch_ctl_out[LBP_CTL_GRP_LAST];
+
+  lbp_fifo #(
+      .WIDTH  (SEGQ_ALL_W),
+      .DEPTH  (LBP_FLIGHT_DEPTH),
+      .USE_RAM(1)
+  ) u_segq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_valid_cn2),
+      .in_ready (cnp_segq_in_ready),
+      .in_data  (cnp_segq_in_data),
+      .out_valid(cnp_segq_out_valid),
+      .out_ready(sch_valid_out),
+      .out_data (cnp_segq_head_out),
+      .count    (cnp_segq_count)
+  );
+
+  lbp_fifo #(
+      .WIDTH  (ROWQ_ALL_W),
+      .DEPTH  (LBP_FLIGHT_DEPTH),
+      .USE_RAM(1)
+  ) u_rowq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sch_valid_fn),
+      .in_ready (cnp_rowq_in_ready),
+      .in_data  (cnp_rowq_in_data),
+      .out_valid(cnp_rowq_out_valid),
+      .out_ready(cnp_rowq_pop_out),
+      .out_data (cnp_rowq_head_out),
+      .count    (cnp_rowq_count)
+  );
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
   genvar lane;
 
   generate
     for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_lane
+      wire [SEGQ_W-1:0] segq_head;
+
+      // Only lane 0's ordinal is queued
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SEGQ_W-1:0] segq_entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign segq_head = {
+        cnp_segq_head_out[LBP_LANES*FLAGS_W+:ORD_W], cnp_segq_head_out[lane*FLAGS_W+:FLAGS_W]
+      };
+      assign cnp_segq_in_data[lane*FLAGS_W+:FLAGS_W] = segq_entry[0+:FLAGS_W];
+
+      if (lane == 0) begin : g_ord
+        assign cnp_seg_ord_cn2 = segq_entry[FLAGS_W+:ORD_W];
+      end
+
       lbp_cnp u_cnp (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -80,6 +165,16 @@ module lbp_cnp_array (
           .emem_slot_valid_rx(emem_slot_valid_rx[lane*LBP_SLOTS+:LBP_SLOTS]),
           .chk_syn_bit_rx    (chk_syn_bit_rx[lane]),
           .vpu_q8_cn1        (vpu_q8_cn1[lane*LANE_MSG_W+:LANE_MSG_W]),
+          .cnp_segq_in_ready (cnp_segq_in_ready),
+          .cnp_segq_out_valid(cnp_segq_out_valid),
+          .cnp_segq_count    (cnp_segq_count),
+          .cnp_segq_head_out (segq_head),
+          .cnp_rowq_in_ready (cnp_rowq_in_ready),
+          .cnp_rowq_out_valid(cnp_rowq_out_valid),
+          .cnp_rowq_count    (cnp_rowq_count),
+          .cnp_rowq_head_out (cnp_rowq_head_out[lane*ROWQ_W+:ROWQ_W]),
+          .cnp_segq_entry_cn2(segq_entry),
+          .cnp_rowq_entry_fn (cnp_rowq_in_data[lane*ROWQ_W+:ROWQ_W]),
           .cnp_r_out         (cnp_r_out[lane*LANE_MSG_W+:LANE_MSG_W])
       );
     end
