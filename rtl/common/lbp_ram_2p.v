@@ -27,9 +27,11 @@ module lbp_ram_2p #(
   localparam HALO = 200;
 
 `ifdef LBP_SYNTH_MACROS
-  // The layout flow refuses inferred memories above this size
+  // The layout flow refuses inferred memories above this size. An array of
+  // exactly this size also goes to macros, which take less area than its
+  // flip-flops.
   localparam INFER_MAX_BITS = 4096;
-  localparam MAP_TO_MACROS = WIDTH * DEPTH > INFER_MAX_BITS;
+  localparam MAP_TO_MACROS = WIDTH * DEPTH >= INFER_MAX_BITS;
 `else
   localparam MAP_TO_MACROS = 0;
 `endif
