@@ -59,9 +59,11 @@ mutants:
 # ----------------------------------------------------------------------------
 # Synthesis: ORFS and OpenSTA at the slow corner, outside CI
 # ----------------------------------------------------------------------------
-# SYNTH_RUNS picks the runs, for example SYNTH_RUNS="large:lbp_vpu"
+# SYNTH_RUNS picks the runs, for example SYNTH_RUNS="large:lbp_vpu", and
+# SYNTH_JOBS the number of flows run at once
+SYNTH_JOBS ?= 1
 synth:
-	@bash syn/run_synth.sh $(SYNTH_RUNS)
+	@SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_synth.sh $(SYNTH_RUNS)
 
 clean:
 	rm -rf build

@@ -28,6 +28,17 @@ export SDC_FILE         = $(LBP_REPO)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Hierarchy
+# Only the unit modules are kept, each flattened inside, so the report has
+# one figure per unit and Yosys maps a dozen modules instead of every bank
+# and lane on its own. A unit run is one flat module.
+LBP_UNITS = host loader ctx_store ingest sched edge_mem vpu cnp_array \
+            synd_check leg_ctrl sol_select commit
+ifeq ($(LBP_TOP),lbp_top)
+  export SYNTH_KEEP_MODULES = $(foreach u,$(LBP_UNITS),lbp_$(u)$$lbp_top.u_$(u))
+endif
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 export ADDER_MAP_FILE     =
 
 # Corners

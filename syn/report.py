@@ -17,20 +17,29 @@ from pathlib import Path
 FLOP_CELL = re.compile(r"DFF|DHL|DLL")
 MACRO_CELL = re.compile(r"^fake(ram|regfile)")
 
-# Pipeline structures with a named stage, by endpoint register name
+# Pipeline structures with a named stage: a pattern over the endpoint names
+# of a whole run, and one over those of each unit run that holds it
+CN1_REGS = r"cnp_(quad_min[12]|quad_idx|sign|slot_valid|seg_parity|syn_bit|seg_ord)_cn2"
+CN2_REGS = r"cnp_row_(min1|min2|edge|parity)"
 STRUCTURES = [
-    ("Bank routing and conflict check (DEC to PC)", "u_edge_mem/",
-     r"(conflict_pc_q|bank_(en|lane|entry)_pc_q|slot_(valid|bank)_pc_q)"),
-    ("Posterior bank read (HZ to RX)", "u_vpu/", r"(post_rx_q|bit_rx_q)"),
-    ("RX: read crossbar, Q = P - R", "u_vpu/", r"(q_cn1_q|r_cn1_q)"),
-    ("CN1: saturation, min tree levels 1 and 2", "u_cnp_array/",
-     r"cnp_(quad_min[12]|quad_idx|sign|slot_valid|seg_parity|syn_bit|seg_ord)_cn2"),
-    ("CN2: min tree level 3, row merge", "u_cnp_array/",
-     r"cnp_row_(min1|min2|edge|parity)"),
-    ("FN: normalization into the row queue", "u_cnp_array/", r"u_rowq/"),
-    ("OUT: R', then D or P'", "u_vpu/", r"value_wx_q"),
-    ("WX: write crossbar", "u_vpu/", r"wb_(value|entry|en)_q"),
-    ("Posterior sweeps", "u_vpu/", r"(u_sweep|_sw[0-9]_q)"),
+    ("Bank routing and conflict check (DEC to PC)",
+     r"^u_edge_mem/.*(conflict_pc_q|bank_(en|lane|entry)_pc_q|slot_(valid|bank)_pc_q)",
+     {"lbp_edge_mem": r"(conflict_pc_q|bank_(en|lane|entry)_pc_q|slot_(valid|bank)_pc_q)"}),
+    ("Posterior bank read (HZ to RX)", r"^u_vpu/.*(post_rx_q|bit_rx_q)",
+     {"lbp_vpu": r"(post_rx_q|bit_rx_q)"}),
+    ("RX: read crossbar, Q = P - R", r"^u_vpu/.*(q_cn1_q|r_cn1_q)",
+     {"lbp_vpu": r"(q_cn1_q|r_cn1_q)"}),
+    ("CN1: saturation, min tree levels 1 and 2", r"^u_cnp_array/.*" + CN1_REGS,
+     {"lbp_cnp_array": CN1_REGS}),
+    ("CN2: min tree level 3, row merge", r"^u_cnp_array/.*" + CN2_REGS,
+     {"lbp_cnp_array": CN2_REGS}),
+    ("FN: normalization into the row queue", r"^u_cnp_array/.*u_rowq[./]",
+     {"lbp_cnp_array": r"u_rowq[./]"}),
+    ("OUT: R', then D or P'", r"^u_vpu/.*value_wx_q", {"lbp_vpu": r"value_wx_q"}),
+    ("WX: write crossbar", r"^u_vpu/.*wb_(value|entry|en)_q",
+     {"lbp_vpu": r"wb_(value|entry|en)_q"}),
+    ("Posterior sweeps", r"^u_vpu/.*(u_sweep[./]|_sw[0-9]_q)",
+     {"lbp_vpu": r"(u_sweep[./]|_sw[0-9]_q)", "lbp_vpu_sweep": r"."}),
 ]
 
 
@@ -196,13 +205,18 @@ def text_slack(value):
 # Runs
 # ----------------------------------------------------------------------------
 def load_run(spec):
-    try:
-        build, top, reports, results = spec.split(":")
-    except ValueError as error:
-        raise ReportError(f"bad run {spec}") from error
+    fields = spec.split(":")
+    if len(fields) == 5 and fields[4] == "part":
+        fields.pop()
+        part = True
+    elif len(fields) == 4:
+        part = False
+    else:
+        raise ReportError(f"bad run {spec}")
+    build, top, reports, results = fields
     reports = Path(reports)
     results = Path(results)
-    run = {"build": build, "top": top}
+    run = {"build": build, "top": top, "part": part}
     run["modules"] = parse_stat(reports / "synth_stat.txt")
     run["endpoints"] = parse_endpoints(reports / "sta_endpoints.txt")
     run["period"], run["worst"], run["tns"] = parse_summary(reports / "sta_summary.txt")
@@ -254,8 +268,11 @@ def main():
     for run in runs:
         for row in unit_rows(run):
             build, inst, module, cells, flops, macros, area, slack, count = row
-            print(f"{build:6} {inst:16} {module[:18]:18} {cells:9,d} {flops:8,d} "
+            mark = "*" if run["part"] else " "
+            print(f"{build:6} {inst:15}{mark} {module[:18]:18} {cells:9,d} {flops:8,d} "
                   f"{macros:6d} {area:10.0f} {text_slack(slack):>11} {count:9,d}")
+            if run["part"]:
+                continue
             total = whole.setdefault(build, [0, 0, 0, 0.0, None])
             total[0] += cells
             total[1] += flops
@@ -264,6 +281,8 @@ def main():
             if slack is not None and (total[4] is None or slack < total[4]):
                 total[4] = slack
 
+    if any(run["part"] for run in runs):
+        print("* one instance of a submodule, left out of the totals")
     print()
     print(f"{'Build':6} {'Cells':>9} {'Flops':>8} {'Macros':>6} {'Area um2':>10} "
           f"{'WNS ps':>9} {'Clock ps':>8}")
@@ -276,18 +295,20 @@ def main():
     print()
     print("Worst setup slack of the pipeline structures (ps)")
     for run in runs:
-        for title, prefix, pattern in STRUCTURES:
-            if run["top"] != "lbp_top":
-                unit_prefix = "u_" + run["top"][len("lbp_"):] + "/"
-                if unit_prefix != prefix:
-                    continue
-                prefix = ""
-            slack, count = worst_slack(run["endpoints"], prefix, re.compile(pattern))
+        for title, whole_pattern, unit_patterns in STRUCTURES:
+            if run["top"] == "lbp_top":
+                pattern = whole_pattern
+            elif run["top"] in unit_patterns:
+                pattern = unit_patterns[run["top"]]
+            else:
+                continue
+            slack, count = worst_slack(run["endpoints"], "", re.compile(pattern))
             if count == 0:
                 print(f"report: {run['build']} {run['top']}: no endpoint for {title}",
                       file=sys.stderr)
                 return 1
-            print(f"  {run['build']:6} {title:44} {slack:9.1f} ({count:,d} endpoints)")
+            print(f"  {run['build']:6} {run['top']:14} {title:44} {slack:9.1f} "
+                  f"({count:,d} endpoints)")
 
     # Worst paths
     print()
