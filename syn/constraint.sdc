@@ -35,10 +35,15 @@ set_load 2.0 [all_outputs]
 # lbp_rst_sync, and a unit run takes it as the output of that synchronizer.
 set_false_path -from [get_ports rst_n]
 
-# Before placement the reset tree is one unbuffered net to every flip-flop,
-# so its recovery and removal figures are meaningless. Only data pins are
-# timed until the layout flow has buffered the reset. Set LBP_TIME_RESETS to
-# 1 after placement to time the reset pins as well.
+# Before placement the synchronized reset (core_rst_n) is one unbuffered
+# net to every flip-flop, so the delay of any path through it is
+# meaningless. Its recovery and removal checks and the logic that reads it
+# as data are not timed until the layout flow has buffered it. Set
+# LBP_TIME_RESETS to 1 after placement to time them.
 if {![info exists ::env(LBP_TIME_RESETS)] || !$::env(LBP_TIME_RESETS)} {
   set_false_path -to [all_registers -async_pins]
+  set reset_net [get_nets -quiet core_rst_n]
+  if {[llength $reset_net] > 0} {
+    set_false_path -through $reset_net
+  }
 }

@@ -310,13 +310,22 @@ def main():
             print(f"  {run['build']:6} {run['top']:14} {title:44} {slack:9.1f} "
                   f"({count:,d} endpoints)")
 
-    # Worst paths
+    # Worst paths, one per bus of start and end points
     print()
     print("Worst paths")
     paths = sorted((slack, run["build"], run["top"], start, end)
                    for run in runs for slack, start, end in run["paths"])
-    for slack, build, top, start, end in paths[:args.paths]:
+    seen = set()
+    listed = 0
+    for slack, build, top, start, end in paths:
+        key = (build, top, re.sub(r"\[\d+\]", "", start), re.sub(r"\[\d+\]", "", end))
+        if key in seen:
+            continue
+        seen.add(key)
         print(f"  {slack:8.1f}  {build:6} {top:14} {start} -> {end}")
+        listed += 1
+        if listed == args.paths:
+            break
     return 0
 
 

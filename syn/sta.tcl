@@ -19,7 +19,7 @@ read_sdc $::env(LBP_SDC_FILE)
 # ----------------------------------------------------------------------------
 # Checks
 # ----------------------------------------------------------------------------
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
     -fields {fanout cap slew input_pins} -digits 1 \
     > $reports/sta_worst_paths.txt
 
