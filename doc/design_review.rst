@@ -46,7 +46,10 @@ The findings of the first review are listed in the following table.
       iteration passes 128 cycles.
 8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Not built (layered order)
                                                                  plane, so HZ ORs 8 terms.
-9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     Not run: synthesis and timing are not set up
+9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,199 ps,
+                                                                                                                 CN1 1,000 ps and CN2 1,235 ps (small build),
+                                                                                                                 CN1 606 ps and CN2 1,147 ps (large
+                                                                                                                 lbp_cnp_array). Large RX not run
 10    The latency budget left out the evaluation      Serious    Booked in the budget.                           Not run: latency at full size is not measured
       pass.
 ====  ==============================================  =========  ==============================================  ==============================================

@@ -182,3 +182,145 @@ The context store swaps only in a cycle where ``host_swap_req`` is high and
 both are low, and the leg controller never starts a window while
 ``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
 because the dump reads the array that the next capture would overwrite.
+
+5. Synthesis and Timing
+=======================
+
+5.1 Flow
+--------
+
+``make synth`` runs ``syn/run_synth.sh``, which takes each build through the
+synthesis step of the stock OpenROAD flow (Yosys with the slang front end)
+on the ASAP7 platform and then times the netlist with OpenSTA at the slow
+corner (SS, 0.63 V, 100 C) and 450 MHz (2,222 ps). One ``syn/config.mk``
+and one ``syn/constraint.sdc`` serve every run. ``LBP_BUILD`` selects the
+file list and ``LBP_TOP`` the top module. The flow keeps the unit modules
+as hierarchy and flattens everything inside them, so the report gives one
+line per unit. Run directories are created under ``build/syn``.
+
+The constraints are listed in the following table.
+
+=============================  ===============================================================
+Constraint                     Value
+=============================  ===============================================================
+Clock                          core_clock on clk, 2,222 ps
+Input and output delay         667 ps maximum (30% of the period), 40 ps minimum, every port
+Input drive, output load       BUFx2_ASAP7_75t_R, 2 fF
+rst_n                          False path (asynchronous, synchronized by lbp_rst_sync)
+Synchronized reset             Not timed before placement, because the net is unbuffered
+=============================  ===============================================================
+
+The RAM wrappers map every array of 4,096 bits or more to the platform's
+macros when ``LBP_SYNTH_MACROS`` is defined: one-port arrays to fakeram7
+tiles and one-read one-write arrays to fakeregfile tiles, picking the tile
+with the smallest placed area. Smaller arrays are flip-flops. The
+check-node array keeps one segment queue and one row queue for all lanes,
+because every lane pushes and pops in the same cycles, and both map to
+fakeregfile_64x64 tiles. In the large build this takes the array from
+94,464 flip-flops and 78,409 um2, with a queue pair in flip-flops in every
+lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
+
+5.2 Runs
+--------
+
+The small build is synthesized whole. The large build is synthesized unit
+by unit, each unit module as the top with the large-build sizes, because
+the whole small build already takes 53 minutes in Yosys here. The large
+``lbp_vpu`` as one module was stopped by the system at 12.9 GB, so the
+large run takes one of its 256 posterior banks instead. OpenSTA did not
+finish the path report of the large sweep unit (``lbp_vpu_sweep``) within
+10 minutes, so that run was stopped and is left out.
+In a unit run every port carries the delays of section 5.1, so a path from
+a port is a budget, not a measured path.
+
+5.3 Results
+-----------
+
+The figures of the small build, measured by ``make synth``, are listed in
+the following table. Slack is the worst setup slack of the paths that end
+in the unit.
+
+==============  =========  ===========  ======  ===========  ==========
+Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
+==============  =========  ===========  ======  ===========  ==========
+lbp_host        8,659      1,735        0       1,283        818.9
+lbp_loader      5,687      1,482        0       980          753.0
+lbp_ctx_store   748,083    146,855      134     142,240      122.2
+lbp_ingest      8,741      1,062        1       1,404        954.8
+lbp_sched       4,752      725          0       632          1,205.8
+lbp_edge_mem    23,202     4,884        24      9,702        1,096.8
+lbp_vpu         472,363    41,275       13      62,621       409.7
+lbp_cnp_array   22,159     1,736        6       4,069        1,000.2
+lbp_synd_check  11,097     598          0       1,285        1,070.6
+lbp_leg_ctrl    47,184     2,679        0       5,804        878.0
+lbp_sol_select  4,020      180          0       511          129.0
+lbp_commit      14,215     1,153        0       1,977        1,290.6
+Whole           1,370,167  204,366      178     232,510      122.2
+==============  =========  ===========  ======  ===========  ==========
+
+The figures of the large build, unit by unit, measured by ``make synth``,
+are listed in the following table. lbp_vpu is missing, and the
+lbp_vpu_bank row is one of its 256 banks and not part of the sum.
+
+==============  =========  ===========  ======  ===========  ==========
+Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
+==============  =========  ===========  ======  ===========  ==========
+lbp_host        8,589      1,735        0       1,279        847.3
+lbp_loader      5,674      1,513        0       986          894.8
+lbp_ctx_store   86,959     18,665       812     174,321      -4,769.3
+lbp_ingest      22,251     2,606        1       3,278        844.7
+lbp_sched       4,639      725          0       616          578.4
+lbp_edge_mem    145,864    23,060       104     47,058       -162.3
+lbp_cnp_array   86,211     6,752        21      15,235       559.5
+lbp_synd_check  148,364    2,606        0       16,164       919.3
+lbp_leg_ctrl    46,573     2,682        0       5,715        482.1
+lbp_sol_select  3,958      180          0       501          711.5
+lbp_commit      14,196     1,155        0       1,977        746.6
+lbp_vpu_bank    6,231      496          0       787          496.5
+Sum             573,278    61,679       938     267,130      -4,769.3
+==============  =========  ===========  ======  ===========  ==========
+
+The worst setup slack of the pipeline structures, measured by
+``make synth``, is listed in the following table. The large column comes
+from the unit runs, and "not run" marks a structure of the large lbp_vpu.
+
+==================================================  ===========  ===========
+Structure (stage of the endpoint)                   Small (ps)   Large (ps)
+==================================================  ===========  ===========
+Bank routing and conflict check (DEC to PC)         1,439.1      818.6
+Posterior bank read (HZ to RX)                      1,265.8      not run
+RX: read crossbar, Q = P - R                        1,198.7      not run
+CN1: saturation, min tree levels 1 and 2            1,000.2      605.6
+CN2: min tree level 3, row merge                    1,235.1      1,146.6
+FN: normalization into the row queue                1,171.8      559.5
+OUT: R', then D or P'                               409.7        not run
+WX: write crossbar                                  1,467.8      not run
+Posterior sweeps                                    918.7        not run
+==================================================  ===========  ===========
+
+5.4 Failing Paths
+-----------------
+
+Every path of the small build meets 2,222 ps. Two paths of the large unit
+runs fail, both on a net that synthesis leaves unbuffered. They are listed
+in the following table.
+
+==============  ================================  ==========  ======================================
+Unit            Path                              Slack (ps)  Cause
+==============  ================================  ==========  ======================================
+lbp_ctx_store   cmt_obs_step to the address of    -4,769.3    The address mux of a context drives
+                the observable mask RAMs                      195 macro address pins (65 RAMs of 3
+                                                              tiles) from one AO21x1 cell
+lbp_edge_mem    sch_addr_hz to the same-address   -162.3      The port drives the address
+                bypass of the message store                   comparators of all 32 lane RAMs,
+                                                              fanout 65, from one BUFx2
+==============  ================================  ==========  ======================================
+
+The worst path of the small build is of the same kind. The segment RAM
+address mux of a context drives 48 macro address pins from one OAI21x1
+cell in 1,538 ps, and the path still meets timing with 122.2 ps of slack.
+Placement, which has not been run, buffers such nets.
+
+In the small build the observable masks take 146,855 of the 204,366
+flip-flops, because each of their 130 arrays holds 1,024 bits and stays
+below the macro threshold.

@@ -30,11 +30,12 @@ units="lbp_vpu lbp_cnp_array lbp_ctx_store lbp_edge_mem lbp_commit
        lbp_ingest lbp_host"
 
 # The large lbp_vpu as one flat module needs more than 13 GB in Yosys, so
-# the default large run takes the other units whole and, of lbp_vpu, the
-# sweep unit and one posterior bank.
+# the default large run takes the other units whole and, of lbp_vpu, one
+# posterior bank. OpenSTA did not finish the path report of the large
+# lbp_vpu_sweep within 10 minutes, so the sweep is left out.
 requested=("$@")
 if [[ ${#requested[@]} -eq 0 ]]; then
-  requested=(small:lbp_top large:units large:lbp_vpu_sweep:part large:lbp_vpu_bank:part)
+  requested=(small:lbp_top large:units large:lbp_vpu_bank:part)
   units=${units/lbp_vpu /}
 fi
 

@@ -70,10 +70,12 @@ make test     # unit, model and top-level tests
 make mutants  # the 30 deliberate one-line test bugs of dv/mutants/mutants.csv
 make accuracy # fixed-point against float64 model, 20,000 jobs a rate
 make lengths  # compiled table lengths at the weight limits
+make synth    # ORFS synthesis and slow-corner timing of both builds
 ```
 
 The test command used by continuous integration is `bash .ci/run`, which
 installs the Python packages and runs `make lint elab test mutants`.
+`make synth` needs the OpenROAD flow in `$FLOW_HOME` and is not part of CI.
 
 ## Measured results
 
@@ -91,12 +93,23 @@ against the float64 model on identical instances. The RTL matches the
 bit-exact model on every top-level case of `make test`, but the 20,000
 instances themselves were not simulated in RTL.
 
+## Synthesis
+
+`make synth` synthesizes the small build whole and the large build unit by
+unit with the OpenROAD flow on ASAP7, and times the netlists with OpenSTA
+at the slow corner. Arrays of 4,096 bits or more map to the platform's
+fakeram and fakeregfile macros. The small build meets 450 MHz (2,222 ps)
+with 122 ps of setup slack, in 1,370,167 cells, 204,366 flip-flops and
+178 macros (`make synth`). Per-unit figures, the large build and the
+timing of each pipeline stage are in Lynton-BPD Microarchitecture,
+section 5.
+
 ## Known issues
 
 - The layered order is specified but not built. DEC_MODE.ORDER is read
   back as written and every job decodes in flooding order.
-- The throughput and latency targets are not measured, and synthesis,
-  timing, coverage, formal and place-and-route flows are not set up yet.
+- The throughput and latency targets are not measured, and coverage,
+  formal and place-and-route flows are not set up yet.
 - The watchdog error cannot be raised in flooding order, so no top-level
   case covers it (the scheduler's unit test does).
 - A bank conflict inside the commit section ends the output pass early, but
@@ -107,7 +120,15 @@ instances themselves were not simulated in RTL.
 - In a leg that reaches its cap, the evaluation pass runs after the update
   sweep and before the leg-end sweep instead of beside it, adding about one
   sweep (16 cycles small, 64 large) to the latency of such a leg.
-- The check-node array keeps its segment and row queues in flip-flops,
-  about 2,800 a lane (about 90,000 in the large build).
+- Two paths of the large build fail timing in the unit runs of
+  `make synth`, both on nets that are unbuffered before placement: the
+  observable-mask RAM address in lbp_ctx_store (-4,769 ps, fanout 195) and
+  the message-store address comparators in lbp_edge_mem (-162 ps, fanout
+  65). Placement has not been run.
+- The large lbp_vpu does not fit in memory as one synthesis run (Yosys was
+  stopped at 12.9 GB), so `make synth` times only one posterior bank of it.
+  Its crossbars, OUT stage and sweeps are timed in the small build only.
+- In the small build the observable masks are flip-flops and take 146,855
+  of the 204,366 flip-flops (`make synth`).
 - The large-build variant of the engine control unit test builds in about
   16 minutes and is not run by `make test`.
