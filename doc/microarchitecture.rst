@@ -225,12 +225,12 @@ lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
 
 The small build is synthesized whole. The large build is synthesized unit
 by unit, each unit module as the top with the large-build sizes, because
-the whole small build already takes 53 minutes in Yosys here. The large
-``lbp_vpu`` as one module was stopped by the system at 12.9 GB, so the
-large run takes one of its 256 posterior banks instead. OpenSTA did not
-finish the path report of the large sweep unit (``lbp_vpu_sweep``) within
-10 minutes, so that run was stopped and is left out.
-In a unit run every port carries the delays of section 5.1, so a path from
+the whole small build already takes 53 minutes in Yosys on the build
+machine. The large ``lbp_vpu`` as one module was stopped by the system at
+12.9 GB, so the large run takes one of its 256 posterior banks instead.
+OpenSTA did not finish the path report of the large sweep unit
+(``lbp_vpu_sweep``) within 10 minutes, so that run was stopped and is left
+out. In a unit run every port carries the delays of section 5.1, so a path from
 a port is a budget, not a measured path.
 
 5.3 Results
