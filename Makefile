@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths perf perf-short perf-model mutants clean regress-long accuracy-rtl
+        lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl
 
 all: lint elab test
 
@@ -78,6 +78,15 @@ perf-model:
 
 mutants:
 	@bash dv/mutants/run_mutants.sh
+
+# ----------------------------------------------------------------------------
+# Synthesis: ORFS and OpenSTA at the slow corner, outside CI
+# ----------------------------------------------------------------------------
+# SYNTH_RUNS picks the runs, for example SYNTH_RUNS="large:lbp_vpu", and
+# SYNTH_JOBS the number of flows run at once
+SYNTH_JOBS ?= 1
+synth:
+	@SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_synth.sh $(SYNTH_RUNS)
 
 clean:
 	rm -rf build
