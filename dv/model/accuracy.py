@@ -36,8 +36,8 @@ def setup(code_name, w, c, windows, settings, seed_name, orders):
     code = codes.named_code(code_name, seed_name + "/code")
     reference = noise.build_window(code.hz, code.lz, w, c, 0.004, 0.004)
 
-    # The compiler's default layering, one layer a row group
-    compiled = compiler.compile_window(build, reference, seed_name + "/table")
+    # One layer a row group
+    compiled = compiler.compile_window(build, reference, seed_name + "/table", layers="groups")
     _SETUP.update(build=build, code=code, compiled=compiled, w=w, c=c, windows=windows, settings=settings,
                   seed_name=seed_name, orders=orders)
 
@@ -141,7 +141,7 @@ def main(argv=None):
     print("code %s, window W=%d C=%d, %d windows a job, %d jobs a rate, LEGS=%d CAP=%d, A=%d B=%d"
           % (args.code, args.w, args.c, args.windows, instances, args.legs, args.cap, settings.norm_a,
              settings.norm_b))
-    print("table L_IT=%d, %d row groups, layered order with the compiler's default of one layer a group"
+    print("table L_IT=%d, %d row groups, layered order with one layer a row group"
           % (_SETUP["compiled"].l_it, layers))
 
     tasks = []

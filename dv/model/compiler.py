@@ -25,6 +25,8 @@ HZ_TO_FN = 4
 OUT_TO_WB = 2
 FLIGHT_LIMIT = 64
 WRITE_GAP = 6
+# The specification's throughput target, one layered iteration in 128 cycles
+ITERATION_TARGET = 128
 
 # Search weights
 EXCESS_COST = [0, 1, 8, 64, 512, 4096]
@@ -457,6 +459,12 @@ def round_groups(window, rows, segments, lanes, row_columns, rand):
 # ============================================================================
 
 
+def layer_key(timing, layers, trial=0):
+    """Rank of a layer plan: within the iteration target first, then the most layers, then the fewest holds."""
+    over = max(0, timing["steady_period"] - ITERATION_TARGET)
+    return (over, -layers, timing["steady_holds"], trial)
+
+
 def plan_layers(groups, lengths, row_columns, rand, trials=12):
     """Group order and layer sizes for the layered order.
 
@@ -465,8 +473,9 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
     least its own length plus WRITE_GAP addresses before, so its writes have
     landed. Otherwise it joins the current layer when that is free of holds,
     and else goes where the shortfall is least. The iteration wrap counts
-    as a boundary. Of several randomized plans the one with the fewest
-    holds in the cycle model wins, then the one with more layers.
+    as a boundary. Of several randomized plans, those whose iteration fits
+    the 128-cycle target in the cycle model come first, then the one with
+    the most layers, then the one with the fewest holds.
     """
     count = len(groups)
     if count <= 1:
@@ -498,10 +507,31 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
                     group_last.append(k == lengths[g] - 1)
                     layer_last.append(k == lengths[g] - 1 and position in ends)
             timing = simulate_layered(reads, group_last, layer_last, 3)
-            key = (timing["steady_holds"], -len(sizes), trial)
+            key = layer_key(timing, len(sizes), trial)
             if best is None or key < best[0]:
                 best = (key, list(variant), sizes)
+
+    # Even cuts of the best order into more layers, where the target allows
+    order = best[1]
+    for layers in range(len(best[2]) + 1, count + 1):
+        sizes = [count // layers + (1 if index < count % layers else 0) for index in range(layers)]
+        timing = simulate_layered(*_plan_reads(order, sizes, lengths, variables), 3)
+        key = layer_key(timing, layers, trials)
+        if key < best[0]:
+            best = (key, order, sizes)
     return best[1], best[2]
+
+
+def _plan_reads(order, sizes, lengths, variables):
+    ends = set(np.cumsum(sizes) - 1)
+    reads, group_last, layer_last = [], [], []
+    for position, g in enumerate(order):
+        members = np.fromiter(variables[g], dtype=np.int64)
+        for k in range(lengths[g]):
+            reads.append(members)
+            group_last.append(k == lengths[g] - 1)
+            layer_last.append(k == lengths[g] - 1 and position in ends)
+    return reads, group_last, layer_last
 
 
 def cut_layers(groups, lengths, row_columns):
@@ -535,7 +565,7 @@ def cut_layers(groups, lengths, row_columns):
                 reads.append(members)
                 group_last.append(k == lengths[position] - 1)
                 layer_last.append(k == lengths[position] - 1 and position in ends)
-        key = (simulate_layered(reads, group_last, layer_last, 3)["steady_holds"], -len(sizes))
+        key = layer_key(simulate_layered(reads, group_last, layer_last, 3), len(sizes))
         if best is None or key < best[0]:
             best = (key, sizes)
     return best[1]
