@@ -9,8 +9,8 @@ bind lbp_cnp lbp_cnp_array_checker #(
     .DEPTH  (LBP_FLIGHT_DEPTH),
     .COUNT_W(COUNT_W)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk        (clk),
+    .rst_n      (rst_n),
     .sch_valid_cn1   (sch_valid_cn1),
     .sch_valid_cn2   (sch_valid_cn2),
     .sch_valid_fn    (sch_valid_fn),
@@ -47,8 +47,8 @@ bind lbp_fifo lbp_fifo_checker #(
 bind lbp_commit lbp_commit_checker #(
     .STEPS(LBP_SWEEP_STEPS)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk        (clk),
+    .rst_n      (rst_n),
     .leg_win_done    (leg_win_done),
     .leg_win_error   (leg_win_error),
     .cmt_front_valid (cmt_front_valid_q),
@@ -142,6 +142,15 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .msg_read_rx_q     (msg_read_rx_q)
   );
 
+bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
+    .OP_W(LBP_SWEEP_OP_W)
+) u_sweep_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .valid_sw1_q(valid_sw1_q),
+    .op_sw1_q   (op_sw1_q)
+);
+
 bind lbp_vpu lbp_vpu_checker u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -221,7 +230,8 @@ bind lbp_sched lbp_sched_checker #(
     .sch_abort_code(sch_abort_code),
     .sch_run_iters (sch_run_iters),
     .sch_run_converged(sch_run_converged),
-    .sch_aborting  (pass_abort_q | fatal_now)
+    .sch_aborting  (pass_abort_q | fatal_now),
+    .hold_count_q  (hold_count_q)
   );
 
 bind lbp_synd_check lbp_synd_check_checker #(
@@ -341,8 +351,8 @@ bind lbp_ingest lbp_ingest_checker #(
     .CHECKS    (LBP_CHECKS),
     .RING_BEATS(LBP_RING_BEATS)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk        (clk),
+    .rst_n      (rst_n),
     .s_syn_tvalid    (s_syn_tvalid),
     .s_syn_tready    (s_syn_tready),
     .s_syn_tdata     (s_syn_tdata),
@@ -365,8 +375,8 @@ bind lbp_ingest lbp_ingest_checker #(
 bind lbp_loader lbp_loader_checker #(
     .LDERR_W(LBP_LDERR_W)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
+    .clk        (clk),
+    .rst_n      (rst_n),
     .m_axi_arvalid   (m_axi_arvalid),
     .m_axi_arready   (m_axi_arready),
     .m_axi_araddr    (m_axi_araddr),

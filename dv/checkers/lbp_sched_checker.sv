@@ -9,7 +9,8 @@ module lbp_sched_checker #(
     parameter int PLANES       = 8,
     parameter int FLIGHT_DEPTH = 64,
     parameter int CAP_W        = 8,
-    parameter int SECT_W       = 9
+    parameter int SECT_W       = 9,
+    parameter int HOLD_W       = 8
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -52,7 +53,8 @@ module lbp_sched_checker #(
     input logic [ CAP_W-1:0] sch_run_iters,
     input logic              sch_run_converged,
     input logic              sch_hold_cycle,
-    input logic              sch_aborting
+    input logic              sch_aborting,
+    input logic [HOLD_W-1:0] hold_count_q
 );
 
   // Control word fields, as in the shared definitions
@@ -469,6 +471,11 @@ module lbp_sched_checker #(
   always_ff @(posedge clk) begin
     reset_edges <= rst_n ? 0 : reset_edges + 1;
   end
+
+  // The watchdog count runs only while a pass holds
+  a_hold_count_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_busy |-> hold_count_q == '0)
+  else $error("watchdog count away from zero with no pass");
 
   a_reset_outputs :
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |->

@@ -235,6 +235,15 @@ module tb_emem_vpu;
       .sw_init_sw3        (sw_init_sw3)
   );
 
+  bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
+      .OP_W(LBP_SWEEP_OP_W)
+  ) u_sweep_checker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid_sw1_q(valid_sw1_q),
+      .op_sw1_q   (op_sw1_q)
+  );
+
   bind lbp_ram_2p lbp_ram_2p_checker #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
