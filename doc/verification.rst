@@ -494,8 +494,9 @@ The measurement uses the [[72,12,6]] bivariate-bicycle code under
 phenomenological noise with p = q, windows of W = 6 and C = 3 rounds, jobs
 of 3 windows, a final round without measurement errors, A = 12, B = 0 and
 one leg of 16 iterations. The jobs are decoded in both orders, each order by
-both models. The layered order uses the compiler's default layering, one
-layer for each of the table's 27 row groups. The float model takes the
+both models. The layered order uses one layer for each of the table's 27 row
+groups (``layers="groups"``), not the compiler's default, which plans
+layers against the throughput target. The float model takes the
 unquantized LLRs as priors. The error rates are 0.01, 0.015 and 0.02.
 
 ``make accuracy`` runs 20,000 jobs at each rate, with the same instances for
@@ -512,9 +513,9 @@ Order      p = q      Jobs      Fixed failed   Float failed   Limit
 Flooding   0.010      20,000    456            451            521.65
 Flooding   0.015      20,000    1,499          1,499          1,726.85
 Flooding   0.020      20,000    3,557          3,527          4,059.05
-Layered    0.010      20,000    259            262            304.30
-Layered    0.015      20,000    1,006          1,007          1,161.05
-Layered    0.020      20,000    2,618          2,592          2,983.80
+Layered    0.010      20,000    268            264            306.60
+Layered    0.015      20,000    1,004          1,003          1,156.45
+Layered    0.020      20,000    2,648          2,625          3,021.75
 =========  =========  ========  =============  =============  ========
 
 The layered order fails about 25 % to 45 % less often than the flooding
@@ -531,23 +532,26 @@ settings), and compares every record with the bit-exact model.
 the jobs a rate (500 by default). Each chunk is one case of
 ``dv/scripts/run_regress.sh`` on the small build.
 
-The flooding part was run once, with ``make accuracy-rtl
-ACCURACY_ORDERS=flooding``. Its results are listed in the following
-table. Every record of the 4,500 windows matched the model, so the RTL's
-logical failures equal the model's. The float64 column comes from
-``accuracy.run_chunk`` on the same jobs.
+Each order was run once, with ``make accuracy-rtl ACCURACY_ORDERS=flooding``
+and ``make accuracy-rtl ACCURACY_ORDERS=layered``. The results are listed in
+the following table. Every record of the 4,500 windows of each order matched
+the model, so the RTL's logical failures equal the model's. The float64
+column of the flooding rows comes from ``accuracy.run_chunk`` on the same
+jobs, and was not taken for the layered rows.
 
-=========  ====  =========================  =============  ===============
-p = q      Jobs  Records matched            Fixed failed   Float64 failed
-=========  ====  =========================  =============  ===============
-0.010      500   1,500 of 1,500             9              9
-0.015      500   1,500 of 1,500             42             41
-0.020      500   1,500 of 1,500             102            100
-=========  ====  =========================  =============  ===============
+=========  =========  ====  ================  =============  ===============
+Order      p = q      Jobs  Records matched   Fixed failed   Float64 failed
+=========  =========  ====  ================  =============  ===============
+Flooding   0.010      500   1,500 of 1,500    9              9
+Flooding   0.015      500   1,500 of 1,500    42             41
+Flooding   0.020      500   1,500 of 1,500    102            100
+Layered    0.010      500   1,500 of 1,500    7              not taken
+Layered    0.015      500   1,500 of 1,500    30             not taken
+Layered    0.020      500   1,500 of 1,500    76             not taken
+=========  =========  ====  ================  =============  ===============
 
-The run took 2 minutes 45 seconds with 4 parallel cases. The layered part
-has not been run. It is meaningful once the layered order is built, because
-ORDER = 0 decodes in flooding order until then.
+The flooding run took 2 minutes 45 seconds and the layered run 1 minute
+26 seconds.
 
 6. Compiled Lengths
 ===================
@@ -848,8 +852,9 @@ no target but must complete with its records matched and both figures
 present. A run that fails, a missing figure or an unparsed log fails the
 command.
 
-The commands are listed in the following table. None of them is part of
-``make test``. The times were taken on a shared machine.
+The commands are listed in the following table. ``make test`` runs the
+short form as its job top/perf_short, and the others run outside it. The
+times were taken on a shared machine.
 
 =====================  =========================================================  ==========
 Command                Runs                                                       Time
@@ -859,9 +864,10 @@ Command                Runs                                                     
 ``make perf-model``    The compiler's figures and the hold model check only       2 to 4 min
 =====================  =========================================================  ==========
 
-The full form stays within the ten-minute aim of CI, and the short form
-saves little, because most of a run is the table compile, the load and
-the model. The short form checks one period against 128 cycles and the
+Most of a run is the table compile, the load and the model, so the short
+form saves only the simulated iterations. It runs in ``make test`` because
+the full form adds about eight minutes of large-build simulation to one
+CI job. The short form checks one period against 128 cycles and the
 latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
 cycles are left for the steps outside the iterations, and the short bound
 keeps them and allows 128 cycles for each of its two iterations
@@ -876,23 +882,25 @@ within one layer, each followed by the wrap (``hold_model_problems`` in
 7.3 Results
 -----------
 
-The figures of the full form of ``make perf`` are listed in the following
-table. RTL figures come from simulation of the large build, model figures
-from the compiler's cycle model of section 6.3 (also printed by ``make
-perf-model``). The layered order is not built in
-the RTL yet, and DEC_MODE.ORDER = 0 decodes in flooding order, so ``make
-perf`` fails on both layered rows and no layered figure has been measured
-in the RTL. The latency estimate of a layered row is the flooding latency
-of the same code with its 15 flooding periods replaced by the model's.
+The figures of one run of the full form of ``make perf`` are listed in the
+following table. RTL figures come from simulation of the large build, and
+the model figures from the compiler's cycle model of section 6.3 (also
+printed by ``make perf-model``). Both layered rows meet their targets, and
+STAT_HOLDS matched the model's holds in both.
 
-======  ========  ======  ====  ======  ======  ======  =====  =================
+======  ========  ======  ====  ======  ======  ======  =====  =======
 Code    Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
-======  ========  ======  ====  ======  ======  ======  =====  =================
-random  layered   model   113   1       124     124     11     ~2,336 (estimate)
-qc      layered   model   96    32      96      96      0      ~1,881 (estimate)
-random  flooding  RTL     113   1       151     151     0      2,741
-qc      flooding  RTL     96    32      132     132     0      2,421
-======  ========  ======  ====  ======  ======  ======  =====  =================
+======  ========  ======  ====  ======  ======  ======  =====  =======
+random  layered   RTL     113   1       124     124     11     2,269
+qc      layered   RTL     96    32      96      96      0      1,814
+random  layered   model   113   1       124     124     11     2,269
+qc      layered   model   96    32      96      96      0      1,814
+random  flooding  RTL     113   1       151     151     0      2,674
+qc      flooding  RTL     96    32      132     132     0      2,354
+======  ========  ======  ====  ======  ======  ======  =====  =======
+
+The model's latency is the flooding RTL latency with its 15 periods
+replaced by the model's, and it equals the RTL's in both codes.
 
 The Mean and Worst columns are iteration periods in cycles, and Holds
 counts the hold cycles of one period.
@@ -915,19 +923,17 @@ listed in the following table.
 ======  ==================================================  ==========================================
 Review  What was measured                                   Status
 ======  ==================================================  ==========================================
-1.7     Holds of random codes at the weight limits whose    Model only. The random code of the
-        groups all share variables, against the 128-cycle   performance runs holds 11 cycles a
-        iteration                                           period at the wrap and takes 124
-                                                            cycles. The regular (6,24) code of
-                                                            large_smoke takes 128 cycles, with no
-                                                            margin, and the weight-32 codes 131
+1.7     Holds of random codes at the weight limits whose    RTL: the random code holds 11 cycles a
+        groups all share variables, against the 128-cycle   period at the wrap and takes 124
+        iteration                                           cycles. Model: the regular (6,24) code
+                                                            of large_smoke takes 128 cycles, with
+                                                            no margin, and the weight-32 codes 131
                                                             (section 6.4), so the finding stands
                                                             for codes whose rows all have weight 32
-2.1     An iteration of 32 groups of 3 segments with        Model only. The qc table has 32 layers,
-        dependent neighbours, cut into layers               no hold and 96 cycles a period
-1.10    Window latency with every step of the path          RTL in flooding order, for information:
-        counted, the evaluation pass included               2,741 and 2,421 cycles. Layered estimate
-                                                            about 2,336 and 1,881 cycles
+2.1     An iteration of 32 groups of 3 segments with        RTL: the qc table has 32 layers, no
+        dependent neighbours, cut into layers               hold and 96 cycles a period
+1.10    Window latency with every step of the path          RTL, layered order: 2,269 and 1,814
+        counted, the evaluation pass included               cycles against 2,400
 ======  ==================================================  ==========================================
 
 7.5 Large-Build Cases
@@ -935,7 +941,8 @@ Review  What was measured                                   Status
 
 Two top-level cases of ``make test`` decode random phenomenological
 windows on the large build at its maximum size against the model, in
-flooding order. They are listed in the following table.
+both orders (the layered variants are the ``name:layered`` lines of
+``dv/tests/top_cases.txt``). They are listed in the following table.
 
 ===================  =============================================================
 Case                 Window
@@ -951,9 +958,7 @@ Both run one job of three windows at p = q = 0.004 with two legs of at most
 8 iterations, memory strengths and the dump. Their tables are compiled
 without hints. They share the large testbench build with large_smoke. Each
 simulation takes about 75 seconds, and generating each case, most of it
-the table compile, takes one to two minutes. The layered variants of these cases
-are to be listed as ``name:layered`` lines of ``dv/tests/top_cases.txt``
-once the layered order is built.
+the table compile, takes one to two minutes.
 
 8. Open Items
 =============
@@ -963,20 +968,15 @@ The following table lists what is not yet checked and why.
 =========================================  ====================================================
 Item                                       Reason
 =========================================  ====================================================
-Watchdog abort (code 2)                    Flooding has no interlock, so no case can hold
-Throughput and latency in layered order    Needs the layered order in the RTL, so ``make perf``
-                                           fails on its layered rows. The compiler's model
-                                           gives 124 and 96 cycles an iteration (section 7.3)
-Holds in the RTL against the cycle model   Needs the layered order. ``make perf`` compares
-                                           STAT_HOLDS with the model for each layered job
+Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
+                                           so no top-level case can raise it. The scheduler's
+                                           unit test forces a 129-cycle hazard
 Random codes with every row of weight 32   The model gives 131 cycles an iteration for them
                                            at large size, over the target, because most of
                                            their rows need 5 segments (section 6.4). The
                                            regular (6,24) code takes 128, with no margin
-Performance run in ``make test``           ``make perf`` and ``make perf-short`` run outside
-                                           ``make test``
-Statistics of latency, holds and stalls    Timing values, not modelled; only the counts of
-                                           windows, iterations, legs and outcomes are read
+Statistics of latency and stalls           Timing values, not modelled. STAT_HOLDS is compared
+                                           with the cycle model only in ``make perf``
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

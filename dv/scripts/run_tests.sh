@@ -48,6 +48,8 @@ if [[ $kind == all || $kind == top ]]; then
     bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
       || echo "top-level build $b failed, log $out/build_top_$b.log"
   done
+  # The short performance run of the Verification Plan, section 7
+  add_job "top/perf_short" "PYTHONPATH=. python3 -m dv.model.perf --form short"
   while read -r name build seed; do
     [[ -z ${name:-} || $name == \#* ]] && continue
     add_job "top/$name" "bash dv/scripts/run_case.sh $name ${build:-small} ${seed:-baseline}"

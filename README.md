@@ -43,9 +43,12 @@ The RTL is Verilog-2005 and the testbench SystemVerilog.
   fold of committed corrections into the next window.
 - Normalized min-sum with 8-bit messages, 12-bit posteriors and
   round-half-away-from-zero arithmetic as the specification fixes it.
-- Flooding iterations, up to 16 legs a window with per-leg caps, memory
-  strengths from per-window LFSR lanes, and selection of the lightest
-  satisfying solution.
+- Layered iterations with layers set by the table, interleaved without a
+  drain at layer boundaries or at the iteration wrap, and a posterior
+  interlock that holds a read only for a write of an earlier layer.
+  Flooding iterations as the second order.
+- Up to 16 legs a window with per-leg caps, memory strengths from
+  per-window LFSR lanes, and selection of the lightest satisfying solution.
 - Observable flips from a per-variable observable mask, and an optional
   solution dump.
 - Code tables loaded over AXI4 into a shadow context with CRC-32 and limit
@@ -64,65 +67,77 @@ The tools are Verilator 5.052, slang, Yosys with read_slang and Python 3
 with NumPy, SciPy and galois.
 
 ```
-make lint     # Verilator -Wall and slang on both builds
-make elab     # Yosys elaboration checks on both builds
-make test     # unit, model and top-level tests
-make mutants  # the 30 deliberate one-line test bugs of dv/mutants/mutants.csv
-make accuracy # fixed-point against float64 model, 20,000 jobs a rate
-make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL, each order
+make lint          # Verilator -Wall and slang on both builds
+make elab          # Yosys elaboration checks on both builds
+make test          # unit, model and top-level tests, both orders, both builds
+make mutants       # the deliberate one-line test bugs of dv/mutants/mutants.csv
+make perf          # throughput and latency at the large build's maximum size
+make perf-short    # the short form of make perf that make test runs
+make accuracy      # fixed-point against float64 model, 20,000 jobs a rate
+make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL
 make regress-long  # 200 random regression seeds, about 4,800 windows
-make lengths  # compiled table lengths at the weight limits
-make synth    # ORFS synthesis and slow-corner timing of both builds
+make lengths       # compiled table lengths at the weight limits
+make synth         # ORFS synthesis and slow-corner timing
 ```
 
 The test command used by continuous integration is `bash .ci/run`, which
 installs the Python packages and runs `make lint elab test mutants`.
-`make synth` needs the OpenROAD flow in `$FLOW_HOME` and is not part of CI.
+`make test` includes the short form of the performance run. `make perf`,
+`make accuracy`, `make accuracy-rtl`, `make regress-long` and `make synth`
+run outside CI, and `make synth` needs the OpenROAD flow in `$FLOW_HOME`.
 
 ## Measured results
 
-The figures below are the requirements' targets and what has been measured
-against them so far. Each names the make target that measured it.
+The figures below are the requirements' targets and what was measured
+against them, each with the make target that measured it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | 456 vs 451, 1,499 vs 1,499, 3,557 vs 3,527 at p = 0.010, 0.015, 0.020: met | `make accuracy` |
-| Throughput | one layered iteration in at most 128 cycles at large size | RTL: not measured, the layered order is not built and `make perf` fails on it. Compiler model: 124 cycles (random code, one layer) and 96 cycles (two-block code, 32 layers). RTL in flooding order, for information: 151 and 132 cycles | `make perf` |
-| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL: not measured in layered order. RTL in flooding order, for information: 2,741 and 2,421 cycles. Layered estimate from the model: about 2,336 and 1,881 cycles | `make perf` |
+| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 124 and 124 cycles on a random code at the limits (one layer), 96 and 96 cycles on a windowed two-block code (32 layers): met | `make perf` |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,269 cycles (random code) and 1,814 cycles (two-block code): met | `make perf` |
+| Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
 
 The throughput and latency figures come from the full form of `make perf`
-(one 16-iteration leg, 5 to 8 minutes, not part of `make test`) on two
-codes at the large build's maximum size. The definitions and the short
-form (`make perf-short`) are in the verification plan, section 7.
+on the large build at 4,096 variables, 1,024 checks and about 24,500 edges.
+For information, the same codes in flooding order take 151 and 132 cycles
+an iteration and 2,674 and 2,354 cycles of latency. The definitions, the
+codes and the short form that `make test` runs (two iterations, with its
+own bounds) are in the Verification Plan, section 7.
 
-The accuracy figures come from the bit-exact Python model of the decoder
-against the float64 model on identical instances. The RTL matches the
-bit-exact model on every top-level case of `make test`, but the 20,000
-instances themselves were not simulated in RTL.
+The accuracy counts of `make accuracy` are listed in the following table.
+They come from the bit-exact Python model against the float64 model on
+identical instances of the [[72,12,6]] bivariate-bicycle code. The layered
+order uses one layer a row group.
+
+| p = q | Flooding, fixed / float | Layered, fixed / float |
+|---|---|---|
+| 0.010 | 456 / 451 | 268 / 264 |
+| 0.015 | 1,499 / 1,499 | 1,004 / 1,003 |
+| 0.020 | 3,557 / 3,527 | 2,648 / 2,625 |
+
+`make accuracy-rtl` ran 500 of these jobs at each rate through the RTL in
+each order, and every record matched the model (flooding 9, 42 and 102
+failed jobs, layered 7, 30 and 76).
 
 ## Synthesis
 
 `make synth` synthesizes the small build whole and the large build unit by
 unit with the OpenROAD flow on ASAP7, and times the netlists with OpenSTA
-at the slow corner. Arrays of 4,096 bits or more map to the platform's
-fakeram and fakeregfile macros. The small build meets 450 MHz (2,222 ps)
-with 122 ps of setup slack, in 1,370,167 cells, 204,366 flip-flops and
-178 macros (`make synth`). Per-unit figures, the large build and the
-timing of each pipeline stage are in Lynton-BPD Microarchitecture,
-section 6.
+at the slow corner and 450 MHz (2,222 ps). The large build is run unit by
+unit because the small build alone takes about 53 minutes in Yosys. Arrays
+of 4,096 bits or more map to the platform's fakeram and fakeregfile
+macros. The small build met 450 MHz with 122 ps of setup slack, in
+1,370,167 cells, 204,366 flip-flops and 178 macros, in a run made before
+the layered order was built. SYNTH_RERUN
+Per-unit figures and the timing of each pipeline stage are in the
+Lynton-BPD Microarchitecture, section 6.
 
 ## Known issues
 
-- The layered order is specified but not built. DEC_MODE.ORDER is read
-  back as written and every job decodes in flooding order.
-- The throughput and latency targets are not measured, and coverage,
-  formal and place-and-route flows are not set up yet.
-- The watchdog error cannot be raised in flooding order, so no top-level
-  case covers it (the scheduler's unit test does).
-- The top-level tests print the latency of each window but do not compare
-  STAT_LATENCY with it. The host and ingest unit tests check the parts.
-- The order within one cycle of a push and a job start, or of a swap and a
-  window boundary, cannot be placed from the ports and is not checked.
+- Random codes whose rows all have weight 32 take about 131 cycles an
+  iteration at the large build's maximum size in the compiler's cycle
+  model, over the 128-cycle target (`make perf-model`). The codes that
+  `make perf` runs meet it.
 - Two paths of the large build fail timing in the unit runs of
   `make synth`, both on nets that are unbuffered before placement: the
   observable-mask RAM address in lbp_ctx_store (-4,769 ps, fanout 195) and
@@ -133,5 +148,12 @@ section 6.
   Its crossbars, OUT stage and sweeps are timed in the small build only.
 - In the small build the observable masks are flip-flops and take 146,855
   of the 204,366 flip-flops (`make synth`).
+- Coverage, formal and place-and-route flows are not set up.
+- No legal table can raise the watchdog error, so no top-level case covers
+  it. The scheduler's unit test does.
+- The top-level tests print the latency of each window but do not compare
+  STAT_LATENCY with it. The host and ingest unit tests check the parts.
+- The order within one cycle of a push and a job start, or of a swap and a
+  window boundary, cannot be placed from the ports and is not checked.
 - The large-build variant of the engine control unit test builds in about
   16 minutes and is not run by `make test`.
