@@ -9,9 +9,7 @@ The plan was reviewed twice, by reading it against the requirements and
 working concrete cases through it. No case below was found by simulation.
 Each row gives the failing case, its severity, the fix taken and the test
 or run that covers it. A test named here exists in the repository and runs
-in ``make test``. "Not built" marks a case whose part of the design is not
-built yet. Its rule is in the Interface Specification and its case in the
-Verification Plan.
+in ``make test``, and ``make perf`` and ``make synth`` run outside it.
 
 2. First review
 ===============
@@ -38,20 +36,22 @@ The findings of the first review are listed in the following table.
 5     The last W - C rounds of a job are never        Critical   The last window of a job commits every          Cases single_error_last_buffer and
       committed, so an error there that flips an                 variable (commit flags are ignored) and has no  single_error_last_buffer_one
       observable is lost.                                        fold.
-6     Layered: a satisfying decision at iteration i   Serious    Snapshot and tag per variable. A full zero-     Not built (layered order)
-      is flipped at i + 1 and never seen.                        parity iteration stops the leg with the
-                                                                 snapshots.
-7     Random (6,24) codes and dense-round windows     Serious    Holds are budgeted, and layers (second review,  Not built (layered order)
-      cannot keep consecutive groups disjoint, so an             case 1) remove holds inside a layer.
-      iteration passes 128 cycles.
-8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Not built (layered order)
-                                                                 plane, so HZ ORs 8 terms.
+6     Layered: a satisfying decision at iteration i   Serious    Snapshot and tag per variable. A full zero-     Case layered_flip_after_satisfying; unit test
+      is flipped at i + 1 and never seen.                        parity iteration stops the leg with the         engine_ctrl (wait at ITER_END); model
+                                                                 snapshots.                                      self-check of the same case
+7     Random (6,24) codes and dense-round windows     Serious    Holds are budgeted, and layers (second review,  make perf: 124 cycles (random code, one
+      cannot keep consecutive groups disjoint, so an             case 1) remove holds inside a layer.            layer) and 96 (windowed two-block code).
+      iteration passes 128 cycles.                                                                               Codes of all weight-32 rows stay over the
+                                                                                                                 target in the model (README known issues)
+8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Unit tests emem_vpu and engine_ctrl (terms and
+                                                                 plane, so HZ ORs 8 terms.                       holds against a pending-state model); timing
+                                                                                                                 in make synth, Microarchitecture section 6
 9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,199 ps,
                                                                                                                  CN1 1,000 ps and CN2 1,235 ps (small build),
                                                                                                                  CN1 606 ps and CN2 1,147 ps (large
                                                                                                                  lbp_cnp_array). Large RX not run
-10    The latency budget left out the evaluation      Serious    Booked in the budget.                           Not run: latency at full size is not measured
-      pass.
+10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf: 2,269 and 1,814 cycles with every
+      pass.                                                      runs beside the leg-end sweep.                  step counted
 ====  ==============================================  =========  ==============================================  ==============================================
 
 3. Second review
@@ -62,10 +62,10 @@ The findings of the second review are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     With row groups that each depend on the one     Serious    Layers in the table (LAYER_LAST). Rows of a     Not built (layered order); in the test plan
-      before, an iteration of 32 groups of 3                     layer read the posteriors left by earlier
-      segments takes 192 cycles, so 16 iterations                layers and may share variables. The interlock
-      take 3,072 cycles against the 2,400 limit.                 applies only between layers.
+1     With row groups that each depend on the one     Serious    Layers in the table (LAYER_LAST). Rows of a     make perf: 32 layers of the two-block code
+      before, an iteration of 32 groups of 3                     layer read the posteriors left by earlier       in 96 cycles with no hold, 16 iterations in
+      segments takes 192 cycles, so 16 iterations                layers and may share variables. The interlock   1,814 cycles; cases layered_shared_rows and
+      take 3,072 cycles against the 2,400 limit.                 applies only between layers.                    layered_boundary_read
 2     A leg that ends at its cap is evaluated on      Critical   At the cap the last update is written, the      Unit test engine_ctrl (cap reached with EVAL);
       candidate bits of an earlier leg, and with a               sign of P of every variable is captured, and    cases cap_satisfying and cap_one_capture
       cap of 1 the candidate is the prior's sign.                only then the evaluation pass starts.
