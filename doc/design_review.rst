@@ -5,8 +5,9 @@ Lynton-BPD Design Review
 1. Scope
 ========
 
-The plan was reviewed twice, by reading it against the requirements and
-working concrete cases through it. No case below was found by simulation.
+The plan was reviewed twice, and the layered order once more before its
+RTL, by reading the design against the requirements and working concrete
+cases through it. No case below was found by simulation.
 Each row gives the failing case, its severity, the fix taken and the test
 or run that covers it. A test named here exists in the repository and runs
 in ``make test``, and ``make perf`` and ``make synth`` run outside it.
