@@ -113,7 +113,9 @@ ends with an error record (section 7.3). The ingest then discards beats up
 to, but not including, the next beat with TUSER set, which is taken as the
 first beat of the next job. A TUSER beat that arrives while a job still
 expects rounds ends that job with a framing error and is kept as the start
-of the next job.
+of the next job. A job's own first beat is never kept, even when the
+error is found on it (a lost TLAST on a one-beat round), so the discard
+starts after it.
 
 2.3 Result stream
 -----------------
