@@ -563,3 +563,31 @@ Placement, which has not been run, buffers such nets.
 In the small build the observable masks take 146,855 of the 204,366
 flip-flops, because each of their 130 arrays holds 1,024 bits and stays
 below the macro threshold.
+
+6.5 Units After the Layered Order
+---------------------------------
+
+The units that the layered order changed were synthesized again with
+``make synth SYNTH_RUNS="small:lbp_sched small:lbp_leg_ctrl
+small:lbp_synd_check large:lbp_sched large:lbp_leg_ctrl
+large:lbp_vpu_bank:part"``. The results are listed in the following
+table. The small lbp_vpu did not finish in the time given to it, and the
+whole small build was not run again, so the figures of section 6.3 for
+lbp_vpu and for the whole small build are those of the flooding-only
+posterior unit.
+
+=====  ==============  =======  =====  ==========  ======================================
+Build  Unit            Cells    Flops  WNS (ps)    Worst path
+=====  ==============  =======  =====  ==========  ======================================
+Small  lbp_sched       6,328    967    498.8       vpu_hazard_hz to sch_ctx_rd_tf
+Small  lbp_leg_ctrl    45,942   2,689  490.4       ing_win_ready to leg_win_take
+Small  lbp_synd_check  11,414   604    1,060.1
+Large  lbp_sched       6,328    967    498.8       vpu_hazard_hz to sch_ctx_rd_tf
+Large  lbp_leg_ctrl    47,190   2,692  502.3       host_swap_req to leg_win_take
+Large  lbp_vpu_bank    7,078    560    31.7        hz_entry to hz_post (HZ read and fold)
+=====  ==============  =======  =====  ==========  ======================================
+
+The posterior bank is one of 256 in the large build. Its worst path is the
+entry select, the fold adder and saturation of the HZ read, timed with the
+SDC's port delays at both ends.
+
