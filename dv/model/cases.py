@@ -784,8 +784,9 @@ def family_swap(case, definition):
     settings = make_settings(definition.get("settings"))
     options = {}
     if settings.order == lbp.ORDER_LAYERED:
-        # Layers follow the row groups, so the second table keeps the groups of the first, in order
+        # Layers follow the row groups, so the second table keeps the groups and layers of the first
         options["groups"] = iteration_groups(parse_image(case.build, first.words).context)
+        options["layers"] = list(first.layer_sizes)
     second = compile_for(case, window, definition["seeds"]["compile"] + "/second", **options)
     require(not np.array_equal(first.column_ids, second.column_ids), "both tables place columns alike")
     require(settings.legs == 1, "the swap case needs one leg so that both tables decode alike")
