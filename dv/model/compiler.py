@@ -497,16 +497,7 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
             descending += sorted(members, key=lambda g: -lengths[g])
             start += size
         for variant in (order, shortest_last, descending):
-            reads = []
-            group_last, layer_last = [], []
-            ends = set(np.cumsum(sizes) - 1)
-            for position, g in enumerate(variant):
-                members = np.fromiter(variables[g], dtype=np.int64)
-                for k in range(lengths[g]):
-                    reads.append(members)
-                    group_last.append(k == lengths[g] - 1)
-                    layer_last.append(k == lengths[g] - 1 and position in ends)
-            timing = simulate_layered(reads, group_last, layer_last, 3)
+            timing = simulate_layered(*_plan_reads(variant, sizes, lengths, variables), 3)
             key = layer_key(timing, len(sizes), trial)
             if best is None or key < best[0]:
                 best = (key, list(variant), sizes)
@@ -523,6 +514,7 @@ def plan_layers(groups, lengths, row_columns, rand, trials=12):
 
 
 def _plan_reads(order, sizes, lengths, variables):
+    """Segment reads, group ends and layer ends of groups in an order, cut into layers of the given sizes."""
     ends = set(np.cumsum(sizes) - 1)
     reads, group_last, layer_last = [], [], []
     for position, g in enumerate(order):
@@ -557,15 +549,8 @@ def cut_layers(groups, lengths, row_columns):
     candidates = [np.bincount(layer).tolist(), [count]]
     best = None
     for sizes in candidates:
-        ends = set(np.cumsum(sizes) - 1)
-        reads, group_last, layer_last = [], [], []
-        for position in range(count):
-            members = np.fromiter(variables[position], dtype=np.int64)
-            for k in range(lengths[position]):
-                reads.append(members)
-                group_last.append(k == lengths[position] - 1)
-                layer_last.append(k == lengths[position] - 1 and position in ends)
-        key = layer_key(simulate_layered(reads, group_last, layer_last, 3), len(sizes))
+        timing = simulate_layered(*_plan_reads(list(range(count)), sizes, lengths, variables), 3)
+        key = layer_key(timing, len(sizes))
         if best is None or key < best[0]:
             best = (key, sizes)
     return best[1]
