@@ -400,9 +400,7 @@ IRQ_STATUS, ERR_STATUS, ERR_FIRST and the irq pin against the model.
 
 The seeds of ``make test`` are the ``regress_*`` entries of
 ``dv/tests/cases/regress.json``, listed in ``dv/tests/top_cases.txt`` in
-one block per order. The layered block writes ORDER = 0 to DEC_MODE, which
-decodes in flooding order in the model and the RTL until the layered
-order is built, and can be switched off as a block. The seeds run 331
+one block per order. The layered block writes ORDER = 0 to DEC_MODE. The seeds run 331
 windows in the small build (16 seeds) and 12 in the large build (2
 seeds), and two more seeds keep a failure of the long regression. The 35
 top-level cases of sections 3.4 and 3.6 took 1 minute 54 seconds on 8
