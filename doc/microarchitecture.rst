@@ -568,26 +568,27 @@ below the macro threshold.
 ---------------------------------
 
 The units that the layered order changed were synthesized again with
-``make synth SYNTH_RUNS="small:lbp_sched small:lbp_leg_ctrl
+``make synth SYNTH_RUNS="small:lbp_vpu small:lbp_sched small:lbp_leg_ctrl
 small:lbp_synd_check large:lbp_sched large:lbp_leg_ctrl
 large:lbp_vpu_bank:part"``. The results are listed in the following
-table. The small lbp_vpu did not finish in the time given to it, and the
-whole small build was not run again, so the figures of section 6.3 for
-lbp_vpu and for the whole small build are those of the flooding-only
-posterior unit.
+table. The whole small build was not run again, so its figures in section
+6.3 are those of the posterior unit before the layered order.
 
-=====  ==============  =======  =====  ==========  ======================================
-Build  Unit            Cells    Flops  WNS (ps)    Worst path
-=====  ==============  =======  =====  ==========  ======================================
-Small  lbp_sched       6,328    967    498.8       vpu_hazard_hz to sch_ctx_rd_tf
-Small  lbp_leg_ctrl    45,942   2,689  490.4       ing_win_ready to leg_win_take
-Small  lbp_synd_check  11,414   604    1,060.1
-Large  lbp_sched       6,328    967    498.8       vpu_hazard_hz to sch_ctx_rd_tf
-Large  lbp_leg_ctrl    47,190   2,692  502.3       host_swap_req to leg_win_take
-Large  lbp_vpu_bank    7,078    560    31.7        hz_entry to hz_post (HZ read and fold)
-=====  ==============  =======  =====  ==========  ======================================
+=====  ==============  =======  ======  ==========  ======================================
+Build  Unit            Cells    Flops   WNS (ps)    Worst path
+=====  ==============  =======  ======  ==========  ======================================
+Small  lbp_vpu         549,425  44,346  149.6       emem_slot_bank_rx to vpu_bit_rx
+Small  lbp_sched       6,328    967     498.8       vpu_hazard_hz to sch_ctx_rd_tf
+Small  lbp_leg_ctrl    45,942   2,689   490.4       ing_win_ready to leg_win_take
+Small  lbp_synd_check  11,414   604     1,060.1
+Large  lbp_sched       6,328    967     498.8       vpu_hazard_hz to sch_ctx_rd_tf
+Large  lbp_leg_ctrl    47,190   2,692   502.3       host_swap_req to leg_win_take
+Large  lbp_vpu_bank    7,078    560     31.7        hz_entry to hz_post (HZ read and fold)
+=====  ==============  =======  ======  ==========  ======================================
 
-The posterior bank is one of 256 in the large build. Its worst path is the
-entry select, the fold adder and saturation of the HZ read, timed with the
-SDC's port delays at both ends.
+In the small lbp_vpu the HZ read into RX has 246.5 ps of slack, the RX
+crossbar 677.8 ps, OUT 1,101.5 ps, the write crossbar 1,319.3 ps and the
+sweeps 804.3 ps. The posterior bank is one of 256 in the large build. Its
+worst path is the entry select, the fold adder and saturation of the HZ
+read, timed with the SDC's port delays at both ends.
 

@@ -35,7 +35,7 @@ STRUCTURES = [
      {"lbp_cnp_array": CN2_REGS}),
     ("FN: normalization into the row queue", r"^u_cnp_array/.*u_rowq[./]",
      {"lbp_cnp_array": r"u_rowq[./]"}),
-    ("OUT: R', then D or P'", r"^u_vpu/.*value_wx_q", {"lbp_vpu": r"value_wx_q"}),
+    ("OUT: R' - R", r"^u_vpu/.*(value|step)_wx_q", {"lbp_vpu": r"(value|step)_wx_q"}),
     ("WX: write crossbar", r"^u_vpu/.*wb_(value|entry|en)_q",
      {"lbp_vpu": r"wb_(value|entry|en)_q"}),
     ("Posterior sweeps", r"^u_vpu/.*(u_sweep[./]|_sw[0-9]_q)",

@@ -130,10 +130,10 @@ macros. The small build met 450 MHz with 122 ps of setup slack, in
 1,370,167 cells, 204,366 flip-flops and 178 macros, in a run made before
 the layered order was built. The units changed for the layered order were synthesized again
 afterwards: the scheduler, leg controller and syndrome checker of both
-builds and one posterior bank of the large build all meet 450 MHz, the
-bank with 32 ps of slack on its HZ read (`make synth` with `SYNTH_RUNS`,
-Lynton-BPD Microarchitecture, section 6.5). The small posterior unit and
-the whole small build were not run again.
+builds, the small posterior unit (549,425 cells, 44,346 flip-flops, 150
+ps of slack) and one posterior bank of the large build (32 ps of slack on
+its HZ read) all meet 450 MHz (`make synth` with `SYNTH_RUNS`, Lynton-BPD
+Microarchitecture, section 6.5). The whole small build was not run again.
 Per-unit figures and the timing of each pipeline stage are in the
 Lynton-BPD Microarchitecture, section 6.
 
