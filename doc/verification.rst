@@ -61,7 +61,7 @@ The model ends the layer with that group. No compiled table places one there.
 A case is defined by one entry of a JSON file in ``dv/tests/cases``, one
 file per case family, with readable seed names. The generator writes the
 case directory in the testbench format (script, images, syndrome beats,
-expected records, ``latency.txt`` and ``build.txt``) and runs the GF(2)
+expected records, window ends and ``build.txt``) and runs the GF(2)
 check on every record it expects.
 
 .. code-block:: sh
@@ -93,10 +93,13 @@ running job.
 
 Every clean job ends with a poll of STATUS until the block is idle, reads of
 STAT_JOB, STAT_WINDOWS, STAT_ITERS, STAT_LEGS, STAT_SAT and STAT_FAIL
-against the model, and a read of the job's IRQ_STATUS cause. ``build.txt``
-names the build that the case needs. ``latency.txt`` is written only when
-every record of the case belongs to a complete window. Its beat indices
-count every syndrome beat queued in the case from zero.
+against the model, the check of the timing statistics (section 2.2), and a
+read of the job's IRQ_STATUS cause. ``build.txt`` names the build that the
+case needs. Every file of expected records has a file of window ends beside
+it, with one line a record. The line holds the index of the syndrome beat
+that ends the record's window, counted over every beat queued in the case
+from zero, or ``-`` for a record that a framing error wrote, which has no
+latency. Beats that a reset drops from the source keep their indices.
 
 2.1 Script Commands
 -------------------
@@ -121,7 +124,10 @@ mem_hold N / release_mem                           Hold the N-th memory beat fro
 wait_mem_beats N                                   Wait for N more memory beats
 stream F / wait_stream / wait_accepted N           Queue syndrome beats, wait until all or N more are taken
 pending N                                          Fail unless N syndrome beats wait in the source
-expect F / wait_records N                          Queue expected records, wait for N records in all
+expect F [E] / wait_records N                      Queue expected records with their window ends E, wait
+                                                   for N records in all
+stat_timing J | none                               Check STAT_LATENCY, STAT_OUT_STALL and STAT_IN_STALL
+                                                   of job J, the last job ended (section 2.2)
 hold_sink N / release_sink / wait_res_valid        TREADY low once N records have been taken in all
 stall_src P / stall_sink P                         Random stalls of P percent
 irq V                                              Fail unless the irq pin is V
@@ -137,6 +143,42 @@ The port checker asserts that no port accepts or offers a transfer while
 transfer offered in the first cycle after reset is taken at most four
 cycles after the release (s_syn_tready, which an empty ring holds high) or
 seven cycles after it (AW, W and AR).
+
+2.2 Timing Statistics
+---------------------
+
+The statistics that depend on port timing are checked against the ports
+themselves. The scoreboard keeps the cycle in which every syndrome beat was
+accepted and the cycle in which the last beat of every record was accepted,
+and a record with LAST set ends its job. A window latency is the second
+cycle minus the first, for the beat named in the window-end file. The
+expected values of ``stat_timing`` are listed in the following table.
+
+==============  ==============================================================
+Register        Expected value
+==============  ==============================================================
+STAT_LATENCY    Exactly the largest window latency of the job's records.
+                Records without a window end add nothing, so a job without
+                any reads 0
+STAT_OUT_STALL  Exactly the cycles with m_res_tvalid high and m_res_tready
+                low while a record of the job was offered
+STAT_IN_STALL   At least the cycles with s_syn_tvalid high and s_syn_tready
+                low from the first offer of the job's first record to the
+                first offer of its last record, and at most those from the
+                first offer of the previous job's last record to the read
+==============  ==============================================================
+
+The input stall count is checked within bounds only, because the cycles in
+which a job starts and ends are not seen at the ports. The output stall
+count is exact, because every record of a job is offered while the job runs
+and the job ends with its last record. ``stat_timing none`` expects all
+three registers to read zero, as they do after a reset until a job ends.
+The check fails when the last job that ended is not the one named, or when
+one of its records has no window end. Every case family that reads the
+other statistics also runs it, and swap_at_window_boundary runs it after
+both of its jobs. STAT_HOLDS is not checked by the top-level cases, because
+the Lynton-BPD Interface Specification does not fix it. ``make perf``
+compares it with the compiler's cycle model (section 7.2).
 
 3. Top-Level Cases
 ==================
@@ -973,8 +1015,10 @@ Random codes with every row of weight 32   The model gives 131 cycles an iterati
                                            at large size, over the target, because most of
                                            their rows need 5 segments (section 6.4). The
                                            regular (6,24) code takes 128, with no margin
-Statistics of latency and stalls           Timing values, not modelled. STAT_HOLDS is compared
-                                           with the cycle model only in ``make perf``
+STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
+                                           the cycle model only in ``make perf``
+STAT_IN_STALL exactly                      Job start and end are not seen at the ports, so it
+                                           is checked within bounds (section 2.2)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

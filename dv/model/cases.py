@@ -45,8 +45,7 @@ class Case:
         self.images = 0
         self.beats_sent = 0
         self.records_expected = 0
-        self.latency = []
-        self.latency_valid = True
+        self.timing_known = {}
         self.checks = []
         self.job_count = 0
 
@@ -119,11 +118,25 @@ class Case:
         self.beats_sent += len(beats)
         return base
 
-    def expect(self, label, records):
+    def expect(self, label, records, first_beat=None):
+        """Expected records; first_beat is the queue index of their job's first syndrome beat.
+
+        With first_beat, the window end of every record goes to a second file
+        so that the testbench can measure the latency of each window.
+        """
         filename = "records_%s.txt" % label
         beats = [beat for record in records for beat in record.beats()]
         self.files[filename] = "".join("%x %016x\n" % (tlast, data) for tlast, data in beats)
-        self.line("expect %s" % filename)
+        known = first_beat is not None and all(hasattr(record, "end_offset") for record in records)
+        if known:
+            ends_name = "windows_%s.txt" % label
+            self.files[ends_name] = "".join("-\n" if record.end_offset is None else
+                                           "%d\n" % (first_beat + record.end_offset) for record in records)
+            self.line("expect %s %s" % (filename, ends_name))
+        else:
+            self.line("expect %s" % filename)
+        for record in records:
+            self.timing_known[record.job_id & 0xFFFF] = known
         self.records_expected += len(records)
 
     def wait_records(self):
@@ -134,7 +147,17 @@ class Case:
         self.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, STATUS_IDLE_MASK)
         for address, value in outcome.statistics().items():
             self.read(address, value)
+        self.stat_timing(outcome.job.job_id)
         self.read(lbp.REG_IRQ_STATUS, irq_bits, irq_bits)
+
+    def stat_timing(self, job_id):
+        """STAT_LATENCY and the stall counts of the last ended job against the testbench's timing."""
+        if job_id is None:
+            self.line("stat_timing none")
+            return
+        if not self.timing_known.get(job_id & 0xFFFF, False):
+            raise CaseError("job %04x has records without a window end" % (job_id & 0xFFFF))
+        self.line("stat_timing %04x" % (job_id & 0xFFFF))
 
     def clear_errors(self):
         self.write(lbp.REG_ERR_STATUS, ERR_MASK)
@@ -154,7 +177,7 @@ class Case:
         self.job_count += 1
         return job
 
-    def run_jobs(self, jobs, beats_per_job, window=None, compiled=None, checked=True, latency=True):
+    def run_jobs(self, jobs, beats_per_job, window=None, compiled=None, checked=True):
         """Model a run of jobs pushed together; returns outcomes (beats_per_job: list of beat lists)."""
         beats = [beat for job_beats_list in beats_per_job for beat in job_beats_list]
         outcomes = self.model.run(jobs, beats)
@@ -164,25 +187,11 @@ class Case:
             algebra = gf2check.WindowAlgebra(window, compiled.column_ids)
             for outcome in outcomes:
                 self.checks.append((algebra, outcome))
-        if latency:
-            self._latency(outcomes, beats_per_job)
+        mark_window_ends(outcomes)
         return outcomes
 
-    def _latency(self, outcomes, beats_per_job):
-        base = self.beats_sent
-        for outcome, job_beat_list in zip(outcomes, beats_per_job):
-            context = outcome.job.context
-            per_round = context.beats_per_round
-            for record in outcome.records:
-                if record.error:
-                    self.latency_valid = False
-                    continue
-                last_round = record.window * context.c + context.w - 1
-                self.latency.append(base + (last_round + 1) * per_round - 1)
-            base += len(job_beat_list)
-
     def send_job(self, label, job, beats, outcome):
-        self.expect(label, outcome.records)
+        self.expect(label, outcome.records, self.beats_sent)
         self.stream(label, beats)
 
     # Output
@@ -205,17 +214,27 @@ class Case:
             handle.write("\n".join(self.script) + "\n")
         with open(os.path.join(directory, "build.txt"), "w") as handle:
             handle.write(self.build.name + "\n")
-        latency_path = os.path.join(directory, "latency.txt")
-        if self.latency_valid and self.latency:
-            with open(latency_path, "w") as handle:
-                handle.write("".join("%d\n" % index for index in self.latency))
-        elif os.path.exists(latency_path):
-            os.remove(latency_path)
 
 
 # ============================================================================
 # Shared pieces
 # ============================================================================
+
+
+def mark_window_ends(outcomes):
+    """Offset of the last syndrome beat of every record's window within its job's beats.
+
+    A record that a framing error wrote never received its last beat and
+    has no window end (None). Windows before the fault are whole, so their
+    beats sit where an unbroken job puts them.
+    """
+    for outcome in outcomes:
+        context = outcome.job.context
+        for record in outcome.records:
+            if record.error and record.code == lbp.CODE_FRAMING:
+                record.end_offset = None
+            else:
+                record.end_offset = (record.window * context.c + context.w) * context.beats_per_round - 1
 
 
 def make_code(definition):
@@ -726,8 +745,8 @@ def family_framing(case, definition):
     case.clear_job_irq()
     for job in jobs:
         case.push(job)
-    case.expect("broken", outcomes[0].records)
-    case.expect("clean", outcomes[1].records)
+    case.expect("broken", outcomes[0].records, case.beats_sent)
+    case.expect("clean", outcomes[1].records, case.beats_sent + len(broken))
     case.stream("broken", broken)
     case.stream("clean", clean)
     case.wait_records()
@@ -757,8 +776,6 @@ def family_reset(case, definition):
     case.start_load(spare_address, len(spare.words))
     case.line("idle %d" % definition.get("idle", 20))
     case.line("reset %d" % definition.get("reset_cycles", 4))
-    case.beats_sent = 0
-    case.latency_valid = False
 
     case.comment("first access after reset, then reset values")
     case.read(lbp.REG_ID, lbp.ID_VALUE)
@@ -812,7 +829,7 @@ def family_swap(case, definition):
     case.clear_job_irq()
     case.push(job)
     case.line("stall_sink %d" % definition.get("stall_sink", 85))
-    case.expect("running", outcome.records)
+    case.expect("running", outcome.records, case.beats_sent)
     case.stream("running", beats)
     case.line("idle %d" % definition.get("swap_delay", 200))
     case.comment("swap while windows of the running job are in flight")
@@ -868,7 +885,7 @@ def family_bank_conflict(case, definition):
     case.settings(settings)
     case.clear_job_irq()
     case.push(job)
-    case.expect("aborted", outcome.records)
+    case.expect("aborted", outcome.records, case.beats_sent)
     case.stream("aborted", beats)
     case.wait_records()
     case.job_end(outcome, lbp.IRQ_JOB_ERROR)

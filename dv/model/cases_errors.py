@@ -116,7 +116,6 @@ def crc_broken(words):
 
 def family_queue(case, definition):
     """QUEUE_FULL, BAD_DESCRIPTOR, a push racing a job start, BACKLOG and statistics."""
-    case.latency_valid = False
     setup = Setup(case, definition)
     host = HostState()
     context = load(case, host, "main", setup.compiled.words)
@@ -129,6 +128,7 @@ def family_queue(case, definition):
 
     case.comment("rounds of the first job wait in the ring before it is pushed")
     head = per_job - 1
+    first_beat = case.beats_sent
     case.stream("head", beat_lists[0][:head])
     case.line("wait_stream")
     case.line("idle 20")
@@ -149,7 +149,7 @@ def family_queue(case, definition):
     check_host(case, host)
 
     case.comment("the first job ends under a held sink; a push races the start of the next")
-    case.expect("job0", outcomes[0].records)
+    case.expect("job0", outcomes[0].records, first_beat)
     case.stream("job0_tail", beat_lists[0][head:])
     case.line("wait_res_valid")
     case.line("idle %d" % definition.get("hold_idle", 20))
@@ -164,7 +164,7 @@ def family_queue(case, definition):
 
     case.comment("the rest of the queued jobs, the raced one included, and statistics after a normal end")
     for index in range(1, 6):
-        case.expect("job%d" % index, outcomes[index].records)
+        case.expect("job%d" % index, outcomes[index].records, case.beats_sent)
         case.stream("job%d" % index, beat_lists[index])
     end_of_jobs(case, host, outcomes[1:])
     case.read(lbp.REG_BACKLOG, 0, 0x7F)
@@ -194,6 +194,8 @@ def family_ring_full(case, definition):
     beats = [beat for beat_list in beat_lists for beat in beat_list]
     require(len(beats) > 64, "the jobs need more beats than the ring holds")
     outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
+    first_beats = [case.beats_sent + sum(len(beat_list) for beat_list in beat_lists[:index])
+                   for index in range(len(beat_lists))]
     case.stream("all", beats)
     case.line("wait_accepted 64")
     case.line("idle 100")
@@ -203,7 +205,7 @@ def family_ring_full(case, definition):
     host.irq &= ~(lbp.IRQ_JOB_DONE | lbp.IRQ_JOB_ERROR)
     for index, (job, outcome) in enumerate(zip(jobs, outcomes)):
         case.push(job)
-        case.expect("job%d" % index, outcome.records)
+        case.expect("job%d" % index, outcome.records, first_beats[index])
     end_of_jobs(case, host, outcomes)
     case.read(lbp.REG_BACKLOG, 0, 0x7F)
 
@@ -217,14 +219,14 @@ def family_stat_read(case, definition):
     jobs, beat_lists = jobs_of(case, setup, context, 2, definition["windows"])
     outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
     case.push(jobs[0])
-    case.expect("job0", outcomes[0].records)
+    case.expect("job0", outcomes[0].records, case.beats_sent)
     case.stream("job0", beat_lists[0])
     end_of_jobs(case, host, outcomes[:1])
     old = dict(host.statistics)
     new = outcomes[1].statistics()
     case.line("hold_sink %d" % (case.records_expected + len(outcomes[1].records) - 1))
     case.push(jobs[1])
-    case.expect("job1", outcomes[1].records)
+    case.expect("job1", outcomes[1].records, case.beats_sent)
     case.stream("job1", beat_lists[1])
     case.line("wait_records %d" % (case.records_expected - 1))
     case.line("wait_res_valid")
@@ -243,7 +245,6 @@ def family_stat_read(case, definition):
 
 def family_ctrl(case, definition):
     """LOAD, SWAP and PUSH in one write, rejections, ERR_FIRST, a swap that waits for the job end."""
-    case.latency_valid = False
     setup = Setup(case, definition)
     other = Setup(case, dict(definition, window=definition["other_window"]), "/other")
     host = HostState()
@@ -306,7 +307,7 @@ def family_ctrl(case, definition):
     outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
     head = len(beat_lists[0]) - 1
     case.push(jobs[0])
-    case.expect("job0", outcomes[0].records)
+    case.expect("job0", outcomes[0].records, case.beats_sent)
     case.stream("head", beat_lists[0][:head])
     case.line("wait_stream")
     case.write(lbp.REG_CTRL, CTRL_SWAP)
@@ -320,6 +321,7 @@ def family_ctrl(case, definition):
     case.comment("a push while the swap is pending is queued, and starts after the swap")
     later, later_beats = jobs_of(case, other, context_other, 1, definition["windows"], dump=True, prefix="later")
     later_outcomes = Model(case.build).run(later, later_beats[0])
+    base().mark_window_ends(later_outcomes)
     stage(case, later[0])
     case.write(lbp.REG_CTRL, CTRL_PUSH)
     case.read(lbp.REG_STATUS, pending | 1 << 5, 0xFF)
@@ -330,7 +332,7 @@ def family_ctrl(case, definition):
     host.irq |= lbp.IRQ_SWAP_DONE
     case.comment("the queued job decodes on the new table")
     case.checks.append((base().gf2check.WindowAlgebra(other.window, other.compiled.column_ids), later_outcomes[0]))
-    case.expect("later", later_outcomes[0].records)
+    case.expect("later", later_outcomes[0].records, case.beats_sent)
     case.stream("later", later_beats[0])
     end_of_jobs(case, host, later_outcomes)
     on_old = Model(case.build).run([Job(later[0].job_id, later[0].windows, later[0].seed, True, later[0].settings,
@@ -359,7 +361,8 @@ def family_ctrl(case, definition):
     case.settings(other.settings)
     for index, job in enumerate(jobs):
         case.push(job)
-        case.expect("framed%d" % index, outcomes[index].records)
+        case.expect("framed%d" % index, outcomes[index].records,
+                    case.beats_sent + (len(beat_lists[0]) if index else 0))
     case.stream("framed0", beat_lists[0])
     case.stream("framed1", broken)
     end_of_jobs(case, host, outcomes)
@@ -408,7 +411,7 @@ def family_commit_conflict(case, definition):
     require(len(records) == 1 and records[0].error and records[0].code == lbp.CODE_CONFLICT
             and records[0].window == 0, "the model does not end the job at window 0 with a conflict record")
     case.push(jobs[0])
-    case.expect("aborted", records)
+    case.expect("aborted", records, case.beats_sent)
     case.stream("aborted", beat_lists[0])
     end_of_jobs(case, host, outcomes)
 
@@ -418,7 +421,7 @@ def family_commit_conflict(case, definition):
     require(not single_outcomes[0].records[-1].error, "the one-window job ends with an error")
     clear_all(case, host)
     case.push(single[0])
-    case.expect("single", single_outcomes[0].records)
+    case.expect("single", single_outcomes[0].records, case.beats_sent)
     case.stream("single", single_beats[0])
     end_of_jobs(case, host, single_outcomes)
 
@@ -537,13 +540,12 @@ def family_reset_point(case, definition):
     else:
         raise base().CaseError("unknown reset point %s" % point)
     case.line("reset %d" % definition.get("reset_cycles", 3))
-    case.beats_sent = 0
-    case.latency_valid = False
 
     case.comment("a transfer on every port in the first cycle after reset")
     after, after_beats = jobs_of(case, setup, None, 1, definition["windows"], dump=True, prefix="after")
     case.line("stall_src 0")
     case.line("stall_sink 0")
+    after_first = case.beats_sent
     case.stream("after", after_beats[0])
     case.line("write_read %03x %08x %03x %08x ffffffff" % (lbp.REG_JOB_SEED, after[0].seed, lbp.REG_ID,
                                                           lbp.ID_VALUE))
@@ -568,7 +570,7 @@ def family_reset_point(case, definition):
     outcomes = case.run_jobs([job], after_beats, setup.window, setup.compiled)
     case.settings(setup.settings)
     case.push(job)
-    case.expect("after", outcomes[0].records)
+    case.expect("after", outcomes[0].records, after_first)
     end_of_jobs(case, host, outcomes)
 
 
@@ -604,7 +606,7 @@ def family_swap_boundary(case, definition):
     first_record = case.records_expected
     case.line("hold_sink %d" % (first_record + 1))
     case.push(jobs[0])
-    case.expect("running", outcome.records)
+    case.expect("running", outcome.records, case.beats_sent)
     case.stream("running", beat_lists[0])
     active = 0
     delays = definition["release_delays"]
@@ -626,6 +628,7 @@ def family_swap_boundary(case, definition):
     case.line("release_sink")
     case.wait_records()
     case.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, 0xFB)
+    case.stat_timing(jobs[0].job_id)
 
     case.comment("the dump shows which table is active")
     after, after_beats = jobs_of(case, setup, contexts[active], 1, windows, dump=True, prefix="after")
@@ -635,9 +638,11 @@ def family_swap_boundary(case, definition):
     require([r.beats()[3:] for r in other.records] != [r.beats()[3:] for r in outcomes[0].records],
             "the dump does not tell the two tables apart")
     case.push(after[0])
-    case.expect("after", outcomes[0].records)
+    case.expect("after", outcomes[0].records, case.beats_sent)
     case.stream("after", after_beats[0])
     case.wait_records()
+    case.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, 0xFB)
+    case.stat_timing(after[0].job_id)
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
 
 
@@ -669,7 +674,7 @@ def family_framing_one_beat(case, definition):
             "the first job alone must end with an error")
     for index, job in enumerate(jobs):
         case.push(job)
-        case.expect("job%d" % index, outcomes[index].records)
+        case.expect("job%d" % index, outcomes[index].records, case.beats_sent + (len(broken) if index else 0))
     case.stream("broken", broken)
     case.stream("clean", beat_lists[1])
     end_of_jobs(case, host, outcomes)

@@ -39,6 +39,7 @@ class HostState:
         self.first = 0
         self.statistics = {address: 0 for address in (lbp.REG_STAT_JOB, lbp.REG_STAT_WINDOWS, lbp.REG_STAT_ITERS,
                                                       lbp.REG_STAT_LEGS, lbp.REG_STAT_SAT, lbp.REG_STAT_FAIL)}
+        self.last_job = None
 
     def error(self, *bits):
         """Errors raised in one cycle; the lowest index wins ERR_FIRST."""
@@ -60,6 +61,7 @@ class HostState:
             self.error({lbp.CODE_CONFLICT: lbp.ERR_CONFLICT, lbp.CODE_WATCHDOG: lbp.ERR_WATCHDOG,
                         lbp.CODE_FRAMING: lbp.ERR_FRAMING}[code])
         self.statistics = dict(outcome.statistics())
+        self.last_job = outcome.job.job_id
 
     @property
     def pin(self):
@@ -72,6 +74,7 @@ def check_host(case, host, status=None, status_mask=STATUS_MASK, irq_mask=IRQ_MA
         case.read(lbp.REG_STATUS, status, status_mask)
     for address, value in host.statistics.items():
         case.read(address, value)
+    case.stat_timing(host.last_job)
     case.read(lbp.REG_IRQ_STATUS, host.irq, irq_mask)
     case.read(lbp.REG_ERR_STATUS, host.errors, ERR_MASK)
     case.read(lbp.REG_ERR_FIRST, host.first, 0xF)
@@ -392,7 +395,7 @@ def accuracy_case(case, rate, chunk, count, order, batch=4, seed_name="accuracy"
         for index in range(first, min(first + batch, count)):
             jobs.append(Job(index & 0xFFFF, windows, seeds[index], False, settings, context))
             beat_lists.append(job_beats(samples[index].rounds, window.r_d))
-        outcomes = case.run_jobs(jobs, beat_lists, window, compiled, latency=False)
+        outcomes = case.run_jobs(jobs, beat_lists, window, compiled)
         for job in jobs:
             case.push(job)
         for job, beats, outcome in zip(jobs, beat_lists, outcomes):

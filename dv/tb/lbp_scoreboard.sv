@@ -1,5 +1,5 @@
 // ============================================================================
-// lbp_scoreboard.sv : result record comparison and window latency
+// lbp_scoreboard.sv : result records, window latency and job timing
 // ============================================================================
 
 module lbp_scoreboard (
@@ -7,12 +7,17 @@ module lbp_scoreboard (
     input logic        rst_n,
     input logic [63:0] cycle,
     input logic        syn_accept,
+    input logic        syn_stall,
+    input logic        res_valid,
     input logic        res_accept,
+    input logic        res_stall,
     input logic [63:0] res_data,
     input logic        res_last
 );
 
   import lbp_tb_pkg::*;
+
+  localparam int RECORD_LAST_BIT = 35;
 
   // --------------------------------------------------------------------------
   // State
@@ -23,6 +28,7 @@ module lbp_scoreboard (
   record_beat_t expected_beats   [$];
   int           expected_lengths [$];
   string        expected_origins [$];
+  longint       expected_ends    [$];
 
   record_beat_t seen_beats       [$];
   int           seen_lengths     [$];
@@ -34,30 +40,50 @@ module lbp_scoreboard (
   int           records_dropped = 0;
   int           partial_dropped = 0;
 
-  // Latency windows: index of the syndrome beat that ends each window
-  bit           latency_enabled = 1'b0;
-  int           latency_windows = 0;
-  int           window_of_beat   [longint];
-  logic  [63:0] window_end_cycle [int];
-  longint       syn_beats = 0;
+  // Syndrome beats by queue index. Beats that a reset drops from the source
+  // keep their indices, so the source's drop count is added after a reset.
+  longint       beats_accepted = 0;
+  longint       beats_skipped = 0;
+  logic  [63:0] beat_cycle       [longint];
+
+  // Per received record: acceptance of its last beat, the input stall count
+  // before its first offer, and its latency once matched (WINDOW_END_NONE or
+  // WINDOW_END_UNKNOWN when it has none)
+  logic  [63:0] record_cycle     [int];
+  longint       record_in_stall  [int];
+  longint       record_latency   [int];
+  bit           offer_seen = 1'b0;
+
+  // Stall counts and the job whose records are leaving
+  longint       in_stall_total = 0;
+  int           open_first = -1;
+  longint       open_out_stall = 0;
+
+  // Last job ended since reset: record range, output stalls, and the input
+  // stall count from which its upper bound starts
+  bit           closed_valid = 1'b0;
+  int           closed_first = 0;
+  int           closed_last = 0;
+  int           closed_job = 0;
+  longint       closed_out_stall = 0;
+  longint       closed_in_lower = 0;
+  longint       closed_in_start = 0;
+  longint       next_in_start = 0;
 
   // --------------------------------------------------------------------------
   // Script side
   // --------------------------------------------------------------------------
-  function automatic void add_expected(input record_t beats, input string origin);
+  function automatic void add_expected(input record_t beats, input string origin,
+                                       input longint window_end);
     foreach (beats[index]) expected_beats.push_back(beats[index]);
     expected_lengths.push_back(beats.size());
     expected_origins.push_back(origin);
+    expected_ends.push_back(window_end);
     compare_ready();
   endfunction
 
-  function automatic void add_window_end(input longint beat);
-    if (window_of_beat.exists(beat)) begin
-      fail($sformatf("latency.txt lists beat %0d twice", beat));
-    end
-    window_of_beat[beat] = latency_windows;
-    latency_windows++;
-    latency_enabled = 1'b1;
+  function automatic void skip_beats(input longint dropped);
+    beats_skipped = dropped;
   endfunction
 
   function automatic int expected_pending();
@@ -77,8 +103,9 @@ module lbp_scoreboard (
       int         seen_length = seen_lengths.pop_front();
       int         record = seen_indices.pop_front();
       string      origin = expected_origins.pop_front();
-      record_t expected;
-      record_t seen;
+      longint     window_end = expected_ends.pop_front();
+      record_t    expected;
+      record_t    seen;
       int         beats;
 
       repeat (expected_length) expected.push_back(expected_beats.pop_front());
@@ -95,7 +122,22 @@ module lbp_scoreboard (
         end
       end
       records_matched++;
+      set_latency(record, window_end);
     end
+  endfunction
+
+  // Cycles from the acceptance of the window's last syndrome beat to the
+  // acceptance of the record's last beat
+  function automatic void set_latency(input int record, input longint window_end);
+    record_latency[record] = window_end;
+    if (window_end < 0 || !record_cycle.exists(record)) return;
+    if (!beat_cycle.exists(window_end)) begin
+      fail($sformatf("record %0d ended before syndrome beat %0d, the last of its window", record,
+                     window_end));
+      return;
+    end
+    record_latency[record] = longint'(record_cycle[record] - beat_cycle[window_end]);
+    $display("LATENCY window=%0d cycles=%0d", record, record_latency[record]);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -114,22 +156,37 @@ module lbp_scoreboard (
         expected_beats.delete();
         expected_lengths.delete();
         expected_origins.delete();
+        expected_ends.delete();
         partial.delete();
+        offer_seen = 1'b0;
+        open_first = -1;
+        open_out_stall = 0;
+        closed_valid = 1'b0;
+        next_in_start = in_stall_total;
       end else begin
 
-        // Syndrome beats that end a latency window
+        // Syndrome beats by queue index
         if (syn_accept) begin
-          if (window_of_beat.exists(syn_beats)) begin
-            window_end_cycle[window_of_beat[syn_beats]] = cycle;
-          end
-          syn_beats++;
+          beat_cycle[beats_accepted + beats_skipped] = cycle;
+          beats_accepted++;
         end
+
+        // First offer of a record, counted before this cycle's stall
+        if (res_valid && !offer_seen) begin
+          offer_seen = 1'b1;
+          record_in_stall[records_received] = in_stall_total;
+          if (open_first < 0) open_first = records_received;
+        end
+        if (syn_stall) in_stall_total++;
+        if (res_stall) open_out_stall++;
 
         // Result beats, collected into records
         if (res_accept) begin
           partial.push_back({res_last, res_data});
           if (res_last) begin
-            report_latency(records_received);
+            offer_seen = 1'b0;
+            record_cycle[records_received] = cycle;
+            if (partial[0][RECORD_LAST_BIT]) close_job(records_received, int'(partial[0][15:0]));
             foreach (partial[index]) seen_beats.push_back(partial[index]);
             seen_lengths.push_back(partial.size());
             seen_indices.push_back(records_received);
@@ -142,14 +199,64 @@ module lbp_scoreboard (
     end
   end
 
-  function automatic void report_latency(input int record);
-    if (!latency_enabled || record >= latency_windows) return;
-    if (window_end_cycle.exists(record)) begin
-      $display("LATENCY window=%0d cycles=%0d", record, cycle - window_end_cycle[record]);
-    end else begin
-      $display("[%0d] scoreboard: record %0d ended before the last syndrome beat of its window",
-               cycle, record);
+  // A record with LAST ends its job
+  function automatic void close_job(input int last, input int job);
+    closed_valid     = 1'b1;
+    closed_first     = open_first;
+    closed_last      = last;
+    closed_job       = job;
+    closed_out_stall = open_out_stall;
+    closed_in_lower  = record_in_stall[last] - record_in_stall[open_first];
+    closed_in_start  = next_in_start;
+    next_in_start    = record_in_stall[last];
+    open_first       = -1;
+    open_out_stall   = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Job timing against the statistics registers
+  // --------------------------------------------------------------------------
+  // The last ended job must be the given one (job below 0: none since
+  // reset). STAT_LATENCY and STAT_OUT_STALL are exact. The input stall count
+  // is bounded, because the job's start and end are not seen at the ports.
+  // The job runs from before its first record is offered until after its
+  // last record is offered, and it starts after the previous job's last
+  // record is offered.
+  function automatic bit job_timing(input int job, output longint latency,
+                                    output longint out_stall, output longint in_lower,
+                                    output longint in_upper, output string problem);
+    latency   = 0;
+    out_stall = 0;
+    in_lower  = 0;
+    in_upper  = 0;
+    problem   = "";
+    if (job < 0) begin
+      if (closed_valid) problem = $sformatf("job %04h ended, but none was expected", closed_job);
+      return problem == "";
     end
+    if (!closed_valid) begin
+      problem = $sformatf("job %04h has not ended", job);
+      return 1'b0;
+    end
+    if (closed_job != job) begin
+      problem = $sformatf("the last job ended is %04h, expected %04h", closed_job, job);
+      return 1'b0;
+    end
+    for (int record = closed_first; record <= closed_last; record++) begin
+      if (!record_latency.exists(record)) begin
+        problem = $sformatf("record %0d of job %04h is not matched", record, job);
+        return 1'b0;
+      end
+      if (record_latency[record] == WINDOW_END_UNKNOWN) begin
+        problem = $sformatf("record %0d of job %04h has no window end given", record, job);
+        return 1'b0;
+      end
+      if (record_latency[record] > latency) latency = record_latency[record];
+    end
+    out_stall = closed_out_stall;
+    in_lower  = closed_in_lower;
+    in_upper  = in_stall_total - closed_in_start;
+    return 1'b1;
   endfunction
 
   // --------------------------------------------------------------------------

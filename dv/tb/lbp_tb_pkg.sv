@@ -10,6 +10,11 @@ package lbp_tb_pkg;
   typedef logic [64:0] record_beat_t;
   typedef record_beat_t record_t[$];
 
+  // Window end of an expected record that has no latency, and of one whose
+  // window end the case does not give
+  localparam longint WINDOW_END_NONE = -1;
+  localparam longint WINDOW_END_UNKNOWN = -2;
+
   // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------

@@ -19,6 +19,11 @@ module tb_top;
   localparam int          MAX_STALL_PERCENT     = 95;
   localparam int unsigned SEED_SALT             = 32'h7363_7200;
 
+  // Statistics registers checked against port timing
+  localparam logic [11:0] REG_STAT_LATENCY      = 12'h098;
+  localparam logic [11:0] REG_STAT_IN_STALL     = 12'h0A0;
+  localparam logic [11:0] REG_STAT_OUT_STALL    = 12'h0A4;
+
   // --------------------------------------------------------------------------
   // Clock, reset and cycle count
   // --------------------------------------------------------------------------
@@ -248,7 +253,10 @@ module tb_top;
       .rst_n     (rst_n),
       .cycle     (cycle),
       .syn_accept(s_syn_tvalid && s_syn_tready),
+      .syn_stall (s_syn_tvalid && !s_syn_tready),
+      .res_valid (m_res_tvalid),
       .res_accept(m_res_tvalid && m_res_tready),
+      .res_stall (m_res_tvalid && !m_res_tready),
       .res_data  (m_res_tdata),
       .res_last  (m_res_tlast)
   );
@@ -306,8 +314,35 @@ module tb_top;
     $display("[%0d] stream %s: %0d beats queued", cycle, name, beats);
   endfunction
 
+  // Window ends of expected records: one line a record, the queue index of
+  // the syndrome beat that ends its window, or - for a record without one
+  function automatic void load_window_ends(input string name, ref longint ends[$]);
+    int         descriptor = open_case_file(name);
+    string      line;
+    int         line_number = 0;
+    word_list_t words;
+    longint     beat;
+
+    while ($fgets(line, descriptor) != 0) begin
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+      if (words.size() != 1) begin
+        file_error(name, line_number, line);
+        break;
+      end
+      if (words[0] == "-") ends.push_back(WINDOW_END_NONE);
+      else if (parse_decimal(words[0], beat)) ends.push_back(beat);
+      else begin
+        file_error(name, line_number, line);
+        break;
+      end
+    end
+    $fclose(descriptor);
+  endfunction
+
   // Expected records: TLAST DATA, records in order
-  function automatic void load_expect(input string name);
+  function automatic void load_expect(input string name, input string ends_name);
     int          descriptor = open_case_file(name);
     string       line;
     int          line_number = 0;
@@ -317,7 +352,10 @@ module tb_top;
     logic        last;
     logic [63:0] data;
     record_t     record;
+    longint      ends[$];
+    longint      window_end;
 
+    if (ends_name != "") load_window_ends(ends_name, ends);
     while ($fgets(line, descriptor) != 0) begin
       line_number++;
       words = split_words(line);
@@ -329,7 +367,12 @@ module tb_top;
       if (record.size() == 0) first_line = line_number;
       record.push_back({last, data});
       if (last) begin
-        u_scoreboard.add_expected(record, $sformatf("%s line %0d", name, first_line));
+        window_end = WINDOW_END_UNKNOWN;
+        if (ends_name != "") begin
+          if (records < ends.size()) window_end = ends[records];
+          else fail($sformatf("%s has no line for record %0d of %s", ends_name, records, name));
+        end
+        u_scoreboard.add_expected(record, $sformatf("%s line %0d", name, first_line), window_end);
         record.delete();
         records++;
       end
@@ -337,6 +380,9 @@ module tb_top;
     $fclose(descriptor);
     if (record.size() != 0) begin
       fail($sformatf("%s ends inside a record (line %0d has no TLAST)", name, first_line));
+    end
+    if (ends_name != "" && ends.size() != records) begin
+      fail($sformatf("%s lists %0d window ends for %0d records", ends_name, ends.size(), records));
     end
     $display("[%0d] expect %s: %0d records", cycle, name, records);
   endfunction
@@ -365,29 +411,6 @@ module tb_top;
     $display("[%0d] mem %s: %0d words at %08h", cycle, name, count, address);
   endfunction
 
-  // Window ends for latency: one decimal beat index a line
-  function automatic void load_latency();
-    int         descriptor = $fopen(case_path("latency.txt"), "r");
-    string      line;
-    int         line_number = 0;
-    word_list_t words;
-    longint     beat;
-
-    if (descriptor == 0) return;
-    while ($fgets(line, descriptor) != 0) begin
-      line_number++;
-      words = split_words(line);
-      if (words.size() == 0) continue;
-      if (words.size() != 1 || !parse_decimal(words[0], beat)) begin
-        file_error("latency.txt", line_number, line);
-        break;
-      end
-      u_scoreboard.add_window_end(beat);
-    end
-    $fclose(descriptor);
-    $display("latency.txt: %0d windows", u_scoreboard.latency_windows);
-  endfunction
-
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
@@ -398,6 +421,7 @@ module tb_top;
     #(RESET_OFFSET) rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     #(RESET_OFFSET) rst_n = 1'b1;
+    u_scoreboard.skip_beats(u_source.dropped);
     u_axil.next_at_once();
   endtask
 
@@ -460,6 +484,42 @@ module tb_top;
       fail($sformatf("read %03h: data %08h, expected %08h or %08h under mask %08h", address, data,
                      first, second, mask));
     end
+  endtask
+
+  // STAT_LATENCY, STAT_IN_STALL and STAT_OUT_STALL of the last ended job
+  // against the scoreboard's port timing
+  task automatic command_stat_timing(input int job);
+    longint      latency;
+    longint      out_stall;
+    longint      in_lower;
+    longint      in_upper;
+    string       problem;
+    logic [31:0] data;
+
+    if (!u_scoreboard.job_timing(job, latency, out_stall, in_lower, in_upper, problem)) begin
+      fail($sformatf("stat_timing: %s", problem));
+      return;
+    end
+    u_axil.read(REG_STAT_LATENCY, data);
+    if (longint'(data) != latency) begin
+      fail($sformatf("STAT_LATENCY reads %0d, expected %0d (largest window latency of job %s)",
+                     data, latency, job < 0 ? "none" : $sformatf("%04h", job)));
+      return;
+    end
+    u_axil.read(REG_STAT_OUT_STALL, data);
+    if (longint'(data) != out_stall) begin
+      fail($sformatf("STAT_OUT_STALL reads %0d, expected %0d (result stall cycles of job %s)",
+                     data, out_stall, job < 0 ? "none" : $sformatf("%04h", job)));
+      return;
+    end
+    u_axil.read(REG_STAT_IN_STALL, data);
+    if (longint'(data) < in_lower || longint'(data) > in_upper) begin
+      fail($sformatf("STAT_IN_STALL reads %0d, expected %0d to %0d (syndrome stall cycles of job %s)",
+                     data, in_lower, in_upper, job < 0 ? "none" : $sformatf("%04h", job)));
+      return;
+    end
+    $display("[%0d] stat_timing: latency %0d, out stall %0d, in stall %0d in %0d..%0d", cycle,
+             latency, out_stall, data, in_lower, in_upper);
   endtask
 
   // A write and a read started together, each channel at once
@@ -595,8 +655,14 @@ module tb_top;
       else load_stream(words[1]);
 
     end else if (command == "expect") begin
-      if (!arguments_ok(words, 1)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
-      else load_expect(words[1]);
+      if (arguments_ok(words, 1)) load_expect(words[1], "");
+      else if (arguments_ok(words, 2)) load_expect(words[1], words[2]);
+      else fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+
+    end else if (command == "stat_timing") begin
+      ok = arguments_ok(words, 1) && (words[1] == "none" || parse_hex_width(words[1], 16, value[0]));
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else command_stat_timing(words[1] == "none" ? -1 : int'(value[0]));
 
     end else if (command == "wait_records") begin
       ok = arguments_ok(words, 1) && parse_decimal(words[1], count);
@@ -736,7 +802,6 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_dir)) fail("no +case=<dir> given");
     $display("case %s", case_dir);
     descriptor = open_case_file("script.txt");
-    load_latency();
 
     // Power-on reset, with a falling edge so that asynchronous resets act
     // before the first clock edge
