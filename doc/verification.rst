@@ -158,14 +158,15 @@ expected values of ``stat_timing`` are listed in the following table.
 Register        Expected value
 ==============  ==============================================================
 STAT_LATENCY    Exactly the largest window latency of the job's records.
-                Records without a window end add nothing, so a job without
-                any reads 0
+                Records without a window end add nothing, so a job whose
+                records all lack one reads 0
 STAT_OUT_STALL  Exactly the cycles with m_res_tvalid high and m_res_tready
                 low while a record of the job was offered
 STAT_IN_STALL   At least the cycles with s_syn_tvalid high and s_syn_tready
                 low from the first offer of the job's first record to the
                 first offer of its last record, and at most those from the
-                first offer of the previous job's last record to the read
+                first offer of the previous job's last record (or from the
+                last reset) to the read
 ==============  ==============================================================
 
 The input stall count is checked within bounds only, because the cycles in
@@ -174,11 +175,14 @@ count is exact, because every record of a job is offered while the job runs
 and the job ends with its last record. ``stat_timing none`` expects all
 three registers to read zero, as they do after a reset until a job ends.
 The check fails when the last job that ended is not the one named, or when
-one of its records has no window end. Every case family that reads the
-other statistics also runs it, and swap_at_window_boundary runs it after
-both of its jobs. STAT_HOLDS is not checked by the top-level cases, because
-the Lynton-BPD Interface Specification does not fix it. ``make perf``
-compares it with the compiler's cycle model (section 7.2).
+one of its records has no window end.
+
+Every case family that reads the other statistics also runs
+``stat_timing``. swap_at_window_boundary reads both groups after each of its
+two jobs, and the accuracy cases of section 5.1 after every batch of four
+jobs. STAT_HOLDS is not checked by the top-level cases, because the
+Lynton-BPD Interface Specification does not fix it. ``make perf`` compares
+it with the compiler's cycle model (section 7.2).
 
 3. Top-Level Cases
 ==================

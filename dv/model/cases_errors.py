@@ -628,6 +628,8 @@ def family_swap_boundary(case, definition):
     case.line("release_sink")
     case.wait_records()
     case.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, 0xFB)
+    for address, value in outcome.statistics().items():
+        case.read(address, value)
     case.stat_timing(jobs[0].job_id)
 
     case.comment("the dump shows which table is active")
@@ -642,6 +644,8 @@ def family_swap_boundary(case, definition):
     case.stream("after", after_beats[0])
     case.wait_records()
     case.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, 0xFB)
+    for address, value in outcomes[0].statistics().items():
+        case.read(address, value)
     case.stat_timing(after[0].job_id)
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
 

@@ -405,7 +405,7 @@ def accuracy_case(case, rate, chunk, count, order, batch=4, seed_name="accuracy"
                 flips ^= record.flips
             failures += int(flips != samples[job.job_id].observable)
         case.wait_records()
-    case.poll(lbp.REG_STATUS, lbp.STATUS_ACTIVE_VALID, 0xFB)
+        case.job_end(outcomes[-1])
     return failures
 
 
