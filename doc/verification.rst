@@ -178,7 +178,9 @@ The check fails when the last job that ended is not the one named, or when
 one of its records has no window end.
 
 Every case family that reads the other statistics also runs
-``stat_timing``. swap_at_window_boundary reads both groups after each of its
+``stat_timing``. The case ring_wait_latency (``dv/tests/cases/statistics.json``)
+keeps the rounds of two jobs in the ring for 70,000 cycles before each push,
+so that its window latencies exceed 2^16 and 2^17 cycles. swap_at_window_boundary reads both groups after each of its
 two jobs, and the accuracy cases of section 5.1 after every batch of four
 jobs. STAT_HOLDS is not checked by the top-level cases, because the
 Lynton-BPD Interface Specification does not fix it. ``make perf`` compares

@@ -210,6 +210,30 @@ def family_ring_full(case, definition):
     case.read(lbp.REG_BACKLOG, 0, 0x7F)
 
 
+def family_ring_wait(case, definition):
+    """Windows whose last beats wait in the ring for longer than a 16- and a 17-bit count."""
+    setup = Setup(case, definition)
+    host = HostState()
+    context = load(case, host, "main", setup.compiled.words)
+    case.settings(setup.settings)
+    jobs, beat_lists = jobs_of(case, setup, context, 2, definition["windows"])
+    require(sum(len(beat_list) for beat_list in beat_lists) <= 64, "both jobs must fit in the ring")
+    outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
+    first_beats = [case.beats_sent, case.beats_sent + len(beat_lists[0])]
+    case.stream("job0", beat_lists[0])
+    case.stream("job1", beat_lists[1])
+    case.line("wait_stream")
+    for index, (job, outcome) in enumerate(zip(jobs, outcomes)):
+        case.comment("job %d: its rounds wait %d more cycles before the push" % (index, definition["wait"]))
+        case.line("idle %d" % definition["wait"])
+        case.read(lbp.REG_BACKLOG, sum(len(beat_list) for beat_list in beat_lists[index:]), 0x7F)
+        case.clear_job_irq()
+        host.irq &= ~(lbp.IRQ_JOB_DONE | lbp.IRQ_JOB_ERROR)
+        case.push(job)
+        case.expect("job%d" % index, outcome.records, first_beats[index])
+        end_of_jobs(case, host, [outcome])
+
+
 def family_stat_read(case, definition):
     """Statistics reads while a job ends return the old or the new value of each register."""
     setup = Setup(case, definition)
@@ -692,6 +716,7 @@ def require(condition, text):
 FAMILIES = {
     "queue": family_queue,
     "ring_full": family_ring_full,
+    "ring_wait": family_ring_wait,
     "stat_read": family_stat_read,
     "ctrl": family_ctrl,
     "commit_conflict": family_commit_conflict,
