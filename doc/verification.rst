@@ -182,7 +182,10 @@ Every case family that reads the other statistics also runs
 keeps the rounds of two jobs in the ring for 70,000 cycles before each push,
 so that its window latencies exceed 2^16 and 2^17 cycles. swap_at_window_boundary reads both groups after each of its
 two jobs, and the accuracy cases of section 5.1 after every batch of four
-jobs. STAT_HOLDS is not checked by the top-level cases, because the
+jobs. The framing cases of sections 3.3 and 3.5 also read both groups for
+the broken job, whose windows before the fault have a latency and whose
+error record has none, while the sink holds the first record of the job
+behind it. STAT_HOLDS is not checked by the top-level cases, because the
 Lynton-BPD Interface Specification does not fix it. ``make perf`` compares
 it with the compiler's cycle model (section 7.2).
 

@@ -150,6 +150,16 @@ class Case:
         self.stat_timing(outcome.job.job_id)
         self.read(lbp.REG_IRQ_STATUS, irq_bits, irq_bits)
 
+    def held_job_end(self, records, outcome):
+        """Statistics of a job that ended while the sink holds the next job's first record."""
+        self.line("wait_records %d" % records)
+        self.line("idle 20")
+        self.comment("statistics of job %04x, the next job held at the sink" % (outcome.job.job_id & 0xFFFF))
+        for address, value in outcome.statistics().items():
+            self.read(address, value)
+        self.stat_timing(outcome.job.job_id)
+        self.line("release_sink")
+
     def stat_timing(self, job_id):
         """STAT_LATENCY and the stall counts of the last ended job against the testbench's timing."""
         if job_id is None:
@@ -745,10 +755,13 @@ def family_framing(case, definition):
     case.clear_job_irq()
     for job in jobs:
         case.push(job)
+    broken_end = case.records_expected + len(outcomes[0].records)
+    case.line("hold_sink %d" % broken_end)
     case.expect("broken", outcomes[0].records, case.beats_sent)
     case.expect("clean", outcomes[1].records, case.beats_sent + len(broken))
     case.stream("broken", broken)
     case.stream("clean", clean)
+    case.held_job_end(broken_end, outcomes[0])
     case.wait_records()
     case.job_end(outcomes[1], lbp.IRQ_JOB_ERROR | lbp.IRQ_JOB_DONE)
     case.read(lbp.REG_ERR_STATUS, 1 << lbp.ERR_FRAMING, ERR_MASK)

@@ -700,11 +700,14 @@ def family_framing_one_beat(case, definition):
     outcomes = case.run_jobs(jobs, [broken, beat_lists[1]], setup.window, setup.compiled)
     require(outcomes[0].records[-1].error and not outcomes[1].records[-1].error,
             "the first job alone must end with an error")
+    broken_end = case.records_expected + len(outcomes[0].records)
+    case.line("hold_sink %d" % broken_end)
     for index, job in enumerate(jobs):
         case.push(job)
         case.expect("job%d" % index, outcomes[index].records, case.beats_sent + (len(broken) if index else 0))
     case.stream("broken", broken)
     case.stream("clean", beat_lists[1])
+    case.held_job_end(broken_end, outcomes[0])
     end_of_jobs(case, host, outcomes)
 
 
