@@ -156,8 +156,9 @@ Lynton-BPD Microarchitecture, section 6.
 - Coverage, formal and place-and-route flows are not set up.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test does.
-- The top-level tests print the latency of each window but do not compare
-  STAT_LATENCY with it. The host and ingest unit tests check the parts.
+- STAT_IN_STALL is checked only within bounds at the top level, because
+  the start and end of a job are not seen at the ports, and STAT_HOLDS is
+  compared with the cycle model only in `make perf`.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
 - The large-build variant of the engine control unit test builds in about
