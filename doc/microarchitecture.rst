@@ -75,8 +75,9 @@ ITER_START and every address after a LAYER_END (section 5.2). The
 group bits of ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``,
 and every later control word is registered. In a layered run PASS_LAST is
 set on the ITER_END address of every iteration, so the units that count
-per pass count per iteration. ``sch_addr_hz`` and
-``sch_addr_wb`` carry the segment address.
+per pass count per iteration. ``sch_addr_pc``, ``sch_addr_hz``,
+``sch_addr_wx`` and ``sch_addr_wb`` carry the segment address in PC, HZ, WX
+and WB.
 
 Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
 CN2, FN, OUT, WX and WB are raised for ITER segments only. Bit-mode
@@ -134,6 +135,28 @@ emem_bank_wr_en/lane/entry_wx  WX      Write routing of the segment in WX
 
 ``chk_unsat`` and ``chk_fold`` are final when ``sch_pass_done`` pulses and
 hold until the next pass of the same kind starts.
+
+2.4 Edge memory
+---------------
+
+The message store is one two-port RAM per lane, one 64-bit word per
+segment address of the iteration section. It is read at HZ and written at
+WB. Every lane has its own read and write address registers. The read
+address is loaded from ``sch_addr_pc`` in every cycle with ``sch_stall``
+low, and the write address from ``sch_addr_wx`` in every cycle, so they
+hold the addresses that the scheduler drives on ``sch_addr_hz`` and
+``sch_addr_wb``. The copies are kept as separate flip-flops, because in the
+large build one net to the address pins of all 32 lane RAMs and to their
+same-address bypass cannot meet the clock.
+
+The write routing of every ITER segment waits in a queue from HZ to OUT,
+read in the cycle its segment is popped and used at WX. The queue is one
+RAM per plane. Each plane RAM takes its write enable from a register of its
+own, which carries the ITER bit of the segment from ``sch_ctl_dec`` through
+PC to HZ and is gated with ``sch_stall``, so no single gate drives the
+enable pins of every queue macro. The push therefore equals an HZ cycle
+with ``sch_valid_hz`` high, ``sch_stall`` low and mode ITER in
+``sch_ctl_hz``.
 
 3. Sweeps
 =========
