@@ -153,8 +153,8 @@ The write routing of every ITER segment waits in a queue from HZ to OUT,
 read in the cycle its segment is popped and used at WX. The queue is one
 RAM per plane. Each plane RAM takes its write enable from a register of its
 own, which carries the ITER bit of the segment from ``sch_ctl_dec`` through
-PC to HZ and is gated with ``sch_stall``, so no single gate drives the
-enable pins of every queue macro. The push therefore equals an HZ cycle
+PC to HZ and is gated with ``sch_valid_hz`` and ``sch_stall``, so no single
+gate drives the enable pins of every queue macro. The push therefore equals an HZ cycle
 with ``sch_valid_hz`` high, ``sch_stall`` low and mode ITER in
 ``sch_ctl_hz``.
 
