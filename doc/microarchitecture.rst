@@ -151,12 +151,17 @@ same-address bypass cannot meet the clock.
 
 The write routing of every ITER segment waits in a queue from HZ to OUT,
 read in the cycle its segment is popped and used at WX. The queue is one
-RAM per plane. Each plane RAM takes its write enable from a register of its
-own, which carries the ITER bit of the segment from ``sch_ctl_dec`` through
-PC to HZ and is gated with ``sch_valid_hz`` and ``sch_stall``, so no single
-gate drives the enable pins of every queue macro. The push therefore equals an HZ cycle
-with ``sch_valid_hz`` high, ``sch_stall`` low and mode ITER in
-``sch_ctl_hz``.
+RAM per plane, and its enables come from registers of each plane, so that
+no single gate or port drives the enable pins of every queue macro:
+
+* The write enable carries the ITER bit of the segment from
+  ``sch_ctl_dec`` through PC to HZ and is gated with ``sch_valid_hz`` and
+  ``sch_stall``. A push therefore happens exactly in an HZ cycle with
+  ``sch_valid_hz`` high, ``sch_stall`` low and mode ITER in ``sch_ctl_hz``.
+* The read enable is set in every cycle that starts with at least one
+  segment in the queue. A popped segment was pushed at least five cycles
+  before its pop, so its read is always enabled, and a read without a pop
+  is ignored.
 
 3. Sweeps
 =========
