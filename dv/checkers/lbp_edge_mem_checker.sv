@@ -7,12 +7,12 @@ module lbp_edge_mem_checker (
     rst_n,
     sch_stall,
     sch_valid_pc,
+    sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
-    sch_addr_hz,
     sch_valid_out,
+    sch_addr_wx,
     sch_valid_wb,
-    sch_addr_wb,
     cnp_r_out,
     emem_conflict,
     emem_bank_rd_en_pc,
@@ -21,8 +21,12 @@ module lbp_edge_mem_checker (
     emem_r_rx,
     route_push,
     route_pop,
+    route_plane_push,
+    route_plane_read,
     msg_lane_rd_en,
     msg_lane_wr_en,
+    msg_lane_rd_addr,
+    msg_lane_wr_addr,
     msg_r_wb_q,
     msg_read_rx_q
 );
@@ -37,12 +41,12 @@ module lbp_edge_mem_checker (
   input logic rst_n;
   input logic sch_stall;
   input logic sch_valid_pc;
+  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
   input logic sch_valid_hz;
   input logic [LBP_CTL_W-1:0] sch_ctl_hz;
-  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
   input logic sch_valid_out;
+  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
   input logic sch_valid_wb;
-  input logic [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
   input logic [MSGS_W-1:0] cnp_r_out;
   input logic emem_conflict;
   input logic [PBANKS-1:0] emem_bank_rd_en_pc;
@@ -51,8 +55,12 @@ module lbp_edge_mem_checker (
   input logic [MSGS_W-1:0] emem_r_rx;
   input logic route_push;
   input logic route_pop;
+  input logic [LBP_PLANES-1:0] route_plane_push;
+  input logic [LBP_PLANES-1:0] route_plane_read;
   input logic [LBP_LANES-1:0] msg_lane_rd_en;
   input logic [LBP_LANES-1:0] msg_lane_wr_en;
+  input logic [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_rd_addr;
+  input logic [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_wr_addr;
   input logic [MSGS_W-1:0] msg_r_wb_q;
   input logic msg_read_rx_q;
 
@@ -70,6 +78,20 @@ module lbp_edge_mem_checker (
   logic hz_iter;
   logic hz_first_it;
   logic hz_pass_last;
+
+  // Segment addresses at HZ and WB, as the scheduler drives them
+  logic [LBP_SEG_ADDR_W-1:0] addr_hz;
+  logic [LBP_SEG_ADDR_W-1:0] addr_wb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_hz <= '0;
+      addr_wb <= '0;
+    end else begin
+      if (!sch_stall) addr_hz <= sch_addr_pc;
+      addr_wb <= sch_addr_wx;
+    end
+  end
 
   assign hz_go        = sch_valid_hz && !sch_stall;
   assign hz_iter      = sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
@@ -96,9 +118,17 @@ module lbp_edge_mem_checker (
   a_store_write_cause : assert property (@(posedge clk) disable iff (!rst_n)
       msg_lane_wr_en == {LBP_LANES{sch_valid_wb}});
   a_store_read_range : assert property (@(posedge clk) disable iff (!rst_n)
-      hz_go && hz_iter |-> int'(sch_addr_hz) < LBP_ITER_ADDRS);
+      hz_go && hz_iter |-> int'(addr_hz) < LBP_ITER_ADDRS);
   a_store_write_range : assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_wb |-> int'(sch_addr_wb) < LBP_ITER_ADDRS);
+      sch_valid_wb |-> int'(addr_wb) < LBP_ITER_ADDRS);
+
+  // Every lane copy of the store addresses matches the segment's address
+  a_store_read_addr : assert property (@(posedge clk) disable iff (!rst_n)
+      msg_lane_rd_en != '0 |->
+      msg_lane_rd_addr == {LBP_LANES{addr_hz[LBP_ITER_ADDR_W-1:0]}});
+  a_store_write_addr : assert property (@(posedge clk) disable iff (!rst_n)
+      msg_lane_wr_en != '0 |->
+      msg_lane_wr_addr == {LBP_LANES{addr_wb[LBP_ITER_ADDR_W-1:0]}});
   a_first_it_zero : assert property (@(posedge clk) disable iff (!rst_n)
       !msg_read_rx_q |-> emem_r_rx == '0);
 
@@ -113,6 +143,10 @@ module lbp_edge_mem_checker (
       !sch_valid_hz |-> emem_bank_rd_en_hz == '0);
   a_push_is_iter_read : assert property (@(posedge clk) disable iff (!rst_n)
       route_push == (hz_go && hz_iter));
+  a_push_every_plane : assert property (@(posedge clk) disable iff (!rst_n)
+      route_plane_push == {LBP_PLANES{route_push}});
+  a_pop_read_every_plane : assert property (@(posedge clk) disable iff (!rst_n)
+      route_pop |-> route_plane_read == {LBP_PLANES{1'b1}});
   a_pop_is_out : assert property (@(posedge clk) disable iff (!rst_n) route_pop == sch_valid_out);
 
   // ==========================================================================
@@ -204,7 +238,7 @@ module lbp_edge_mem_checker (
           err_orphan = 1'b1;
         end else begin
           head = flight.pop_front();
-          if (head.addr != sch_addr_wb[LBP_ITER_ADDR_W-1:0]) err_order = 1'b1;
+          if (head.addr != addr_wb[LBP_ITER_ADDR_W-1:0]) err_order = 1'b1;
           outstanding[head.addr]--;
           for (int lane = 0; lane < LBP_LANES; lane++) begin
             if (msg_lane_wr_en[lane]) writes[head.parity][head.addr][lane]++;
@@ -228,22 +262,22 @@ module lbp_edge_mem_checker (
 
       // Read at HZ, after any write of this cycle
       if (hz_go && hz_iter) begin
-        if (sch_addr_hz != 0 && (last_was_pass_last || int'(sch_addr_hz) != last_addr + 1)) begin
+        if (addr_hz != 0 && (last_was_pass_last || int'(addr_hz) != last_addr + 1)) begin
           err_sequence = 1'b1;
         end
-        if (outstanding[sch_addr_hz[LBP_ITER_ADDR_W-1:0]] != 0) err_read_busy = 1'b1;
-        if (sch_addr_hz == 0 && !last_was_pass_last) begin
+        if (outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]] != 0) err_read_busy = 1'b1;
+        if (addr_hz == 0 && !last_was_pass_last) begin
           aborted[pass_parity] = 1'b1;
           if (!parity_in_flight(pass_parity)) clear_counts(pass_parity);
           pass_parity = !pass_parity;
         end
-        outstanding[sch_addr_hz[LBP_ITER_ADDR_W-1:0]]++;
+        outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]]++;
         for (int lane = 0; lane < LBP_LANES; lane++) begin
-          reads[pass_parity][sch_addr_hz[LBP_ITER_ADDR_W-1:0]][lane]++;
+          reads[pass_parity][addr_hz[LBP_ITER_ADDR_W-1:0]][lane]++;
         end
-        flight.push_back('{addr: sch_addr_hz[LBP_ITER_ADDR_W-1:0], pass_last: hz_pass_last,
+        flight.push_back('{addr: addr_hz[LBP_ITER_ADDR_W-1:0], pass_last: hz_pass_last,
                            parity: pass_parity});
-        last_addr          = int'(sch_addr_hz);
+        last_addr          = int'(addr_hz);
         last_was_pass_last = hz_pass_last;
         if (hz_pass_last) pass_parity = !pass_parity;
       end

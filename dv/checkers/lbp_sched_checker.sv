@@ -31,6 +31,7 @@ module lbp_sched_checker #(
     input logic              sch_pass_start,
     input logic              sch_valid_dec,
     input logic              sch_valid_pc,
+    input logic [ADDR_W-1:0] sch_addr_pc,
     input logic              sch_valid_hz,
     input logic [ CTL_W-1:0] sch_ctl_hz,
     input logic [ADDR_W-1:0] sch_addr_hz,
@@ -43,6 +44,7 @@ module lbp_sched_checker #(
     input logic              sch_valid_out,
     input logic [ CTL_W-1:0] sch_ctl_out,
     input logic              sch_valid_wx,
+    input logic [ADDR_W-1:0] sch_addr_wx,
     input logic              sch_valid_wb,
     input logic [ CTL_W-1:0] sch_ctl_wb,
     input logic [ADDR_W-1:0] sch_addr_wb,
@@ -424,6 +426,17 @@ module lbp_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_pass_done && sch_run_converged |-> pass_run && !sch_pass_abort)
   else $error("converged flag outside a layered run");
+
+  // Stage addresses. The edge memory keeps its own copies of the HZ and WB
+  // addresses, loaded from PC and WX.
+  a_addr_pc_to_hz :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_addr_hz == $past(sch_stall ? sch_addr_hz : sch_addr_pc))
+  else $error("HZ address %0d does not follow PC", sch_addr_hz);
+
+  a_addr_wx_to_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_addr_wb == $past(sch_addr_wx))
+  else $error("WB address %0d does not follow WX", sch_addr_wb);
 
   // Iteration and layer marks at HZ
   a_iter_marks :

@@ -9,14 +9,14 @@ module lbp_edge_mem (
     sch_valid_dec,
     sch_ctl_dec,
     sch_valid_pc,
+    sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
-    sch_addr_hz,
     sch_valid_rx,
     sch_valid_out,
     sch_valid_wx,
+    sch_addr_wx,
     sch_valid_wb,
-    sch_addr_wb,
     ctx_seg_dec,
     cnp_r_out,
     emem_conflict,
@@ -43,11 +43,15 @@ module lbp_edge_mem (
   localparam integer MSGS_W = LBP_LANE_SLOTS * LBP_MSG_W;
   localparam integer WORD_W = LBP_SLOTS * LBP_MSG_W;
   localparam integer ROUTE_W = 1 + LBP_LANE_W + LBP_ENTRY_W;
-  localparam integer QUEUE_W = PBANKS * ROUTE_W;
+  localparam integer PLANE_QUEUE_W = LBP_BANKS * ROUTE_W;
   localparam integer QUEUE_DEPTH = LBP_FLIGHT_DEPTH;
   localparam integer QUEUE_PTR_W = LBP_FLIGHT_W;
 
+  localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+
   localparam [QUEUE_PTR_W-1:0] QUEUE_PTR_ONE = 1;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_COUNT_ZERO = 0;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_COUNT_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -58,14 +62,14 @@ module lbp_edge_mem (
   input wire sch_valid_dec;
   input wire [LBP_CTL_W-1:0] sch_ctl_dec;
   input wire sch_valid_pc;
+  input wire [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
   input wire sch_valid_hz;
   input wire [LBP_CTL_W-1:0] sch_ctl_hz;
-  input wire [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
   input wire sch_valid_rx;
   input wire sch_valid_out;
   input wire sch_valid_wx;
+  input wire [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
   input wire sch_valid_wb;
-  input wire [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
   input wire [SEGS_W-1:0] ctx_seg_dec;
   input wire [MSGS_W-1:0] cnp_r_out;
   output wire emem_conflict;
@@ -81,12 +85,12 @@ module lbp_edge_mem (
   output wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
 
   // Only ITER segments reach the store, and their addresses lie in the
-  // iteration section, so the top address bit is never used here. The
-  // routing needs no control bits before HZ.
+  // iteration section, so the top address bit is never used here. Of the
+  // DEC control word only the mode is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
-  assign unused_inputs = &{1'b0, sch_ctl_dec, sch_addr_hz[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W],
-                           sch_addr_wb[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W]};
+  assign unused_inputs = &{1'b0, sch_ctl_dec, sch_addr_pc[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W],
+                           sch_addr_wx[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -269,21 +273,19 @@ module lbp_edge_mem (
   // ==========================================================================
   // A segment in the first iteration of a leg makes no read at all, so no
   // word is read before this leg has written it and R is forced to zero.
-  wire                       msg_rd_en_hz;
-  wire [LBP_ITER_ADDR_W-1:0] msg_rd_addr_hz;
-  wire                       msg_wr_en_wb;
-  wire [LBP_ITER_ADDR_W-1:0] msg_wr_addr_wb;
-  wire [         MSGS_W-1:0] msg_rd_data_rx;
-  wire [      LBP_LANES-1:0] msg_lane_rd_en;
-  wire [      LBP_LANES-1:0] msg_lane_wr_en;
-  reg                        msg_read_rx_q;
-  reg  [         MSGS_W-1:0] msg_r_wx_q;
-  reg  [         MSGS_W-1:0] msg_r_wb_q;
+  wire                                 msg_rd_en_hz;
+  wire                                 msg_wr_en_wb;
+  wire [                   MSGS_W-1:0] msg_rd_data_rx;
+  wire [                LBP_LANES-1:0] msg_lane_rd_en;
+  wire [                LBP_LANES-1:0] msg_lane_wr_en;
+  wire [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_rd_addr;
+  wire [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_wr_addr;
+  reg                                  msg_read_rx_q;
+  reg  [                   MSGS_W-1:0] msg_r_wx_q;
+  reg  [                   MSGS_W-1:0] msg_r_wb_q;
 
-  assign msg_rd_en_hz   = hz_go & hz_iter & ~hz_first_it;
-  assign msg_rd_addr_hz = sch_addr_hz[LBP_ITER_ADDR_W-1:0];
-  assign msg_wr_en_wb   = sch_valid_wb;
-  assign msg_wr_addr_wb = sch_addr_wb[LBP_ITER_ADDR_W-1:0];
+  assign msg_rd_en_hz = hz_go & hz_iter & ~hz_first_it;
+  assign msg_wr_en_wb = sch_valid_wb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,10 +305,30 @@ module lbp_edge_mem (
     end
   end
 
+  // Every lane loads its own copy of the HZ and WB addresses a stage early.
+  // One net to the address pins of every lane RAM is too slow, and the keep
+  // attribute stops synthesis from merging the copies back into it.
   generate
     for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_store
+      reg [LBP_ITER_ADDR_W-1:0] rd_addr_hz_q;
+      reg [LBP_ITER_ADDR_W-1:0] wr_addr_wb_q;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (!sch_stall) begin
+          rd_addr_hz_q <= sch_addr_pc[LBP_ITER_ADDR_W-1:0];
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        wr_addr_wb_q <= sch_addr_wx[LBP_ITER_ADDR_W-1:0];
+      end
+
       assign msg_lane_rd_en[lane] = msg_rd_en_hz;
       assign msg_lane_wr_en[lane] = msg_wr_en_wb;
+      assign msg_lane_rd_addr[lane*LBP_ITER_ADDR_W+:LBP_ITER_ADDR_W] = rd_addr_hz_q;
+      assign msg_lane_wr_addr[lane*LBP_ITER_ADDR_W+:LBP_ITER_ADDR_W] = wr_addr_wb_q;
 
       lbp_ram_2p #(
           .WIDTH(WORD_W),
@@ -314,10 +336,10 @@ module lbp_edge_mem (
       ) u_store (
           .clk    (clk),
           .rd_en  (msg_lane_rd_en[lane]),
-          .rd_addr(msg_rd_addr_hz),
+          .rd_addr(msg_lane_rd_addr[lane*LBP_ITER_ADDR_W+:LBP_ITER_ADDR_W]),
           .rd_data(msg_rd_data_rx[lane*WORD_W+:WORD_W]),
           .wr_en  (msg_lane_wr_en[lane]),
-          .wr_addr(msg_wr_addr_wb),
+          .wr_addr(msg_lane_wr_addr[lane*LBP_ITER_ADDR_W+:LBP_ITER_ADDR_W]),
           .wr_data(msg_r_wb_q[lane*WORD_W+:WORD_W])
       );
     end
@@ -330,34 +352,105 @@ module lbp_edge_mem (
   // ==========================================================================
   // Every ITER segment leaves HZ with its routing, and OUT pops segments in
   // read order. The RAM read at OUT delivers the routing at WX.
-  wire                   route_push;
-  wire                   route_pop;
-  wire [    QUEUE_W-1:0] route_push_data;
-  wire [    QUEUE_W-1:0] route_head_wx;
-  reg  [QUEUE_PTR_W-1:0] route_wr_ptr_q;
-  reg  [QUEUE_PTR_W-1:0] route_rd_ptr_q;
+  wire                     dec_iter;
+  wire                     route_push;
+  wire                     route_pop;
+  wire [   LBP_PLANES-1:0] route_plane_push;
+  wire [   LBP_PLANES-1:0] route_plane_read;
+  wire [QUEUE_COUNT_W-1:0] route_count_next;
+  reg                      route_push_pc_q;
+  reg  [QUEUE_COUNT_W-1:0] route_count_q;
+  reg  [  QUEUE_PTR_W-1:0] route_wr_ptr_q;
+  reg  [  QUEUE_PTR_W-1:0] route_rd_ptr_q;
 
-  assign route_push = hz_go & hz_iter;
+  assign dec_iter   = sch_ctl_dec[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign route_push = route_plane_push[0];
   assign route_pop  = sch_valid_out;
 
+  // The ITER bit follows the segment from DEC as the scheduler's control
+  // word does, so each plane can push from a register of its own. The HZ
+  // valid still gates the push, so the queue follows sch_valid_hz exactly.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_push_pc_q <= 1'b0;
+    end else if (!sch_stall) begin
+      route_push_pc_q <= sch_valid_dec & dec_iter;
+    end
+  end
+
+  // Segments held, for the read enables
+  assign route_count_next = route_count_q + (route_push ? QUEUE_COUNT_ONE : QUEUE_COUNT_ZERO) -
+      (route_pop ? QUEUE_COUNT_ONE : QUEUE_COUNT_ZERO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_count_q <= QUEUE_COUNT_ZERO;
+    end else begin
+      route_count_q <= route_count_next;
+    end
+  end
+
+  // One queue RAM per plane, each with its own kept enable registers,
+  // because one net on the enables of every queue macro leaves no margin in
+  // the large build. A plane reads in every cycle that starts with a segment
+  // held. The popped segment is always among them, and other reads are
+  // ignored.
   generate
-    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_pack_plane
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_queue
+      wire [PLANE_QUEUE_W-1:0] push_data;
+      wire [PLANE_QUEUE_W-1:0] head_wx;
+      reg                      push_hz_q;
+      reg                      read_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          push_hz_q <= 1'b0;
+        end else if (!sch_stall) begin
+          push_hz_q <= route_push_pc_q & sch_valid_pc;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= route_count_next != QUEUE_COUNT_ZERO;
+        end
+      end
+
+      assign route_plane_push[plane] = push_hz_q & sch_valid_hz & ~sch_stall;
+      assign route_plane_read[plane] = read_q;
+
       for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_pack_bank
         localparam integer PB = plane * LBP_BANKS + bank;
 
-        assign route_push_data[PB*ROUTE_W+:ROUTE_W] = {
+        assign push_data[bank*ROUTE_W+:ROUTE_W] = {
           bank_en_hz_q[PB],
           bank_lane_hz_q[PB*LBP_LANE_W+:LBP_LANE_W],
           bank_entry_hz_q[PB*LBP_ENTRY_W+:LBP_ENTRY_W]
         };
 
-        assign emem_bank_wr_en_wx[PB] =
-            route_head_wx[PB*ROUTE_W+LBP_LANE_W+LBP_ENTRY_W] & sch_valid_wx;
+        assign emem_bank_wr_en_wx[PB] = head_wx[bank*ROUTE_W+LBP_LANE_W+LBP_ENTRY_W] & sch_valid_wx;
         assign emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W] =
-            route_head_wx[PB*ROUTE_W+LBP_ENTRY_W+:LBP_LANE_W];
+            head_wx[bank*ROUTE_W+LBP_ENTRY_W+:LBP_LANE_W];
         assign emem_bank_wr_entry_wx[PB*LBP_ENTRY_W+:LBP_ENTRY_W] =
-            route_head_wx[PB*ROUTE_W+:LBP_ENTRY_W];
+            head_wx[bank*ROUTE_W+:LBP_ENTRY_W];
       end
+
+      lbp_ram_2p #(
+          .WIDTH(PLANE_QUEUE_W),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_route_queue (
+          .clk    (clk),
+          .rd_en  (route_plane_read[plane]),
+          .rd_addr(route_rd_ptr_q),
+          .rd_data(head_wx),
+          .wr_en  (route_plane_push[plane]),
+          .wr_addr(route_wr_ptr_q),
+          .wr_data(push_data)
+      );
     end
   endgenerate
 
@@ -374,18 +467,5 @@ module lbp_edge_mem (
       end
     end
   end
-
-  lbp_ram_2p #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_route_queue (
-      .clk    (clk),
-      .rd_en  (route_pop),
-      .rd_addr(route_rd_ptr_q),
-      .rd_data(route_head_wx),
-      .wr_en  (route_push),
-      .wr_addr(route_wr_ptr_q),
-      .wr_data(route_push_data)
-  );
 
 endmodule

@@ -26,6 +26,7 @@ module lbp_sched (
     sch_ctl_dec,
     sch_valid_pc,
     sch_ctl_pc,
+    sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
     sch_addr_hz,
@@ -41,6 +42,7 @@ module lbp_sched (
     sch_ctl_out,
     sch_valid_wx,
     sch_ctl_wx,
+    sch_addr_wx,
     sch_valid_wb,
     sch_ctl_wb,
     sch_addr_wb,
@@ -108,6 +110,7 @@ module lbp_sched (
   output reg [CTL_W-1:0] sch_ctl_dec;
   output wire sch_valid_pc;
   output wire [CTL_W-1:0] sch_ctl_pc;
+  output wire [ADDR_W-1:0] sch_addr_pc;
   output wire sch_valid_hz;
   output wire [CTL_W-1:0] sch_ctl_hz;
   output wire [ADDR_W-1:0] sch_addr_hz;
@@ -123,6 +126,7 @@ module lbp_sched (
   output wire [CTL_W-1:0] sch_ctl_out;
   output wire sch_valid_wx;
   output wire [CTL_W-1:0] sch_ctl_wx;
+  output wire [ADDR_W-1:0] sch_addr_wx;
   output wire sch_valid_wb;
   output wire [CTL_W-1:0] sch_ctl_wb;
   output wire [ADDR_W-1:0] sch_addr_wb;
@@ -478,6 +482,7 @@ module lbp_sched (
   assign sch_valid_dec  = valid_dec_q;
   assign sch_valid_pc   = valid_pc_q;
   assign sch_ctl_pc     = ctl_pc_q;
+  assign sch_addr_pc    = addr_pc_q;
   assign sch_valid_hz   = valid_hz_q;
   assign sch_ctl_hz     = ctl_hz_q;
   assign sch_addr_hz    = addr_hz_q;
@@ -647,6 +652,7 @@ module lbp_sched (
   assign sch_ctl_out   = ctl_out;
   assign sch_valid_wx  = valid_wx_q;
   assign sch_ctl_wx    = ctl_wx_q;
+  assign sch_addr_wx   = addr_wx_q;
   assign sch_valid_wb  = valid_wb_q;
   assign sch_ctl_wb    = ctl_wb_q;
   assign sch_addr_wb   = addr_wb_q;

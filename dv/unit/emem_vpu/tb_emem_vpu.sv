@@ -58,7 +58,7 @@ module tb_emem_vpu;
   logic [                LBP_CTL_W-1:0] sch_ctl_pc = '0;
   logic                                 sch_valid_hz = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_hz = '0;
-  logic [           LBP_SEG_ADDR_W-1:0] sch_addr_hz = '0;
+  logic [           LBP_SEG_ADDR_W-1:0] sch_addr_pc = '0;
   logic                                 sch_valid_rx = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_rx = '0;
   logic                                 sch_valid_out = '0;
@@ -66,7 +66,7 @@ module tb_emem_vpu;
   logic                                 sch_valid_wx = '0;
   logic                                 sch_valid_wb = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_wb = '0;
-  logic [           LBP_SEG_ADDR_W-1:0] sch_addr_wb = '0;
+  logic [           LBP_SEG_ADDR_W-1:0] sch_addr_wx = '0;
   logic [                   SEGS_W-1:0] ctx_seg_dec = '0;
   logic [                   MSGS_W-1:0] cnp_r_out = '0;
   logic                                 leg_sweep_valid_sw0 = '0;
@@ -110,14 +110,14 @@ module tb_emem_vpu;
       .sch_valid_dec        (sch_valid_dec),
       .sch_ctl_dec          (sch_ctl_dec),
       .sch_valid_pc         (sch_valid_pc),
+      .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_addr_hz          (sch_addr_hz),
       .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out        (sch_valid_out),
       .sch_valid_wx         (sch_valid_wx),
+      .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
-      .sch_addr_wb          (sch_addr_wb),
       .ctx_seg_dec          (ctx_seg_dec),
       .cnp_r_out            (cnp_r_out),
       .emem_conflict        (emem_conflict),
@@ -186,12 +186,12 @@ module tb_emem_vpu;
       .rst_n             (rst_n),
       .sch_stall         (sch_stall),
       .sch_valid_pc      (sch_valid_pc),
+      .sch_addr_pc       (sch_addr_pc),
       .sch_valid_hz      (sch_valid_hz),
       .sch_ctl_hz        (sch_ctl_hz),
-      .sch_addr_hz       (sch_addr_hz),
       .sch_valid_out     (sch_valid_out),
+      .sch_addr_wx       (sch_addr_wx),
       .sch_valid_wb      (sch_valid_wb),
-      .sch_addr_wb       (sch_addr_wb),
       .cnp_r_out         (cnp_r_out),
       .emem_conflict     (emem_conflict),
       .emem_bank_rd_en_pc(emem_bank_rd_en_pc),
@@ -200,8 +200,12 @@ module tb_emem_vpu;
       .emem_r_rx         (emem_r_rx),
       .route_push        (route_push),
       .route_pop         (route_pop),
+      .route_plane_push  (route_plane_push),
+      .route_plane_read  (route_plane_read),
       .msg_lane_rd_en    (msg_lane_rd_en),
       .msg_lane_wr_en    (msg_lane_wr_en),
+      .msg_lane_rd_addr  (msg_lane_rd_addr),
+      .msg_lane_wr_addr  (msg_lane_wr_addr),
       .msg_r_wb_q        (msg_r_wb_q),
       .msg_read_rx_q     (msg_read_rx_q)
   );
@@ -1300,10 +1304,10 @@ module tb_emem_vpu;
     if (st_dec >= 0) ctx_seg_dec <= seg_words[st_dec];
     else if (eng_range(0, 1) == 1) ctx_seg_dec <= SEGS_W'({(SEGS_W / 32 + 1) {eng_next()}});
     sch_valid_pc <= st_pc >= 0;
+    sch_addr_pc <= st_pc >= 0 ? LBP_SEG_ADDR_W'(seg_addr[st_pc]) : LBP_SEG_ADDR_W'(eng_next());
     sch_ctl_pc <= st_pc >= 0 ? seg_ctl[st_pc] : LBP_CTL_W'(eng_next());
     sch_valid_hz <= st_hz >= 0;
     sch_ctl_hz <= st_hz >= 0 ? seg_ctl[st_hz] : LBP_CTL_W'(eng_next());
-    sch_addr_hz <= st_hz >= 0 ? LBP_SEG_ADDR_W'(seg_addr[st_hz]) : LBP_SEG_ADDR_W'(eng_next());
     sch_valid_rx <= st_rx >= 0;
     sch_ctl_rx <= st_rx >= 0 ? seg_ctl[st_rx] : LBP_CTL_W'(eng_next());
     sch_valid_out <= st_out >= 0;
@@ -1313,9 +1317,9 @@ module tb_emem_vpu;
           LBP_MSG_W'(seg_r_new[st_out][index]) : LBP_MSG_W'(eng_next());
     end
     sch_valid_wx <= st_wx >= 0;
+    sch_addr_wx <= st_wx >= 0 ? LBP_SEG_ADDR_W'(seg_addr[st_wx]) : LBP_SEG_ADDR_W'(eng_next());
     sch_valid_wb <= st_wb >= 0;
     sch_ctl_wb <= st_wb >= 0 ? seg_ctl[st_wb] : LBP_CTL_W'(eng_next());
-    sch_addr_wb <= st_wb >= 0 ? LBP_SEG_ADDR_W'(seg_addr[st_wb]) : LBP_SEG_ADDR_W'(eng_next());
   endtask
 
   task automatic engine_reset();

@@ -189,6 +189,7 @@ module tb_engine_ctrl;
   wire  [         CTL_W-1:0] sch_ctl_pc;
   wire                       sch_valid_hz;
   wire  [         CTL_W-1:0] sch_ctl_hz;
+  wire  [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
   wire                       sch_valid_rx;
   wire  [         CTL_W-1:0] sch_ctl_rx;
@@ -204,6 +205,7 @@ module tb_engine_ctrl;
   wire  [         CTL_W-1:0] sch_ctl_wx;
   wire                       sch_valid_wb;
   wire  [         CTL_W-1:0] sch_ctl_wb;
+  wire  [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
   wire                       sch_busy;
   wire                       sch_pass_done;
@@ -285,6 +287,7 @@ module tb_engine_ctrl;
       .sch_ctl_dec        (sch_ctl_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
+      .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
       .sch_addr_hz        (sch_addr_hz),
@@ -300,6 +303,7 @@ module tb_engine_ctrl;
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
       .sch_ctl_wx         (sch_ctl_wx),
+      .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
       .sch_addr_wb        (sch_addr_wb),
@@ -434,6 +438,7 @@ module tb_engine_ctrl;
       .sch_pass_start(sch_pass_start),
       .sch_valid_dec (sch_valid_dec),
       .sch_valid_pc  (sch_valid_pc),
+      .sch_addr_pc   (sch_addr_pc),
       .sch_valid_hz  (sch_valid_hz),
       .sch_ctl_hz    (sch_ctl_hz),
       .sch_addr_hz   (sch_addr_hz),
@@ -446,6 +451,7 @@ module tb_engine_ctrl;
       .sch_valid_out (sch_valid_out),
       .sch_ctl_out   (sch_ctl_out),
       .sch_valid_wx  (sch_valid_wx),
+      .sch_addr_wx   (sch_addr_wx),
       .sch_valid_wb  (sch_valid_wb),
       .sch_ctl_wb    (sch_ctl_wb),
       .sch_addr_wb   (sch_addr_wb),
@@ -1287,14 +1293,14 @@ module tb_engine_ctrl;
       end
       if (sch_ctx_rd_tf) seen_tf.push_back('{cycle, int'(sch_addr_tf), '0});
       if (sch_valid_dec && !sch_stall) seen_dec.push_back('{cycle, addr_dec, sch_ctl_dec});
-      if (sch_valid_pc && !sch_stall) seen_pc.push_back('{cycle, addr_pc, sch_ctl_pc});
+      if (sch_valid_pc && !sch_stall) seen_pc.push_back('{cycle, int'(sch_addr_pc), sch_ctl_pc});
       if (sch_valid_hz && !sch_stall) seen_hz.push_back('{cycle, int'(sch_addr_hz), sch_ctl_hz});
       if (sch_valid_rx) seen_rx.push_back('{cycle, addr_rx, sch_ctl_rx});
       if (sch_valid_cn1) seen_cn1.push_back('{cycle, -1, sch_ctl_cn1});
       if (sch_valid_cn2) seen_cn2.push_back('{cycle, -1, sch_ctl_cn2});
       if (sch_valid_fn) seen_fn.push_back('{cycle, -1, sch_ctl_fn});
       if (sch_valid_out) seen_out.push_back('{cycle, -1, sch_ctl_out});
-      if (sch_valid_wx) seen_wx.push_back('{cycle, -1, sch_ctl_wx});
+      if (sch_valid_wx) seen_wx.push_back('{cycle, int'(sch_addr_wx), sch_ctl_wx});
       if (sch_valid_wb) seen_wb.push_back('{cycle, int'(sch_addr_wb), sch_ctl_wb});
       if (sch_hold_cycle) seen_holds++;
       if (sch_stall) seen_stalls++;
@@ -1642,14 +1648,16 @@ module tb_engine_ctrl;
         ctl = expected_ctl(t, index, t.aborted && index == t.issued - 1);
         if (seen_wx[index].cycle != seen_out[index].cycle + 1 ||
             seen_wb[index].cycle != seen_out[index].cycle + 2 ||
-            seen_wb[index].addr != t.base + index || seen_wb[index].ctl != ctl ||
+            seen_wx[index].addr != t.base + index || seen_wb[index].addr != t.base + index ||
+            seen_wb[index].ctl != ctl ||
             seen_out[index].ctl != ctl) begin
           fail($sformatf("%s write of offset %0d", stimulus, index), $sformatf(
                "OUT+1, OUT+2, address %0d, ctl %02h", t.base + index, ctl), $sformatf(
-               "%0d/%0d/%0d, address %0d, ctl %02h/%02h",
+               "%0d/%0d/%0d, address %0d/%0d, ctl %02h/%02h",
                seen_out[index].cycle,
                seen_wx[index].cycle,
                seen_wb[index].cycle,
+               seen_wx[index].addr,
                seen_wb[index].addr,
                seen_out[index].ctl,
                seen_wb[index].ctl
