@@ -229,7 +229,7 @@ both are low, and the leg controller never starts a window while
 because the dump reads the array that the next capture would overwrite.
 
 5. Layered Order
-=========
+================
 
 5.1 Posterior entry state
 -------------------------
@@ -449,7 +449,7 @@ Cap reached while write-back is in flight      The run stops issuing and ends af
 Swap requested during a leg                    ``leg_ctx_busy`` covers the run, so the swap
                                                waits for the window boundary
 =============================================  ==============================================
-=======
+
 6. Synthesis and Timing
 =======================
 

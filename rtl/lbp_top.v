@@ -164,7 +164,7 @@ module lbp_top (
   wire [LBP_CTL_W-1:0]       sch_ctl_pc;
   wire                       sch_valid_hz;
   wire [LBP_CTL_W-1:0]       sch_ctl_hz;
-  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_hz;
+  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_pc;
   wire                       sch_valid_rx;
   wire [LBP_CTL_W-1:0]       sch_ctl_rx;
   wire                       sch_valid_cn1;
@@ -177,7 +177,7 @@ module lbp_top (
   wire                       sch_valid_wx;
   wire                       sch_valid_wb;
   wire [LBP_CTL_W-1:0]       sch_ctl_wb;
-  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_wb;
+  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_wx;
   wire                       sch_busy;
   wire                       sch_pass_done;
   wire                       sch_pass_abort;
@@ -493,9 +493,10 @@ module lbp_top (
       .sch_ctl_dec        (sch_ctl_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
+      .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
-      .sch_addr_hz        (sch_addr_hz),
+      .sch_addr_hz        (),
       .sch_valid_rx       (sch_valid_rx),
       .sch_ctl_rx         (sch_ctl_rx),
       .sch_valid_cn1      (sch_valid_cn1),
@@ -508,9 +509,10 @@ module lbp_top (
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
       .sch_ctl_wx         (),
+      .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
-      .sch_addr_wb        (sch_addr_wb),
+      .sch_addr_wb        (),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
@@ -530,14 +532,14 @@ module lbp_top (
       .sch_valid_dec        (sch_valid_dec),
       .sch_ctl_dec          (sch_ctl_dec),
       .sch_valid_pc         (sch_valid_pc),
+      .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_addr_hz          (sch_addr_hz),
       .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out        (sch_valid_out),
       .sch_valid_wx         (sch_valid_wx),
+      .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
-      .sch_addr_wb          (sch_addr_wb),
       .ctx_seg_dec          (ctx_seg_dec),
       .cnp_r_out            (cnp_r_out),
       .emem_conflict        (emem_conflict),

@@ -4,6 +4,7 @@
 
 `verilator_config
 
-// The scheduler drives a control word for every stage; the PC, FN and WX
-// words have no reader in this design
+// The scheduler drives a control word for every stage and its segment
+// address in PC, HZ, WX and WB. The PC, FN and WX words and the HZ and WB
+// addresses have no reader in the design, only in the checkers.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v"
