@@ -477,6 +477,91 @@ regress_small_flooding_first_beat_framing and
 framing_one_beat_first_lost_tlast keep. The full 200 seeds have not been
 run.
 
+3.7 Interrupted Loads and Swaps Against the Table Sections
+----------------------------------------------------------
+
+The cases of ``dv/tests/cases/loads.json`` check that the prior and
+observable sections of a table reach the right context, at the right
+position, whatever load or swap came before. Their generators are in
+``dv/model/cases_loads.py``. A variable that no row checks keeps the sign of
+its prior as its decision, so every such variable with a negative prior
+enters the weight, the dump and the observable flips of every record (the
+last window of a job over all of them, the others over those with the
+commit flag set). The cases use this to see the words of these sections in
+the records. Every image holds a distinct nonzero random mask at every
+physical ID and random commit flags, and two images of a case differ in
+every mask and flags word.
+
+Two kinds of table are used. The weight-1 table has one address whose lane
+k checks the variable of plane 0, bank k and entry 0 (R_d equal to the lane
+count, W = C = 1), so the priors alone choose which masks enter the flips.
+The decorated table is a compiled [[72,12,6]] window (W = 3, C = 1) whose
+entries are permuted within every plane and bank, which keeps the bank rule
+and spreads its 324 columns over all 16 sweep steps. Its free IDs take
+random priors and flags, and every mask is redrawn. A word at a window
+column enters the flips only when the decoded solution sets that column,
+so these words are seen far less often than the others.
+
+The cases are listed in the following table. All use the small build, and
+the times are those of one simulation run through ``dv/scripts/run_case.sh``
+(generation adds 3 to 10 seconds).
+
+=====================  ==========================================================  ======
+Case                   Checks                                                      Time
+=====================  ==========================================================  ======
+load_stop_sections     111 loads stopped by an RRESP error at every prior word of  35 s
+                       steps 0, 1 and 15, every mask and the flags of step 2, the
+                       last three masks and the flags of steps 0, 1, 8 and 15,
+                       the first two masks of steps 1 and 15, the last segment
+                       word and the trailer, and 6 loads that fail with PRIOR
+                       errors in steps 0, 7 and 15, CRC errors in the flags of
+                       steps 0 and 15, and LOAD_WORDS one short (HEADER).
+                       After each, a job on the active weight-1 table shows it
+                       untouched, and a good load of another table follows.
+                       Three good tables rotate, so a context never receives the
+                       table it held before
+swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320     30 s
+                       cycles (every cycle) after the held first record of a
+                       2-window job is released, on two decorated tables that
+                       share the window's priors. The last window must report
+                       with the old table and the next job with the new one.
+                       The steps from 200 on must show irq, with only JOB_DONE
+                       enabled, low after the write began and then high, so the
+                       sweep crosses the end of the job
+loads_while_decoding   Three rounds of a 90-window job on a decorated table,       5 s
+                       during which the shadow receives a good load, a load
+                       stopped in the observables and a second good load, back
+                       to back. STATUS must still show the job running when the
+                       last load ends, and the next round decodes on the table
+                       loaded last
+observable_positions   Eleven weight-1 tables, table t with negative priors where  2 s
+                       bit t of the sweep index s x 64 + k is set, and the last
+                       with every prior negative. A word at a wrong position or
+                       step changes the set that one of the tables flips
+=====================  ==========================================================  ======
+
+Two large-build forms are defined in the same file and are not listed in
+``dv/tests/top_cases.txt``, because the large testbench simulates about
+400 cycles a second on a shared machine and each takes several minutes.
+observable_positions_large loads thirteen weight-1 tables, one for each bit
+of the 4,096 sweep indices and one with every prior negative.
+load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
+the last masks and flags of steps 0 and 63, the first masks of step 32, the
+last segment word and the trailer, and fails two more with a PRIOR and a
+CRC error. Both are run by hand with ``dv/scripts/run_case.sh <case>
+large``.
+
+The window of swap_last_window is placed from the current RTL, whose job
+ends about 258 cycles after the release, so the sweep reaches about 58
+cycles before that point and 62 after it. A design whose window ends
+outside the fine range fails the crossing check instead of passing with a
+sweep that never met the end of the job. Each check of these cases was
+seen to fail once on an expectation computed from a faulty context (a
+changed mask, two exchanged masks, a shifted step, the flags of another
+step, a lost prior word, an unwritten last group of a step, and the last
+window of a swap step computed with the new table), on copies of the
+generated cases that were not kept.
+
 4. Model Self-Checks
 ====================
 

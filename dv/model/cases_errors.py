@@ -730,3 +730,6 @@ FAMILIES = {
     "framing_one_beat": family_framing_one_beat,
 }
 FAMILIES.update(regress.FAMILIES)
+
+from dv.model import cases_loads  # noqa: E402  (interrupted loads, swaps and table sections)
+FAMILIES.update(cases_loads.FAMILIES)
