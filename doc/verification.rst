@@ -528,6 +528,15 @@ swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320  
                        The steps from 200 on must show irq, with only JOB_DONE
                        enabled, low after the write began and then high, so the
                        sweep crosses the end of the job
+load_end_last_window   The job and tables of swap_last_window. The first record    18 s
+                       is held while a load of the other table runs up to the
+                       flags word of its last step, so the last window runs its
+                       legs up to the capture. The last two beats are released
+                       0 to 110 cycles (every cycle) after the record. The last
+                       window must report with the active table and the next
+                       job, after a swap, with the loaded one. The steps must
+                       show irq, with only JOB_DONE enabled, low after the
+                       release and then high
 loads_while_decoding   Three rounds of a 90-window job on a decorated table,       5 s
                        during which the shadow receives a good load, a load
                        stopped in the observables and a second good load, back
@@ -551,16 +560,19 @@ last segment word and the trailer, and fails two more with a PRIOR and a
 CRC error. Both are run by hand with ``dv/scripts/run_case.sh <case>
 large``.
 
-The window of swap_last_window is placed from the current RTL, whose job
-ends about 258 cycles after the release, so the sweep reaches about 58
-cycles before that point and 62 after it. A design whose window ends
-outside the fine range fails the crossing check instead of passing with a
-sweep that never met the end of the job. Each check of these cases was
-seen to fail once on an expectation computed from a faulty context (a
-changed mask, two exchanged masks, a shifted step, the flags of another
-step, a lost prior word, an unwritten last group of a step, and the last
-window of a swap step computed with the new table), on copies of the
-generated cases that were not kept.
+The fine ranges are placed from the current RTL. Its job ends about 258
+cycles after the release in swap_last_window, where the legs of the last
+window start at the release, and about 60 cycles after it in
+load_end_last_window, where only the capture and the steps after it
+remain. A design whose job ends outside a fine range fails the crossing
+check instead of passing with a sweep that never met the end of the job.
+
+Each check of these cases was seen to fail once on an expectation computed
+from a faulty context (a changed mask, two exchanged masks, a shifted step,
+the flags of another step, a lost prior word, an unwritten last group of a
+step, and the last window of a swap or load step computed with the other
+table), on copies of the generated cases that were not kept. Both crossing
+checks were seen to fail on a fine range that ended before the job did.
 
 4. Model Self-Checks
 ====================

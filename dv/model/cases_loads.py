@@ -407,9 +407,9 @@ def decorated_tables(case, setup, rng, count, jitter=True, negative_share=0.5):
 
 def sweep_offsets(definition):
     """Coarse offsets, then the fine ones that the sweep check classifies."""
-    coarse = definition["coarse"]
+    coarse = definition.get("coarse")
     fine = definition["fine"]
-    return (list(range(coarse["first"], coarse["last"] + 1, coarse["step"])),
+    return (list(range(coarse["first"], coarse["last"] + 1, coarse["step"])) if coarse else [],
             list(range(fine["first"], fine["last"] + 1, fine.get("step", 1))))
 
 
@@ -481,6 +481,66 @@ def family_swap_job_end(case, definition):
     decode_job(case, "final", contexts[active], windows, setup.settings, setup.beats(sample_job))
 
 
+def family_load_end_job_end(case, definition):
+    """The last beats of a shadow load released at a sweep of cycles through the last window of a job."""
+    errors = errors_module()
+    build = case.build
+    setup = errors.Setup(case, definition)
+    rng = codes.rng_for(definition["seeds"]["tables"])
+    images = decorated_tables(case, setup, rng, 2, jitter=False)
+    contexts = [parse_image(build, words).context for words in images]
+    windows = definition["windows"]
+    require(windows >= 2, "the job needs a window before the last")
+    beats = setup.beats(setup.sample(windows))
+    placer = Placer(case)
+    addresses = [placer.place("table%d" % index, words) for index, words in enumerate(images)]
+    held = len(images[0]) - definition.get("held_from_end", 2)
+
+    case.comment("table 0 active")
+    load_at(case, addresses[0], images[0])
+    swap_now(case)
+    case.settings(setup.settings)
+
+    # The held record lets the last window run its legs up to the capture,
+    # so the rest of the window follows its release. With only JOB_DONE
+    # enabled, a step that saw irq low after the beats were released had
+    # them released before the job ended. The timed write rewrites
+    # IRQ_ENABLE with its own value to start that watch.
+    case.write(lbp.REG_IRQ_ENABLE, lbp.IRQ_JOB_DONE)
+    active = 0
+    coarse, fine = sweep_offsets(definition)
+    for index, offset in enumerate(coarse + fine):
+        job = case.new_job(contexts[active], windows, setup.settings, False,
+                           "%s/step%d" % (definition["seeds"]["job"], index))
+        outcome = case.run_jobs([job], [beats])[0]
+        require(not outcome.records[-1].error, "step %d ends with an error" % index)
+        case.comment("step %d: table %d decodes, table %d loads up to word %d, the rest %d cycles after the "
+                     "held record is released" % (index, active, 1 - active, held, offset))
+        case.clear_job_irq()
+        case.line("hold_sink %d" % (case.records_expected + windows - 2))
+        case.push(job)
+        case.expect("step%d" % index, outcome.records, case.beats_sent)
+        case.stream("step%d" % index, beats)
+        case.line("mem_hold %d" % held)
+        case.start_load(addresses[1 - active], len(images[1 - active]))
+        case.line("wait_mem_beats %d" % held)
+        case.line("wait_res_valid")
+        case.line("idle 8")
+        case.line("release_sink")
+        case.line("timed_write %03x %08x %d %d mem" % (lbp.REG_IRQ_ENABLE, lbp.IRQ_JOB_DONE, offset, offset))
+        case.line("sweep_read %03x %08x" % (lbp.REG_STATUS, SWEEP_IRQ_LOW))
+        case.wait_records()
+        case.poll(lbp.REG_STATUS, lbp.STATUS_SHADOW_VALID, lbp.STATUS_SHADOW_VALID | lbp.STATUS_LOAD_BUSY)
+        case.job_end(outcome, lbp.IRQ_JOB_DONE | lbp.IRQ_LOAD_DONE)
+        case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
+        swap_now(case)
+        active = 1 - active
+    case.comment("beats released before the job ended, then after it")
+    case.line("sweep_check %08x none %08x" % (SWEEP_IRQ_LOW, 0))
+    case.comment("the last table loaded")
+    decode_job(case, "final", contexts[active], windows, setup.settings, setup.beats(setup.sample(windows)))
+
+
 # ============================================================================
 # Back-to-back loads while the active context decodes
 # ============================================================================
@@ -511,7 +571,7 @@ def family_loads_while_decoding(case, definition):
         first, last = (active + 1) % 3, (active + 2) % 3
         sample_job = setup.sample(windows)
         beats = setup.beats(sample_job)
-        job = case.new_job(contexts[active], windows, setup.settings, False,
+        job = case.new_job(contexts[active], windows, setup.settings, True,
                            "%s/round%d" % (definition["seeds"]["job"], round_index))
         outcome = case.run_jobs([job], [beats])[0]
         require(not outcome.records[-1].error, "round %d ends with an error" % round_index)
@@ -582,6 +642,7 @@ def family_observable_positions(case, definition):
 FAMILIES = {
     "load_stop": family_load_stop,
     "swap_job_end": family_swap_job_end,
+    "load_end_job_end": family_load_end_job_end,
     "loads_while_decoding": family_loads_while_decoding,
     "observable_positions": family_observable_positions,
 }
