@@ -503,13 +503,13 @@ column enters the flips only when the decoded solution sets that column,
 so these words are seen far less often than the others.
 
 The cases are listed in the following table. All use the small build, and
-the times are those of one simulation run through ``dv/scripts/run_case.sh``
-(generation adds 3 to 10 seconds).
+the times are those of one run through ``dv/scripts/run_case.sh``,
+generation included, with two cases at a time on a shared machine.
 
 =====================  ==========================================================  ======
 Case                   Checks                                                      Time
 =====================  ==========================================================  ======
-load_stop_sections     111 loads stopped by an RRESP error at every prior word of  35 s
+load_stop_sections     111 loads stopped by an RRESP error at every prior word of  36 s
                        steps 0, 1 and 15, every mask and the flags of step 2, the
                        last three masks and the flags of steps 0, 1, 8 and 15,
                        the first two masks of steps 1 and 15, the last segment
@@ -520,7 +520,7 @@ load_stop_sections     111 loads stopped by an RRESP error at every prior word o
                        untouched, and a good load of another table follows.
                        Three good tables rotate, so a context never receives the
                        table it held before
-swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320     30 s
+swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320     34 s
                        cycles (every cycle) after the held first record of a
                        2-window job is released, on two decorated tables that
                        share the window's priors. The last window must report
@@ -528,7 +528,7 @@ swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320  
                        The steps from 200 on must show irq, with only JOB_DONE
                        enabled, low after the write began and then high, so the
                        sweep crosses the end of the job
-load_end_last_window   The job and tables of swap_last_window. The first record    18 s
+load_end_last_window   The job and tables of swap_last_window. The first record    21 s
                        is held while a load of the other table runs up to the
                        flags word of its last step, so the last window runs its
                        legs up to the capture. The last two beats are released
@@ -537,13 +537,13 @@ load_end_last_window   The job and tables of swap_last_window. The first record 
                        job, after a swap, with the loaded one. The steps must
                        show irq, with only JOB_DONE enabled, low after the
                        release and then high
-loads_while_decoding   Three rounds of a 90-window job on a decorated table,       5 s
+loads_while_decoding   Three rounds of a 90-window job on a decorated table,       8 s
                        during which the shadow receives a good load, a load
                        stopped in the observables and a second good load, back
                        to back. STATUS must still show the job running when the
                        last load ends, and the next round decodes on the table
                        loaded last
-observable_positions   Eleven weight-1 tables, table t with negative priors where  2 s
+observable_positions   Eleven weight-1 tables, table t with negative priors where  5 s
                        bit t of the sweep index s x 64 + k is set, and the last
                        with every prior negative. A word at a wrong position or
                        step changes the set that one of the tables flips
@@ -558,7 +558,8 @@ load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
 the last masks and flags of steps 0 and 63, the first masks of step 32, the
 last segment word and the trailer, and fails two more with a PRIOR and a
 CRC error. Both are run by hand with ``dv/scripts/run_case.sh <case>
-large``.
+large``. One run of each passed, in 219 and 608 seconds with the two at
+once.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last
@@ -1129,4 +1130,8 @@ Same-cycle order of PUSH and job start,    Not placeable from the ports (section
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
                                            under held and stalled sinks
+Load cases on the large build              Run by hand, not in ``make test``, because each
+                                           takes 4 to 10 minutes of simulation (section 3.7)
+Table words at window columns              Seen in the records only when the decoded solution
+                                           sets the column (section 3.7)
 =========================================  ====================================================
