@@ -646,6 +646,3 @@ FAMILIES = {
     "loads_while_decoding": family_loads_while_decoding,
     "observable_positions": family_observable_positions,
 }
-
-# Families that build their tables without the compiler
-PLAIN_FAMILIES = ("load_stop", "observable_positions")
