@@ -1264,7 +1264,7 @@ def case_tables(name, definition):
     from dv.model import cases_layered
     if family in cases_layered.FAMILIES:
         return cases_layered.case_tables(name, definition)
-    if family == "regress":
+    if family in ("regress", "load_stop", "observable_positions"):
         return []
     if family == "row_weight":
         h = weight_matrix(definition)
