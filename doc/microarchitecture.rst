@@ -592,3 +592,59 @@ sweeps 804.3 ps. The posterior bank is one of 256 in the large build. Its
 worst path is the entry select, the fold adder and saturation of the HZ
 read, timed with the SDC's port delays at both ends.
 
+
+7. Code Table Path
+==================
+
+7.1 Context store
+-----------------
+
+Each context holds the geometry, the segment words, the group
+descriptors, the priors and the observable table. The loader writes only
+the shadow context and the readers read only the active one. The segment
+and descriptor RAMs are single-port, one set per context. The prior and
+observable RAMs are one-read one-write arrays that hold both contexts, the
+context being the top address bit, so a read of the active context and a
+loader write of the shadow context never meet on one address and need no
+bypass. The arrays are listed in the following table.
+
+==============  ============================  ====================  ====================
+Array           Word, depth                   Small build macros    Large build macros
+==============  ============================  ====================  ====================
+Segment words   One per lane and context,     fakeram7_256x32       fakeram7_256x32
+                SEG_W x 512
+Descriptors     One per context, 3 x 512      Flip-flops            Flip-flops
+Priors          512 bits x 2 STEPS            fakeregfile_32x46     fakeregfile_128x64
+Observables     13 groups of 320 bits         fakeregfile_32x46     fakeregfile_128x64
+                x 2 STEPS
+==============  ============================  ====================  ====================
+
+An observable group holds five consecutive words of a sweep step in the
+order of the table image, so group g holds the masks of positions 5g to
+5g + 4 and group 12 holds positions 60 to 63 and the commit flags. Five
+words give 4,160 bits a step, which fills 91 tiles of fakeregfile_32x46
+in the small build and 65 tiles of fakeregfile_128x64 in the large build.
+
+7.2 Loader writes
+-----------------
+
+The loader writes the observable table one 64-bit word a cycle
+(``ldr_obs_wr``, ``ldr_obs_step``, ``ldr_obs_pos``), and the positions of a
+step must arrive in ascending order, all of one step before the next. The
+macros have no write mask, so the store gathers the first four words of a
+group in registers and writes the group word in the cycle after its fifth
+word arrives. Every group RAM has its own registered write enable and
+address, so no register drives more than seven macro address pins.
+
+7.3 Observable reads
+--------------------
+
+``cmt_obs_rd`` and ``cmt_obs_step`` lead the read by one cycle. The store
+registers them, with one copy of the address for every group RAM, reads
+in the next cycle and returns ``ctx_obs_mask`` and ``ctx_commit_flags``
+in the cycle after that. The commit unit drives them from the next state
+of its sweep counter, so its best-bit read and the mask read are made in
+the same cycle and both words return together, as before. The observable
+data is defined only in the cycle after a read. ``cmt_ctx_busy`` is high
+in the cycle of every request, so no swap can change the active context
+between a request and its read.
