@@ -631,8 +631,8 @@ in the small build and 65 tiles of fakeregfile_128x64 in the large build.
 The loader writes the observable table one 64-bit word a cycle
 (``ldr_obs_wr``, ``ldr_obs_step``, ``ldr_obs_pos``), and the positions of a
 step must arrive in ascending order, all of one step before the next. The
-macros have no write mask, so the store gathers the first four words of a
-group in registers and writes the group word in the cycle after its fifth
+RAM wrapper writes whole words, so the store gathers the first four words
+of a group in registers and writes the group word in the cycle after its fifth
 word arrives. Every group RAM has its own registered write enable and
 address, so no register drives more than seven macro address pins.
 

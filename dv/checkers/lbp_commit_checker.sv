@@ -133,11 +133,15 @@ module lbp_commit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_pass_req |=> !cmt_pass_req);
   a_pass_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_pass_req |-> cmt_ctx_busy);
+  // An observable request leads its read by one cycle, and the best-bit
+  // read of the step is made in the cycle of that read
   a_obs_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |-> cmt_ctx_busy);
+  a_obs_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_obs_rd |-> cmt_ctx_busy && cmt_best_rd && !cmt_best_rd_dump);
+      cmt_obs_rd |=> cmt_ctx_busy && cmt_best_rd && !cmt_best_rd_dump);
   a_obs_data_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |=> cmt_ctx_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |=> ##1 cmt_ctx_busy);
 
   // Release and completion order
   a_fold_with_release :

@@ -83,6 +83,10 @@ module lbp_ctx_store_checker (
   a_read_valid : assert property (@(posedge clk) disable iff (!rst_n)
       sch_ctx_rd_tf || leg_sweep_valid_sw0 || cmt_obs_rd |-> ctx_active_valid);
 
+  // The store registers an observable request with the active context and
+  // reads in the next cycle, so no swap may fall in the cycle of a request
+  a_obs_no_swap : assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |-> !swap_now);
+
   c_swap_waited : cover property (@(posedge clk) disable iff (!rst_n)
       host_swap_req && ctx_shadow_valid && (leg_ctx_busy || cmt_ctx_busy) ##1 swap_now);
 

@@ -3,9 +3,11 @@
 // ============================================================================
 
 module lbp_ram_2p #(
-    parameter WIDTH  = 64,
-    parameter DEPTH  = 128,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter WIDTH       = 64,
+    parameter DEPTH       = 128,
+    parameter ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter SAME_BYPASS = 1,
+    parameter READ_HOLD   = 1
 ) (
     input  wire              clk,
     input  wire              rd_en,
@@ -108,24 +110,32 @@ module lbp_ram_2p #(
   // Same-address bypass
   // --------------------------------------------------------------------------
   // The storage returns the old word when a read meets a write to the same
-  // address, so the written word is kept here and replaces it.
-  reg              bypass_hit_q;
-  reg  [WIDTH-1:0] bypass_data_q;
+  // address, so the written word is kept here and replaces it. A user that
+  // can never read and write one address in a cycle sets SAME_BYPASS to 0.
   wire [WIDTH-1:0] store_rd_data;
-  wire             same_address;
 
-  assign same_address = wr_en & (wr_addr == rd_addr);
+  generate
+    if (SAME_BYPASS) begin : g_bypass
+      reg              bypass_hit_q;
+      reg  [WIDTH-1:0] bypass_data_q;
+      wire             same_address;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      bypass_hit_q <= same_address;
+      assign same_address = wr_en & (wr_addr == rd_addr);
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          bypass_hit_q <= same_address;
+        end
+        if (rd_en && same_address) begin
+          bypass_data_q <= wr_data;
+        end
+      end
+
+      assign rd_data = bypass_hit_q ? bypass_data_q : store_rd_data;
+    end else begin : g_direct
+      assign rd_data = store_rd_data;
     end
-    if (rd_en && same_address) begin
-      bypass_data_q <= wr_data;
-    end
-  end
-
-  assign rd_data = bypass_hit_q ? bypass_data_q : store_rd_data;
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Storage
@@ -150,8 +160,6 @@ module lbp_ram_2p #(
       wire    [     LINE_W-1:0] line_wr_data;
       wire    [ROWS*LINE_W-1:0] tile_rd_data;
       reg     [       ROWS-1:0] rd_row_q;
-      reg                       rd_fresh_q;
-      reg     [      WIDTH-1:0] rd_hold_q;
       // Pad bits of the last tile column are written as zero and never read
       /* verilator lint_off UNUSEDSIGNAL */
       reg     [     LINE_W-1:0] line_rd_data;
@@ -263,15 +271,23 @@ module lbp_ram_2p #(
 
       // Output hold
       // A macro output is not trusted while its read port is idle, so the
-      // last word read is kept here to hold rd_data until the next read.
-      always @(posedge clk) begin
-        rd_fresh_q <= rd_en;
-        if (rd_fresh_q) begin
-          rd_hold_q <= line_rd_data[WIDTH-1:0];
-        end
-      end
+      // last word read is kept here to hold rd_data until the next read. With
+      // READ_HOLD at 0 the word is defined only in the cycle after a read.
+      if (READ_HOLD) begin : g_hold
+        reg             rd_fresh_q;
+        reg [WIDTH-1:0] rd_hold_q;
 
-      assign store_rd_data = rd_fresh_q ? line_rd_data[WIDTH-1:0] : rd_hold_q;
+        always @(posedge clk) begin
+          rd_fresh_q <= rd_en;
+          if (rd_fresh_q) begin
+            rd_hold_q <= line_rd_data[WIDTH-1:0];
+          end
+        end
+
+        assign store_rd_data = rd_fresh_q ? line_rd_data[WIDTH-1:0] : rd_hold_q;
+      end else begin : g_fresh
+        assign store_rd_data = line_rd_data[WIDTH-1:0];
+      end
     end else begin : g_array
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] mem_rd_q;

@@ -165,6 +165,8 @@ module lbp_commit (
   reg                       cmt_pass_ran_q;
   reg                       cmt_sweep_on_q;
   reg  [   LBP_SWEEP_W-1:0] cmt_sweep_step_q;
+  reg                       cmt_sweep_on_next;
+  reg  [   LBP_SWEEP_W-1:0] cmt_sweep_step_next;
   reg                       cmt_obs_valid_x1;
   wire                      cmt_accept;
   wire                      cmt_pass_needed;
@@ -298,15 +300,24 @@ module lbp_commit (
       end
 
       // Sweep steps
-      if (cmt_accept) begin
-        cmt_sweep_on_q   <= ~leg_win_error;
-        cmt_sweep_step_q <= {LBP_SWEEP_W{1'b0}};
-      end else if (cmt_pass_abort) begin
-        cmt_sweep_on_q <= 1'b0;
-      end else if (cmt_sweep_on_q) begin
-        cmt_sweep_on_q   <= cmt_sweep_step_q != STEP_LAST;
-        cmt_sweep_step_q <= cmt_sweep_step_q + STEP_ONE;
-      end
+      cmt_sweep_on_q   <= cmt_sweep_on_next;
+      cmt_sweep_step_q <= cmt_sweep_step_next;
+    end
+  end
+
+  // The context store registers its observable request, so the next step
+  // is sent one cycle ahead and its masks return with the best bits.
+  always @(*) begin
+    cmt_sweep_on_next   = cmt_sweep_on_q;
+    cmt_sweep_step_next = cmt_sweep_step_q;
+    if (cmt_accept) begin
+      cmt_sweep_on_next   = ~leg_win_error;
+      cmt_sweep_step_next = {LBP_SWEEP_W{1'b0}};
+    end else if (cmt_pass_abort) begin
+      cmt_sweep_on_next = 1'b0;
+    end else if (cmt_sweep_on_q) begin
+      cmt_sweep_on_next   = cmt_sweep_step_q != STEP_LAST;
+      cmt_sweep_step_next = cmt_sweep_step_q + STEP_ONE;
     end
   end
 
@@ -333,8 +344,8 @@ module lbp_commit (
   assign cmt_ctx_busy = leg_win_done | cmt_obs_valid_x1 | (cmt_front_valid_q & ~cmt_front_error_q &
       (cmt_pass_req_q | cmt_pass_wait_q | cmt_sweep_on_q));
   assign cmt_pass_req = cmt_pass_req_q;
-  assign cmt_obs_rd = cmt_sweep_on_q;
-  assign cmt_obs_step = cmt_sweep_step_q;
+  assign cmt_obs_rd = cmt_sweep_on_next;
+  assign cmt_obs_step = cmt_sweep_step_next;
 
   // ==========================================================================
   // Record fields

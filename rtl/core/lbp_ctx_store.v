@@ -62,6 +62,17 @@ module lbp_ctx_store (
   localparam integer PRIOR_W = LBP_SWEEP_VARS * LBP_MSG_W;
   localparam integer MASKS_W = LBP_SWEEP_VARS * LBP_OBS;
   localparam integer CONTEXTS = 2;
+  localparam integer CTX_STEP_W = LBP_SWEEP_W + 1;
+  localparam integer CTX_STEPS = CONTEXTS * LBP_SWEEP_STEPS;
+
+  // Observable table: 64 masks and the commit flags a step, five words to
+  // a group RAM
+  localparam integer OBS_WORD_W = 64;
+  localparam integer OBS_WORDS = LBP_SWEEP_VARS + 1;
+  localparam integer GROUP_WORDS = 5;
+  localparam integer GROUP_W = GROUP_WORDS * OBS_WORD_W;
+  localparam integer OBS_GROUPS = OBS_WORDS / GROUP_WORDS;
+  localparam integer GATHER_W = (GROUP_WORDS - 1) * OBS_WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -169,13 +180,10 @@ module lbp_ctx_store (
   assign obs_rd   = ctx_active_valid & cmt_obs_rd;
 
   // --------------------------------------------------------------------------
-  // Context storage
+  // Per-context storage
   // --------------------------------------------------------------------------
   wire [CONTEXTS*SEGS_W-1:0] all_seg_data;
   wire [CONTEXTS*LBP_DESC_W-1:0] all_desc_data;
-  wire [CONTEXTS*PRIOR_W-1:0] all_prior_data;
-  wire [CONTEXTS*MASKS_W-1:0] all_mask_data;
-  wire [CONTEXTS*64-1:0] all_flag_data;
   wire [CONTEXTS*11-1:0] all_r_d;
   wire [CONTEXTS*8-1:0] all_w;
   wire [CONTEXTS*8-1:0] all_c;
@@ -184,7 +192,8 @@ module lbp_ctx_store (
 
   genvar ctx;
   genvar lane;
-  genvar pos;
+  genvar group;
+  genvar word;
 
   generate
     for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin : g_ctx
@@ -197,7 +206,7 @@ module lbp_ctx_store (
       reg  [ 8:0] geom_l_cm_q;
 
       // Only the shadow is written and only the active one is read, so
-      // every RAM has a single port.
+      // these RAMs have a single port.
       assign is_shadow = ctx_shadow == ctx;
       assign is_active = ctx_active_q == ctx;
 
@@ -259,51 +268,138 @@ module lbp_ctx_store (
           .wdata(ldr_desc_data),
           .rdata(all_desc_data[ctx*LBP_DESC_W+:LBP_DESC_W])
       );
+    end
+  endgenerate
 
-      // Priors, one sweep step a word
-      wire prior_we;
+  // --------------------------------------------------------------------------
+  // Priors of both contexts
+  // --------------------------------------------------------------------------
+  // The context is the top address bit. A read names the active context and
+  // a write the shadow, so the two never meet on one address.
+  wire [CTX_STEP_W-1:0] prior_rd_addr;
+  wire [CTX_STEP_W-1:0] prior_wr_addr;
 
-      assign prior_we = is_shadow & ldr_prior_wr;
+  assign prior_rd_addr = {ctx_active_q, leg_sweep_step_sw0};
+  assign prior_wr_addr = {ctx_shadow, ldr_prior_step};
 
-      lbp_ram_1p #(
-          .WIDTH(PRIOR_W),
-          .DEPTH(LBP_SWEEP_STEPS)
-      ) u_prior_ram (
-          .clk  (clk),
-          .en   (prior_we | (is_active & prior_rd)),
-          .we   (prior_we),
-          .addr (is_shadow ? ldr_prior_step : leg_sweep_step_sw0),
-          .wdata(ldr_prior_data),
-          .rdata(all_prior_data[ctx*PRIOR_W+:PRIOR_W])
-      );
+  lbp_ram_2p #(
+      .WIDTH      (PRIOR_W),
+      .DEPTH      (CTX_STEPS),
+      .SAME_BYPASS(0)
+  ) u_prior_ram (
+      .clk    (clk),
+      .rd_en  (prior_rd),
+      .rd_addr(prior_rd_addr),
+      .rd_data(ctx_prior_sw1),
+      .wr_en  (ldr_prior_wr),
+      .wr_addr(prior_wr_addr),
+      .wr_data(ldr_prior_data)
+  );
 
-      // Observable masks, one RAM per sweep position, and commit flags
-      for (pos = 0; pos <= LBP_SWEEP_VARS; pos = pos + 1) begin : g_obs
-        wire obs_we;
-        wire [63:0] obs_rdata;
+  // --------------------------------------------------------------------------
+  // Observable table gather
+  // --------------------------------------------------------------------------
+  // The RAM wrapper writes whole words, so the first four words of a group
+  // wait here and the group is written in the cycle after its last word.
+  function [OBS_WORDS-1:0] member_words;
+    input integer member;
+    integer index;
+    begin
+      member_words = {OBS_WORDS{1'b0}};
+      for (index = member; index < OBS_WORDS; index = index + GROUP_WORDS) begin
+        member_words[index] = 1'b1;
+      end
+    end
+  endfunction
 
-        assign obs_we = is_shadow & ldr_obs_wr & (ldr_obs_pos == pos);
+  localparam [OBS_WORDS-1:0] LAST_WORDS = member_words(GROUP_WORDS - 1);
 
-        lbp_ram_1p #(
-            .WIDTH(64),
-            .DEPTH(LBP_SWEEP_STEPS)
-        ) u_obs_ram (
-            .clk  (clk),
-            .en   (obs_we | (is_active & obs_rd)),
-            .we   (obs_we),
-            .addr (is_shadow ? ldr_obs_step : cmt_obs_step),
-            .wdata(ldr_obs_data),
-            .rdata(obs_rdata)
-        );
+  wire [         OBS_WORDS-1:0] obs_word_hit;
+  reg  [          GATHER_W-1:0] obs_gather_q;
+  reg  [        OBS_WORD_W-1:0] obs_last_q;
+  wire [           GROUP_W-1:0] obs_wr_data;
+  wire [OBS_GROUPS*GROUP_W-1:0] all_obs_data;
 
-        if (pos < LBP_SWEEP_VARS) begin : g_mask
-          assign all_mask_data[ctx*MASKS_W+pos*LBP_OBS+:LBP_OBS] = obs_rdata;
-        end else begin : g_flags
-          assign all_flag_data[ctx*64+:64] = obs_rdata;
+  for (word = 0; word < OBS_WORDS; word = word + 1) begin : g_word
+    localparam [6:0] POSITION = word;
+    assign obs_word_hit[word] = ldr_obs_wr & (ldr_obs_pos == POSITION);
+  end
+
+  for (word = 0; word < GROUP_WORDS - 1; word = word + 1) begin : g_gather
+    localparam [OBS_WORDS-1:0] MEMBERS = member_words(word);
+
+    always @(posedge clk) begin
+      if (|(obs_word_hit & MEMBERS)) begin
+        obs_gather_q[word*OBS_WORD_W+:OBS_WORD_W] <= ldr_obs_data;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|(obs_word_hit & LAST_WORDS)) begin
+      obs_last_q <= ldr_obs_data;
+    end
+  end
+
+  assign obs_wr_data = {obs_last_q, obs_gather_q};
+
+  // --------------------------------------------------------------------------
+  // Observable group RAMs
+  // --------------------------------------------------------------------------
+  // Every group RAM has its own registered read and write controls, so no
+  // register drives more than one RAM's address pins. The read copies would
+  // otherwise be merged into one driver by synthesis, so they carry keep.
+  for (group = 0; group < OBS_GROUPS; group = group + 1) begin : g_obs
+    localparam integer LAST_WORD = group * GROUP_WORDS + GROUP_WORDS - 1;
+
+    reg                  wr_q;
+    reg [CTX_STEP_W-1:0] wr_addr_q;
+    reg                  rd_q;
+    reg [CTX_STEP_W-1:0] rd_addr_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_q      <= 1'b0;
+        wr_addr_q <= {CTX_STEP_W{1'b0}};
+      end else begin
+        wr_q <= obs_word_hit[LAST_WORD];
+        if (obs_word_hit[LAST_WORD]) begin
+          wr_addr_q <= {ctx_shadow, ldr_obs_step};
         end
       end
     end
-  endgenerate
+
+    (* keep *)
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_q      <= 1'b0;
+        rd_addr_q <= {CTX_STEP_W{1'b0}};
+      end else begin
+        rd_q <= obs_rd;
+        if (obs_rd) begin
+          rd_addr_q <= {ctx_active_q, cmt_obs_step};
+        end
+      end
+    end
+
+    lbp_ram_2p #(
+        .WIDTH      (GROUP_W),
+        .DEPTH      (CTX_STEPS),
+        .SAME_BYPASS(0),
+        .READ_HOLD  (0)
+    ) u_obs_ram (
+        .clk    (clk),
+        .rd_en  (rd_q),
+        .rd_addr(rd_addr_q),
+        .rd_data(all_obs_data[group*GROUP_W+:GROUP_W]),
+        .wr_en  (wr_q),
+        .wr_addr(wr_addr_q),
+        .wr_data(obs_wr_data)
+    );
+  end
+
+  assign ctx_obs_mask = all_obs_data[0+:MASKS_W];
+  assign ctx_commit_flags = all_obs_data[MASKS_W+:OBS_WORD_W];
 
   // --------------------------------------------------------------------------
   // Outputs of the active context
@@ -311,10 +407,6 @@ module lbp_ctx_store (
   assign ctx_seg_dec = ctx_out_sel_q ? all_seg_data[SEGS_W+:SEGS_W] : all_seg_data[0+:SEGS_W];
   assign ctx_desc_dec = ctx_out_sel_q ? all_desc_data[LBP_DESC_W+:LBP_DESC_W] :
       all_desc_data[0+:LBP_DESC_W];
-  assign ctx_prior_sw1 = ctx_out_sel_q ? all_prior_data[PRIOR_W+:PRIOR_W] :
-      all_prior_data[0+:PRIOR_W];
-  assign ctx_obs_mask = ctx_out_sel_q ? all_mask_data[MASKS_W+:MASKS_W] : all_mask_data[0+:MASKS_W];
-  assign ctx_commit_flags = ctx_out_sel_q ? all_flag_data[64+:64] : all_flag_data[0+:64];
 
   assign ctx_r_d = ctx_active_q ? all_r_d[11+:11] : all_r_d[0+:11];
   assign ctx_w = ctx_active_q ? all_w[8+:8] : all_w[0+:8];

@@ -233,6 +233,7 @@ module tb_commit;
   bit                 pass_seen;
   bit                 pass_done_seen;
   int                 obs_reads;
+  int                 obs_asked = -1;
   int                 dump_reads;
   bit                 release_seen;
 
@@ -350,14 +351,20 @@ module tb_commit;
   end
 
   // --------------------------------------------------------------------------
-  // Context store and posterior unit: data the cycle after a read
+  // Context store and posterior unit: masks two cycles after the request,
+  // best bits the cycle after the read
   // --------------------------------------------------------------------------
+  logic                   obs_rd_q;
+  logic [LBP_SWEEP_W-1:0] obs_step_q;
+
   always @(posedge clk) begin
-    if (cmt_obs_rd) begin
+    obs_rd_q   <= cmt_obs_rd;
+    obs_step_q <= cmt_obs_step;
+    if (obs_rd_q) begin
       for (int position = 0; position < 64; position++) begin
-        ctx_obs_mask[position*64+:64] <= table_mask[cmt_obs_step][position];
+        ctx_obs_mask[position*64+:64] <= table_mask[obs_step_q][position];
       end
-      ctx_commit_flags <= table_flags[cmt_obs_step];
+      ctx_commit_flags <= table_flags[obs_step_q];
     end else begin
       for (int position = 0; position < 64; position++) begin
         ctx_obs_mask[position*64+:64] <= random_word();
@@ -594,6 +601,7 @@ module tb_commit;
       leg_win_done   <= 1'b0;
       if (!rst_n) begin
         // The first job starts in the first cycle after the reset ends
+        obs_asked = -1;
         leg_state <= L_IDLE;
         if (jobs.size() != 0) start_job();
       end else begin
@@ -613,15 +621,20 @@ module tb_commit;
           else n_abort_after_sweep++;
         end
         if (sch_pass_done) pass_done_seen = 1'b1;
+        // A step is requested one cycle ahead of its best-bit read
+        if (obs_asked >= 0) begin
+          if (!cmt_best_rd || cmt_best_rd_dump || int'(cmt_best_rd_index) != obs_asked) begin
+            fail(where(), $sformatf("best read %0d in sweep order", obs_asked), $sformatf(
+                 "read %0b dump %0b index %0d", cmt_best_rd, cmt_best_rd_dump, cmt_best_rd_index));
+          end
+        end
+        obs_asked = -1;
         if (cmt_obs_rd) begin
           if (int'(cmt_obs_step) != obs_reads || window_error) begin
             fail(where(), $sformatf("observable step %0d", obs_reads), $sformatf(
                  "step %0d", cmt_obs_step));
           end
-          if (int'(cmt_best_rd_index) != obs_reads) begin
-            fail(where(), $sformatf("best read %0d in sweep order", obs_reads), $sformatf(
-                 "%0d", cmt_best_rd_index));
-          end
+          obs_asked = obs_reads;
           obs_reads++;
         end
         // Dump reads of a record may still run when an error summary arrives

@@ -12,9 +12,13 @@ module tb_common_ram;
   // Shapes cover every macro the wrappers can pick, width and depth
   // composition, padding, short and uneven depths, and arrays small enough
   // to stay behavioral.
-  localparam int RAM2_LANES = 5;
-  localparam int RAM2_WIDTH[RAM2_LANES] = '{64, 100, 130, 257, 16};
-  localparam int RAM2_DEPTH[RAM2_LANES] = '{128, 200, 64, 16, 32};
+  localparam int RAM2_LANES = 8;
+  localparam int RAM2_WIDTH[RAM2_LANES] = '{64, 100, 130, 257, 16, 320, 320, 512};
+  localparam int RAM2_DEPTH[RAM2_LANES] = '{128, 200, 64, 16, 32, 32, 128, 32};
+  // Lanes without the bypass never read and write one address in a cycle,
+  // and lanes without the hold check only the cycle after each read
+  localparam bit RAM2_BYPASS[RAM2_LANES] = '{1, 1, 1, 1, 1, 0, 0, 0};
+  localparam bit RAM2_HOLD[RAM2_LANES] = '{1, 1, 1, 1, 1, 0, 0, 1};
 
   localparam int RAM1_LANES = 10;
   localparam int RAM1_WIDTH[RAM1_LANES] = '{96, 3, 14, 65, 257, 41, 33, 193, 64, 12};
@@ -23,10 +27,10 @@ module tb_common_ram;
 `ifdef LBP_SYNTH_MACROS
   // Expected mapping as tile width, tile depth, columns and rows, zero for
   // a behavioral array
-  localparam int RAM2_TILE_W[RAM2_LANES] = '{64, 64, 64, 46, 0};
-  localparam int RAM2_TILE_D[RAM2_LANES] = '{128, 128, 64, 32, 0};
-  localparam int RAM2_COLS[RAM2_LANES] = '{1, 2, 3, 6, 0};
-  localparam int RAM2_ROWS[RAM2_LANES] = '{1, 2, 1, 1, 0};
+  localparam int RAM2_TILE_W[RAM2_LANES] = '{64, 64, 64, 46, 0, 46, 64, 46};
+  localparam int RAM2_TILE_D[RAM2_LANES] = '{128, 128, 64, 32, 0, 32, 128, 32};
+  localparam int RAM2_COLS[RAM2_LANES] = '{1, 2, 3, 6, 0, 7, 5, 12};
+  localparam int RAM2_ROWS[RAM2_LANES] = '{1, 2, 1, 1, 0, 1, 1, 1};
 
   localparam int RAM1_TILE_W[RAM1_LANES] = '{32, 39, 21, 25, 28, 64, 34, 256, 64, 0};
   localparam int RAM1_TILE_D[RAM1_LANES] = '{256, 2048, 64, 64, 64, 128, 256, 256, 128, 0};
@@ -164,6 +168,8 @@ module tb_common_ram;
     localparam int WIDTH = RAM2_WIDTH[lane];
     localparam int DEPTH = RAM2_DEPTH[lane];
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam bit BYPASS = RAM2_BYPASS[lane];
+    localparam bit HOLD = RAM2_HOLD[lane];
 
     logic              rd_en;
     logic [ADDR_W-1:0] rd_addr;
@@ -188,8 +194,10 @@ module tb_common_ram;
     assign ram2_done[lane] = done;
 
     lbp_ram_2p #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH      (WIDTH),
+        .DEPTH      (DEPTH),
+        .SAME_BYPASS(BYPASS),
+        .READ_HOLD  (HOLD)
     ) u_dut (
         .clk    (clk),
         .rd_en  (rd_en),
@@ -273,6 +281,11 @@ module tb_common_ram;
           else if (address < 45 && last_wr_en) rd_addr = ADDR_W'(last_wr_addr);
           else rd_addr = ADDR_W'(pick_address(DEPTH, hot));
         end
+        // Without the bypass a read that meets a write moves the write to
+        // the other half of the array
+        if (!BYPASS && wr_en && rd_en && wr_addr == rd_addr) begin
+          wr_addr = ADDR_W'((int'(rd_addr) + DEPTH / 2) % DEPTH);
+        end
       end
     end
 
@@ -292,7 +305,7 @@ module tb_common_ram;
         end
         held_word  = word;
         held_known = word_known;
-      end else if (held_known) begin
+      end else if (held_known && HOLD) begin
         if (rd_data !== held_word) begin
           fail($sformatf("2p lane %0d: held word %h changed to %h", lane, held_word, rd_data));
         end
@@ -319,9 +332,17 @@ module tb_common_ram;
       if (reads_checked < MIN_READS) begin
         fail($sformatf("2p lane %0d: only %0d reads checked", lane, reads_checked));
       end
-      if (bypass_reads == 0) fail($sformatf("2p lane %0d: no same-address read", lane));
+      if (BYPASS && bypass_reads == 0) begin
+        fail($sformatf("2p lane %0d: no same-address read", lane));
+      end
+      if (!BYPASS && bypass_reads != 0) begin
+        fail($sformatf("2p lane %0d: %0d same-address reads without the bypass", lane,
+                       bypass_reads));
+      end
       if (follow_reads == 0) fail($sformatf("2p lane %0d: no read right after a write", lane));
-      if (holds_checked == 0) fail($sformatf("2p lane %0d: no held word checked", lane));
+      if (HOLD && holds_checked == 0) begin
+        fail($sformatf("2p lane %0d: no held word checked", lane));
+      end
       if (first_access != RESETS + 1) begin
         fail($sformatf("2p lane %0d: %0d accesses after reset", lane, first_access));
       end

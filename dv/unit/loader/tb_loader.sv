@@ -434,6 +434,19 @@ module tb_loader;
       .cmt_obs_rd         (cmt_obs_rd)
   );
 
+  bind lbp_ram_2p lbp_ram_2p_checker #(
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram_checker (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data)
+  );
+
   bind lbp_ram_1p lbp_ram_1p_checker #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
@@ -698,6 +711,8 @@ module tb_loader;
       if (seen_prior !== img.prior[step]) begin
         fail($sformatf("priors of step %0d", step), "other priors");
       end
+      // The store registers the observable request and reads a cycle later
+      @(posedge clk);
       for (int pos = 0; pos < 64; pos++) expected_mask[64*pos+:64] = img.obs[65*step+pos];
       if (seen_mask !== expected_mask) begin
         fail($sformatf("step %0d masks %h", step, expected_mask), $sformatf("%h", seen_mask));
@@ -919,7 +934,10 @@ module tb_loader;
       run_load(img, words, kind);
       if (item.read_beside && active_img != null) begin
         while (!ldr_busy) @(posedge clk);
-        while (ldr_busy) read_segments(active_img, 64, 1'b0);
+        while (ldr_busy) begin
+          read_segments(active_img, 64, 1'b0);
+          check_priors_and_masks(active_img);
+        end
       end
     join
     error_beat = -1;
