@@ -136,11 +136,13 @@ module lbp_ctx_store (
   reg                 ctx_swap_done_q;
   wire                ctx_shadow;
   wire                ctx_swap;
+  wire                ctx_active_next;
 
   assign ctx_shadow = ~ctx_active_q;
 
   // The host holds the request, and the swap waits for a cycle with no reader
-  assign ctx_swap   = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
+  assign ctx_swap = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
+  assign ctx_active_next = ctx_swap ? ctx_shadow : ctx_active_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,8 +153,8 @@ module lbp_ctx_store (
     end else begin
       ctx_out_sel_q   <= ctx_active_q;
       ctx_swap_done_q <= ctx_swap;
+      ctx_active_q    <= ctx_active_next;
       if (ctx_swap) begin
-        ctx_active_q              <= ctx_shadow;
         ctx_valid_q[ctx_active_q] <= 1'b0;
       end else if (ldr_shadow_inval) begin
         ctx_valid_q[ctx_shadow] <= 1'b0;
@@ -234,19 +236,32 @@ module lbp_ctx_store (
       assign all_l_cm[ctx*9+:9]  = geom_l_cm_q;
 
       // Segment words, one RAM per lane
+      // Every lane keeps its own copy of the context select, so each address
+      // mux drives the pins of one RAM only. Synthesis would merge the copies
+      // and their muxes into one driver, so the copies carry keep.
       for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_lane
+        reg  lane_shadow_q;
         wire seg_we;
 
-        assign seg_we = is_shadow & ldr_seg_wr & (ldr_seg_lane == lane);
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            lane_shadow_q <= ctx == 1;
+          end else begin
+            lane_shadow_q <= ctx_active_next != ctx;
+          end
+        end
+
+        assign seg_we = lane_shadow_q & ldr_seg_wr & (ldr_seg_lane == lane);
 
         lbp_ram_1p #(
             .WIDTH(LBP_SEG_W),
             .DEPTH(LBP_SEG_ADDRS)
         ) u_seg_ram (
             .clk  (clk),
-            .en   (seg_we | (is_active & seg_rd)),
+            .en   (seg_we | (~lane_shadow_q & seg_rd)),
             .we   (seg_we),
-            .addr (is_shadow ? ldr_seg_addr : sch_addr_tf),
+            .addr (lane_shadow_q ? ldr_seg_addr : sch_addr_tf),
             .wdata(ldr_seg_data),
             .rdata(all_seg_data[ctx*SEGS_W+lane*LBP_SEG_W+:LBP_SEG_W])
         );
@@ -275,12 +290,24 @@ module lbp_ctx_store (
   // Priors of both contexts
   // --------------------------------------------------------------------------
   // The context is the top address bit. A read names the active context and
-  // a write the shadow, so the two never meet on one address.
+  // a write the shadow, so the two never meet on one address. The RAM takes
+  // the context from its own copy of the select, which keeps the macro pins
+  // off the select that every other reader uses.
+  reg                   prior_active_q;
   wire [CTX_STEP_W-1:0] prior_rd_addr;
   wire [CTX_STEP_W-1:0] prior_wr_addr;
 
-  assign prior_rd_addr = {ctx_active_q, leg_sweep_step_sw0};
-  assign prior_wr_addr = {ctx_shadow, ldr_prior_step};
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_active_q <= 1'b0;
+    end else begin
+      prior_active_q <= ctx_active_next;
+    end
+  end
+
+  assign prior_rd_addr = {prior_active_q, leg_sweep_step_sw0};
+  assign prior_wr_addr = {~prior_active_q, ldr_prior_step};
 
   lbp_ram_2p #(
       .WIDTH      (PRIOR_W),
