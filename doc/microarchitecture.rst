@@ -606,7 +606,9 @@ and descriptor RAMs are single-port, one set per context. The prior and
 observable RAMs are one-read one-write arrays that hold both contexts, the
 context being the top address bit, so a read of the active context and a
 loader write of the shadow context never meet on one address and need no
-bypass. The arrays are listed in the following table.
+bypass. Every segment RAM and the prior RAM take the context select from
+a register copy of their own, so no select or address mux drives the pins
+of more than one RAM. The arrays are listed in the following table.
 
 ==============  ============================  ====================  ====================
 Array           Word, depth                   Small build macros    Large build macros
