@@ -608,7 +608,9 @@ context being the top address bit, so a read of the active context and a
 loader write of the shadow context never meet on one address and need no
 bypass. Every segment RAM and the prior RAM take the context select from
 a register copy of their own, so no select or address mux drives the pins
-of more than one RAM. The arrays are listed in the following table.
+of more than one RAM. The store registers every segment write, in one copy
+of the address and word for each pair of lanes, and makes it a cycle after
+the loader presents it. The arrays are listed in the following table.
 
 ==============  ============================  ====================  ====================
 Array           Word, depth                   Small build macros    Large build macros

@@ -65,6 +65,10 @@ module lbp_ctx_store (
   localparam integer CTX_STEP_W = LBP_SWEEP_W + 1;
   localparam integer CTX_STEPS = CONTEXTS * LBP_SWEEP_STEPS;
 
+  // Segment writes: one registered address and word per pair of lanes
+  localparam integer SEG_COPY_LANES = 2;
+  localparam integer SEG_COPIES = LBP_LANES / SEG_COPY_LANES;
+
   // Observable table: 64 masks and the commit flags a step, five words to
   // a group RAM
   localparam integer OBS_WORD_W = 64;
@@ -144,6 +148,9 @@ module lbp_ctx_store (
   assign ctx_swap = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
   assign ctx_active_next = ctx_swap ? ctx_shadow : ctx_active_q;
 
+  // The select copies below share this register's next state, and keep
+  // stops synthesis from merging this register into one of them
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_valid_q     <= {CONTEXTS{1'b0}};
@@ -182,6 +189,48 @@ module lbp_ctx_store (
   assign obs_rd   = ctx_active_valid & cmt_obs_rd;
 
   // --------------------------------------------------------------------------
+  // Segment write stage
+  // --------------------------------------------------------------------------
+  // The loader's segment word goes to every lane RAM of both contexts, so it
+  // is registered here in one copy per pair of lanes and written a cycle
+  // later. The shadow is never read, so the extra cycle is not seen.
+  reg  [                LBP_LANES-1:0] seg_wr_lane_q;
+  wire [                LBP_LANES-1:0] seg_lane_hit;
+  wire [SEG_COPIES*LBP_SEG_ADDR_W-1:0] seg_wr_addr;
+  wire [     SEG_COPIES*LBP_SEG_W-1:0] seg_wr_data;
+
+  genvar lane;
+  genvar copy;
+
+  for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_seg_hit
+    localparam [LBP_LANE_W-1:0] LANE_INDEX = lane;
+    assign seg_lane_hit[lane] = ldr_seg_wr & (ldr_seg_lane == LANE_INDEX);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_wr_lane_q <= {LBP_LANES{1'b0}};
+    end else begin
+      seg_wr_lane_q <= seg_lane_hit;
+    end
+  end
+
+  for (copy = 0; copy < SEG_COPIES; copy = copy + 1) begin : g_seg_wr
+    reg [LBP_SEG_ADDR_W-1:0] addr_q;
+    reg [     LBP_SEG_W-1:0] data_q;
+
+    always @(posedge clk) begin
+      if (|seg_lane_hit[copy*SEG_COPY_LANES+:SEG_COPY_LANES]) begin
+        addr_q <= ldr_seg_addr;
+        data_q <= ldr_seg_data;
+      end
+    end
+
+    assign seg_wr_addr[copy*LBP_SEG_ADDR_W+:LBP_SEG_ADDR_W] = addr_q;
+    assign seg_wr_data[copy*LBP_SEG_W+:LBP_SEG_W] = data_q;
+  end
+
+  // --------------------------------------------------------------------------
   // Per-context storage
   // --------------------------------------------------------------------------
   wire [CONTEXTS*SEGS_W-1:0] all_seg_data;
@@ -193,7 +242,6 @@ module lbp_ctx_store (
   wire [CONTEXTS*9-1:0] all_l_cm;
 
   genvar ctx;
-  genvar lane;
   genvar group;
   genvar word;
 
@@ -240,6 +288,8 @@ module lbp_ctx_store (
       // mux drives the pins of one RAM only. Synthesis would merge the copies
       // and their muxes into one driver, so the copies carry keep.
       for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_lane
+        localparam integer COPY = lane / SEG_COPY_LANES;
+
         reg  lane_shadow_q;
         wire seg_we;
 
@@ -252,7 +302,7 @@ module lbp_ctx_store (
           end
         end
 
-        assign seg_we = lane_shadow_q & ldr_seg_wr & (ldr_seg_lane == lane);
+        assign seg_we = lane_shadow_q & seg_wr_lane_q[lane];
 
         lbp_ram_1p #(
             .WIDTH(LBP_SEG_W),
@@ -261,8 +311,8 @@ module lbp_ctx_store (
             .clk  (clk),
             .en   (seg_we | (~lane_shadow_q & seg_rd)),
             .we   (seg_we),
-            .addr (lane_shadow_q ? ldr_seg_addr : sch_addr_tf),
-            .wdata(ldr_seg_data),
+            .addr (lane_shadow_q ? seg_wr_addr[COPY*LBP_SEG_ADDR_W+:LBP_SEG_ADDR_W] : sch_addr_tf),
+            .wdata(seg_wr_data[COPY*LBP_SEG_W+:LBP_SEG_W]),
             .rdata(all_seg_data[ctx*SEGS_W+lane*LBP_SEG_W+:LBP_SEG_W])
         );
       end
