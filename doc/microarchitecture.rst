@@ -625,20 +625,20 @@ Observables     13 groups of 320 bits         fakeregfile_32x46     fakeregfile_
 
 An observable group holds five consecutive words of a sweep step in the
 order of the table image, so group g holds the masks of positions 5g to
-5g + 4 and group 12 holds positions 60 to 63 and the commit flags. Five
-words give 4,160 bits a step, which fills 91 tiles of fakeregfile_32x46
-in the small build and 65 tiles of fakeregfile_128x64 in the large build.
+5g + 4 and group 12 holds positions 60 to 63 and the commit flags. The
+65 words of a step (4,160 bits) fill 91 tiles of fakeregfile_32x46 in the
+small build and 65 tiles of fakeregfile_128x64 in the large build.
 
 7.2 Loader writes
 -----------------
 
-The loader writes the observable table one 64-bit word a cycle
+The loader writes the observable table at most one 64-bit word a cycle
 (``ldr_obs_wr``, ``ldr_obs_step``, ``ldr_obs_pos``), and the positions of a
 step must arrive in ascending order, all of one step before the next. The
 RAM wrapper writes whole words, so the store gathers the first four words
-of a group in registers and writes the group word in the cycle after its fifth
-word arrives. Every group RAM has its own registered write enable and
-address, so no register drives more than seven macro address pins.
+of a group in registers and writes the group word in the cycle after its
+fifth word arrives. Every group RAM has its own registered write enable
+and address, so no register drives more than seven macro address pins.
 
 7.3 Observable reads
 --------------------
@@ -648,7 +648,7 @@ registers them, with one copy of the address for every group RAM, reads
 in the next cycle and returns ``ctx_obs_mask`` and ``ctx_commit_flags``
 in the cycle after that. The commit unit drives them from the next state
 of its sweep counter, so its best-bit read and the mask read are made in
-the same cycle and both words return together, as before. The observable
-data is defined only in the cycle after a read. ``cmt_ctx_busy`` is high
+the same cycle and both words return together. The observable data is
+defined only in the cycle after the read. ``cmt_ctx_busy`` is high
 in the cycle of every request, so no swap can change the active context
 between a request and its read.
