@@ -62,6 +62,21 @@ module lbp_ctx_store (
   localparam integer PRIOR_W = LBP_SWEEP_VARS * LBP_MSG_W;
   localparam integer MASKS_W = LBP_SWEEP_VARS * LBP_OBS;
   localparam integer CONTEXTS = 2;
+  localparam integer CTX_STEP_W = LBP_SWEEP_W + 1;
+  localparam integer CTX_STEPS = CONTEXTS * LBP_SWEEP_STEPS;
+
+  // Segment writes: one registered address and word per pair of lanes
+  localparam integer SEG_COPY_LANES = 2;
+  localparam integer SEG_COPIES = LBP_LANES / SEG_COPY_LANES;
+
+  // Observable table: 64 masks and the commit flags a step, five words to
+  // a group RAM
+  localparam integer OBS_WORD_W = 64;
+  localparam integer OBS_WORDS = LBP_SWEEP_VARS + 1;
+  localparam integer GROUP_WORDS = 5;
+  localparam integer GROUP_W = GROUP_WORDS * OBS_WORD_W;
+  localparam integer OBS_GROUPS = OBS_WORDS / GROUP_WORDS;
+  localparam integer GATHER_W = (GROUP_WORDS - 1) * OBS_WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -125,12 +140,17 @@ module lbp_ctx_store (
   reg                 ctx_swap_done_q;
   wire                ctx_shadow;
   wire                ctx_swap;
+  wire                ctx_active_next;
 
   assign ctx_shadow = ~ctx_active_q;
 
   // The host holds the request, and the swap waits for a cycle with no reader
-  assign ctx_swap   = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
+  assign ctx_swap = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
+  assign ctx_active_next = ctx_swap ? ctx_shadow : ctx_active_q;
 
+  // The select copies below share this register's next state, and keep
+  // stops synthesis from merging this register into one of them
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_valid_q     <= {CONTEXTS{1'b0}};
@@ -140,8 +160,8 @@ module lbp_ctx_store (
     end else begin
       ctx_out_sel_q   <= ctx_active_q;
       ctx_swap_done_q <= ctx_swap;
+      ctx_active_q    <= ctx_active_next;
       if (ctx_swap) begin
-        ctx_active_q              <= ctx_shadow;
         ctx_valid_q[ctx_active_q] <= 1'b0;
       end else if (ldr_shadow_inval) begin
         ctx_valid_q[ctx_shadow] <= 1'b0;
@@ -169,13 +189,52 @@ module lbp_ctx_store (
   assign obs_rd   = ctx_active_valid & cmt_obs_rd;
 
   // --------------------------------------------------------------------------
-  // Context storage
+  // Segment write stage
+  // --------------------------------------------------------------------------
+  // The loader's segment word goes to every lane RAM of both contexts, so it
+  // is registered here in one copy per pair of lanes and written a cycle
+  // later. The shadow is never read, so the extra cycle is not seen.
+  reg  [                LBP_LANES-1:0] seg_wr_lane_q;
+  wire [                LBP_LANES-1:0] seg_lane_hit;
+  wire [SEG_COPIES*LBP_SEG_ADDR_W-1:0] seg_wr_addr;
+  wire [     SEG_COPIES*LBP_SEG_W-1:0] seg_wr_data;
+
+  genvar lane;
+  genvar copy;
+
+  for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_seg_hit
+    localparam [LBP_LANE_W-1:0] LANE_INDEX = lane;
+    assign seg_lane_hit[lane] = ldr_seg_wr & (ldr_seg_lane == LANE_INDEX);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_wr_lane_q <= {LBP_LANES{1'b0}};
+    end else begin
+      seg_wr_lane_q <= seg_lane_hit;
+    end
+  end
+
+  for (copy = 0; copy < SEG_COPIES; copy = copy + 1) begin : g_seg_wr
+    reg [LBP_SEG_ADDR_W-1:0] addr_q;
+    reg [     LBP_SEG_W-1:0] data_q;
+
+    always @(posedge clk) begin
+      if (|seg_lane_hit[copy*SEG_COPY_LANES+:SEG_COPY_LANES]) begin
+        addr_q <= ldr_seg_addr;
+        data_q <= ldr_seg_data;
+      end
+    end
+
+    assign seg_wr_addr[copy*LBP_SEG_ADDR_W+:LBP_SEG_ADDR_W] = addr_q;
+    assign seg_wr_data[copy*LBP_SEG_W+:LBP_SEG_W] = data_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-context storage
   // --------------------------------------------------------------------------
   wire [CONTEXTS*SEGS_W-1:0] all_seg_data;
   wire [CONTEXTS*LBP_DESC_W-1:0] all_desc_data;
-  wire [CONTEXTS*PRIOR_W-1:0] all_prior_data;
-  wire [CONTEXTS*MASKS_W-1:0] all_mask_data;
-  wire [CONTEXTS*64-1:0] all_flag_data;
   wire [CONTEXTS*11-1:0] all_r_d;
   wire [CONTEXTS*8-1:0] all_w;
   wire [CONTEXTS*8-1:0] all_c;
@@ -183,8 +242,8 @@ module lbp_ctx_store (
   wire [CONTEXTS*9-1:0] all_l_cm;
 
   genvar ctx;
-  genvar lane;
-  genvar pos;
+  genvar group;
+  genvar word;
 
   generate
     for (ctx = 0; ctx < CONTEXTS; ctx = ctx + 1) begin : g_ctx
@@ -197,7 +256,7 @@ module lbp_ctx_store (
       reg  [ 8:0] geom_l_cm_q;
 
       // Only the shadow is written and only the active one is read, so
-      // every RAM has a single port.
+      // these RAMs have a single port.
       assign is_shadow = ctx_shadow == ctx;
       assign is_active = ctx_active_q == ctx;
 
@@ -225,20 +284,35 @@ module lbp_ctx_store (
       assign all_l_cm[ctx*9+:9]  = geom_l_cm_q;
 
       // Segment words, one RAM per lane
+      // Every lane keeps its own copy of the context select, so each address
+      // mux drives the pins of one RAM only. Synthesis would merge the copies
+      // and their muxes into one driver, so the copies carry keep.
       for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_lane
+        localparam integer COPY = lane / SEG_COPY_LANES;
+
+        reg  lane_shadow_q;
         wire seg_we;
 
-        assign seg_we = is_shadow & ldr_seg_wr & (ldr_seg_lane == lane);
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            lane_shadow_q <= ctx == 1;
+          end else begin
+            lane_shadow_q <= ctx_active_next != ctx;
+          end
+        end
+
+        assign seg_we = lane_shadow_q & seg_wr_lane_q[lane];
 
         lbp_ram_1p #(
             .WIDTH(LBP_SEG_W),
             .DEPTH(LBP_SEG_ADDRS)
         ) u_seg_ram (
             .clk  (clk),
-            .en   (seg_we | (is_active & seg_rd)),
+            .en   (seg_we | (~lane_shadow_q & seg_rd)),
             .we   (seg_we),
-            .addr (is_shadow ? ldr_seg_addr : sch_addr_tf),
-            .wdata(ldr_seg_data),
+            .addr (lane_shadow_q ? seg_wr_addr[COPY*LBP_SEG_ADDR_W+:LBP_SEG_ADDR_W] : sch_addr_tf),
+            .wdata(seg_wr_data[COPY*LBP_SEG_W+:LBP_SEG_W]),
             .rdata(all_seg_data[ctx*SEGS_W+lane*LBP_SEG_W+:LBP_SEG_W])
         );
       end
@@ -259,51 +333,150 @@ module lbp_ctx_store (
           .wdata(ldr_desc_data),
           .rdata(all_desc_data[ctx*LBP_DESC_W+:LBP_DESC_W])
       );
+    end
+  endgenerate
 
-      // Priors, one sweep step a word
-      wire prior_we;
+  // --------------------------------------------------------------------------
+  // Priors of both contexts
+  // --------------------------------------------------------------------------
+  // The context is the top address bit. A read names the active context and
+  // a write the shadow, so the two never meet on one address. The RAM takes
+  // the context from its own copy of the select, which keeps the macro pins
+  // off the select that every other reader uses.
+  reg                   prior_active_q;
+  wire [CTX_STEP_W-1:0] prior_rd_addr;
+  wire [CTX_STEP_W-1:0] prior_wr_addr;
 
-      assign prior_we = is_shadow & ldr_prior_wr;
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_active_q <= 1'b0;
+    end else begin
+      prior_active_q <= ctx_active_next;
+    end
+  end
 
-      lbp_ram_1p #(
-          .WIDTH(PRIOR_W),
-          .DEPTH(LBP_SWEEP_STEPS)
-      ) u_prior_ram (
-          .clk  (clk),
-          .en   (prior_we | (is_active & prior_rd)),
-          .we   (prior_we),
-          .addr (is_shadow ? ldr_prior_step : leg_sweep_step_sw0),
-          .wdata(ldr_prior_data),
-          .rdata(all_prior_data[ctx*PRIOR_W+:PRIOR_W])
-      );
+  assign prior_rd_addr = {prior_active_q, leg_sweep_step_sw0};
+  assign prior_wr_addr = {~prior_active_q, ldr_prior_step};
 
-      // Observable masks, one RAM per sweep position, and commit flags
-      for (pos = 0; pos <= LBP_SWEEP_VARS; pos = pos + 1) begin : g_obs
-        wire obs_we;
-        wire [63:0] obs_rdata;
+  lbp_ram_2p #(
+      .WIDTH      (PRIOR_W),
+      .DEPTH      (CTX_STEPS),
+      .SAME_BYPASS(0)
+  ) u_prior_ram (
+      .clk    (clk),
+      .rd_en  (prior_rd),
+      .rd_addr(prior_rd_addr),
+      .rd_data(ctx_prior_sw1),
+      .wr_en  (ldr_prior_wr),
+      .wr_addr(prior_wr_addr),
+      .wr_data(ldr_prior_data)
+  );
 
-        assign obs_we = is_shadow & ldr_obs_wr & (ldr_obs_pos == pos);
+  // --------------------------------------------------------------------------
+  // Observable table gather
+  // --------------------------------------------------------------------------
+  // The RAM wrapper writes whole words, so the first four words of a group
+  // wait here and the group is written in the cycle after its last word.
+  function [OBS_WORDS-1:0] member_words;
+    input integer member;
+    integer index;
+    begin
+      member_words = {OBS_WORDS{1'b0}};
+      for (index = member; index < OBS_WORDS; index = index + GROUP_WORDS) begin
+        member_words[index] = 1'b1;
+      end
+    end
+  endfunction
 
-        lbp_ram_1p #(
-            .WIDTH(64),
-            .DEPTH(LBP_SWEEP_STEPS)
-        ) u_obs_ram (
-            .clk  (clk),
-            .en   (obs_we | (is_active & obs_rd)),
-            .we   (obs_we),
-            .addr (is_shadow ? ldr_obs_step : cmt_obs_step),
-            .wdata(ldr_obs_data),
-            .rdata(obs_rdata)
-        );
+  localparam [OBS_WORDS-1:0] LAST_WORDS = member_words(GROUP_WORDS - 1);
 
-        if (pos < LBP_SWEEP_VARS) begin : g_mask
-          assign all_mask_data[ctx*MASKS_W+pos*LBP_OBS+:LBP_OBS] = obs_rdata;
-        end else begin : g_flags
-          assign all_flag_data[ctx*64+:64] = obs_rdata;
+  wire [         OBS_WORDS-1:0] obs_word_hit;
+  reg  [          GATHER_W-1:0] obs_gather_q;
+  reg  [        OBS_WORD_W-1:0] obs_last_q;
+  wire [           GROUP_W-1:0] obs_wr_data;
+  wire [OBS_GROUPS*GROUP_W-1:0] all_obs_data;
+
+  for (word = 0; word < OBS_WORDS; word = word + 1) begin : g_word
+    localparam [6:0] POSITION = word;
+    assign obs_word_hit[word] = ldr_obs_wr & (ldr_obs_pos == POSITION);
+  end
+
+  for (word = 0; word < GROUP_WORDS - 1; word = word + 1) begin : g_gather
+    localparam [OBS_WORDS-1:0] MEMBERS = member_words(word);
+
+    always @(posedge clk) begin
+      if (|(obs_word_hit & MEMBERS)) begin
+        obs_gather_q[word*OBS_WORD_W+:OBS_WORD_W] <= ldr_obs_data;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|(obs_word_hit & LAST_WORDS)) begin
+      obs_last_q <= ldr_obs_data;
+    end
+  end
+
+  assign obs_wr_data = {obs_last_q, obs_gather_q};
+
+  // --------------------------------------------------------------------------
+  // Observable group RAMs
+  // --------------------------------------------------------------------------
+  // Every group RAM has its own registered read and write controls, so no
+  // register drives more than one RAM's address pins. The read copies would
+  // otherwise be merged into one driver by synthesis, so they carry keep.
+  for (group = 0; group < OBS_GROUPS; group = group + 1) begin : g_obs
+    localparam integer LAST_WORD = group * GROUP_WORDS + GROUP_WORDS - 1;
+
+    reg                  wr_q;
+    reg [CTX_STEP_W-1:0] wr_addr_q;
+    reg                  rd_q;
+    reg [CTX_STEP_W-1:0] rd_addr_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_q      <= 1'b0;
+        wr_addr_q <= {CTX_STEP_W{1'b0}};
+      end else begin
+        wr_q <= obs_word_hit[LAST_WORD];
+        if (obs_word_hit[LAST_WORD]) begin
+          wr_addr_q <= {ctx_shadow, ldr_obs_step};
         end
       end
     end
-  endgenerate
+
+    (* keep *)
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_q      <= 1'b0;
+        rd_addr_q <= {CTX_STEP_W{1'b0}};
+      end else begin
+        rd_q <= obs_rd;
+        if (obs_rd) begin
+          rd_addr_q <= {ctx_active_q, cmt_obs_step};
+        end
+      end
+    end
+
+    lbp_ram_2p #(
+        .WIDTH      (GROUP_W),
+        .DEPTH      (CTX_STEPS),
+        .SAME_BYPASS(0),
+        .READ_HOLD  (0)
+    ) u_obs_ram (
+        .clk    (clk),
+        .rd_en  (rd_q),
+        .rd_addr(rd_addr_q),
+        .rd_data(all_obs_data[group*GROUP_W+:GROUP_W]),
+        .wr_en  (wr_q),
+        .wr_addr(wr_addr_q),
+        .wr_data(obs_wr_data)
+    );
+  end
+
+  assign ctx_obs_mask = all_obs_data[0+:MASKS_W];
+  assign ctx_commit_flags = all_obs_data[MASKS_W+:OBS_WORD_W];
 
   // --------------------------------------------------------------------------
   // Outputs of the active context
@@ -311,10 +484,6 @@ module lbp_ctx_store (
   assign ctx_seg_dec = ctx_out_sel_q ? all_seg_data[SEGS_W+:SEGS_W] : all_seg_data[0+:SEGS_W];
   assign ctx_desc_dec = ctx_out_sel_q ? all_desc_data[LBP_DESC_W+:LBP_DESC_W] :
       all_desc_data[0+:LBP_DESC_W];
-  assign ctx_prior_sw1 = ctx_out_sel_q ? all_prior_data[PRIOR_W+:PRIOR_W] :
-      all_prior_data[0+:PRIOR_W];
-  assign ctx_obs_mask = ctx_out_sel_q ? all_mask_data[MASKS_W+:MASKS_W] : all_mask_data[0+:MASKS_W];
-  assign ctx_commit_flags = ctx_out_sel_q ? all_flag_data[64+:64] : all_flag_data[0+:64];
 
   assign ctx_r_d = ctx_active_q ? all_r_d[11+:11] : all_r_d[0+:11];
   assign ctx_w = ctx_active_q ? all_w[8+:8] : all_w[0+:8];
