@@ -121,3 +121,37 @@ The findings are listed in the following table.
 9     Field names of section 2.2 and section 5        Minor      One set of names, listed in section 2.2.        Document only
       differ.
 ====  ==============================================  =========  ==============================================  ==============================================
+
+5. Code Table Path and Edge Memory Review
+=========================================
+
+The context store of the Microarchitecture, section 7, and the address
+copies of the edge memory, section 2.4, were reviewed by a reviewer who
+read only the requirements and those sections. The findings are listed in
+the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     The route queue push takes the ITER bit from    Serious    The push register carries the ITER bit with     Assertion a_push_is_iter_read; unit tests
+      DEC without its valid, so a bubble at an                   the HZ valid and the stall, so it equals an     engine_ctrl and emem_vpu; every top-level
+      ITER_END wait pushes stale routing and the                 HZ cycle of an ITER segment.                    case
+      next update goes to other variables.
+2     Prior words written one 64-bit word at a time   Serious    None needed: the loader delivers a whole step   Case load_stop_sections (every prior word of
+      into macros without a write mask overwrite                 of 512 prior bits in one write. Section 7.2     three steps)
+      their neighbours.                                          now says so.
+3     cmt_ctx_busy rises at the first read, a cycle   Serious    Busy is high in the request cycle. Section 4    Assertion a_obs_no_swap; cases
+      after the observable request, so a swap in                 names the request as the start.                 swap_last_window and load_end_last_window
+      that cycle makes the last window read the new
+      table's masks.
+4     Positions arriving out of order, or a load      Serious    The gather slot is named by the position, the   Cases load_stop_sections and
+      stopped part way, shift the gathered words of              loader's parse counters restart at every load,  observable_positions
+      the next load by the words left behind.                    and section 7.2 states the order as the
+                                                                 loader's guarantee.
+5     The encoding of the commit flags word is not    Minor      The flags are position 64 of the 7-bit          Case observable_positions
+      given, so group 12 may never be written.                   position.
+6     The read and write enables of the lane RAMs     Minor      Every lane has its own enable registers and     make synth (large lbp_edge_mem, 387.2 ps)
+      still reach all 32 RAMs from one net.                      every plane of the route queue its own push
+                                                                 and pop registers.
+7     Section titles of sections 5 and 6 are broken.  Minor      Fixed.                                          Document only
+====  ==============================================  =========  ==============================================  ==============================================

@@ -222,7 +222,8 @@ the ingest discards rounds up to the next job's first beat.
 
 The leg controller and the commit unit raise ``leg_ctx_busy`` and
 ``cmt_ctx_busy`` in every cycle in which they, or a pass or sweep they
-started, may read the active context, from the cycle of the first read.
+started, may read the active context, from the cycle of the first read
+request, which for the observable table is a cycle ahead of the read.
 The context store swaps only in a cycle where ``host_swap_req`` is high and
 both are low, and the leg controller never starts a window while
 ``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
@@ -661,11 +662,18 @@ small build and 65 tiles of fakeregfile_128x64 in the large build.
 -----------------
 
 The loader writes the observable table at most one 64-bit word a cycle
-(``ldr_obs_wr``, ``ldr_obs_step``, ``ldr_obs_pos``), and the positions of a
-step must arrive in ascending order, all of one step before the next. The
-RAM wrapper writes whole words, so the store gathers the first four words
-of a group in registers and writes the group word in the cycle after its
-fifth word arrives. Every group RAM has its own registered write enable
+(``ldr_obs_wr``, ``ldr_obs_step``, ``ldr_obs_pos``). The table image has
+no position field, so the loader takes step and position from the word's
+offset in its in-order parse, whose counters restart at every load. The
+positions of a step therefore arrive in ascending order, all of one step
+before the next, with the commit flags as position 64. The RAM wrapper
+writes whole words, so the store gathers the first four words of a group
+in registers, each in the slot that its position names, and writes the
+group word in the cycle after the word of its last position arrives. A
+load that stops part way leaves at most a partly gathered group, which
+no write ever uses, and the next load starts again at position 0. The
+priors need no gather, because the loader delivers a whole step of 512
+bits in one write. Every group RAM has its own registered write enable
 and address, so no register drives more than seven macro address pins.
 
 7.3 Observable reads
