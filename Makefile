@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl
+        lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl loads-large
 
 all: lint elab test
 
@@ -59,6 +59,11 @@ regress-long:
 
 accuracy-rtl:
 	@bash dv/scripts/run_regress.sh accuracy "$(ACCURACY_ORDERS)" $(ACCURACY_JOBS)
+
+loads-large:
+	@set -e; for c in observable_positions_large load_stop_large; do \
+	  bash dv/scripts/run_case.sh $$c large; \
+	done
 
 lengths:
 	PYTHONPATH=. $(PYTHON) -m dv.model.compiler --build small

@@ -557,9 +557,8 @@ of the 4,096 sweep indices and one with every prior negative.
 load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
 the last masks and flags of steps 0 and 63, the first masks of step 32, the
 last segment word and the trailer, and fails two more with a PRIOR and a
-CRC error. Both are run by hand with ``dv/scripts/run_case.sh <case>
-large``. One run of each passed, in 219 and 608 seconds with the two at
-once.
+CRC error. ``make loads-large`` runs both outside CI. One run of each
+passed, in 219 and 608 seconds with the two at once.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last
@@ -1130,7 +1129,7 @@ Same-cycle order of PUSH and job start,    Not placeable from the ports (section
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
                                            under held and stalled sinks
-Load cases on the large build              Run by hand, not in ``make test``, because each
+Load cases on the large build              Run by ``make loads-large``, not in ``make test``, because each
                                            takes 4 to 10 minutes of simulation (section 3.7)
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)

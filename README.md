@@ -76,6 +76,7 @@ make perf-short    # the short form of make perf that make test runs
 make accuracy      # fixed-point against float64 model, 20,000 jobs a rate
 make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL
 make regress-long  # 200 random regression seeds, about 4,800 windows
+make loads-large   # the load and observable cases at the large build's size
 make lengths       # compiled table lengths at the weight limits
 make synth         # ORFS synthesis and slow-corner timing
 ```
