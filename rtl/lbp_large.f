@@ -27,5 +27,9 @@ rtl/core/lbp_synd_check.v
 rtl/core/lbp_vpu.v
 rtl/core/lbp_vpu_bank.v
 rtl/core/lbp_vpu_out_queue.v
+rtl/core/lbp_vpu_plane.v
+rtl/core/lbp_vpu_rx_slot.v
 rtl/core/lbp_vpu_sweep.v
+rtl/core/lbp_vpu_sweep_position.v
+rtl/core/lbp_vpu_wx_bank.v
 rtl/lbp_top.v

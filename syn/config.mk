@@ -30,15 +30,22 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # Hierarchy
-# Only the unit modules are kept, each flattened inside, so the report has
-# one figure per unit and Yosys maps a dozen modules instead of every bank
-# and lane on its own. A unit run is one flat module.
+# The unit modules are kept, so the report has one figure per unit. Inside
+# a unit only the repeated posterior modules below stay as hierarchy. The
+# slang front end makes a module of every instance, and share_modules.tcl
+# merges the identical copies of each into one, so Yosys maps one plane of
+# 32 posterior banks instead of 256 banks. Everything else is flattened.
+# A net that enters many kept instances reaches ABC as one output, which
+# it never buffers, so only modules whose shared inputs fan out to a few
+# instances are kept. The banks of a plane are flattened for this reason.
 LBP_UNITS = host loader ctx_store ingest sched edge_mem vpu cnp_array \
             synd_check leg_ctrl sol_select commit
 ifeq ($(LBP_TOP),lbp_top)
   export SYNTH_KEEP_MODULES = $(foreach u,$(LBP_UNITS),lbp_$(u)$$lbp_top.u_$(u))
 endif
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+export LBP_SHARED_MODULES = lbp_vpu_plane lbp_vpu_rx_slot lbp_vpu_wx_bank
+export SYNTH_CANONICALIZE_TCL = $(LBP_REPO)/syn/share_modules.tcl
 export ADDER_MAP_FILE     =
 
 # Corners

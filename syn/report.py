@@ -27,6 +27,9 @@ STRUCTURES = [
      {"lbp_edge_mem": r"(conflict_pc_q|bank_(en|lane|entry)_pc_q|slot_(valid|bank)_pc_q)"}),
     ("Posterior bank read (HZ to RX)", r"^u_vpu/.*(post_rx_q|bit_rx_q)",
      {"lbp_vpu": r"(post_rx_q|bit_rx_q)"}),
+    ("Posterior entries: fold, write-back, sweeps", r"^u_vpu/.*u_bank[./]",
+     {"lbp_vpu": r"u_bank[./]", "lbp_vpu_bank": r"."}),
+    ("PC: interlock terms", r"^u_vpu/.*hazard_(q|hz)\S*\$", {"lbp_vpu": r"hazard_(q|hz)\S*\$"}),
     ("RX: read crossbar, Q = P - R", r"^u_vpu/.*(q_cn1_q|r_cn1_q)",
      {"lbp_vpu": r"(q_cn1_q|r_cn1_q)"}),
     ("CN1: saturation, min tree levels 1 and 2", r"^u_cnp_array/.*" + CN1_REGS,
@@ -36,10 +39,11 @@ STRUCTURES = [
     ("FN: normalization into the row queue", r"^u_cnp_array/.*u_rowq[./]",
      {"lbp_cnp_array": r"u_rowq[./]"}),
     ("OUT: R' - R", r"^u_vpu/.*(value|step)_wx_q", {"lbp_vpu": r"(value|step)_wx_q"}),
-    ("WX: write crossbar", r"^u_vpu/.*wb_(value|entry|en)_q",
-     {"lbp_vpu": r"wb_(value|entry|en)_q"}),
+    ("WX: write crossbar", r"^u_vpu/.*wb_(step|entry|en)_q",
+     {"lbp_vpu": r"wb_(step|entry|en)_q"}),
     ("Posterior sweeps", r"^u_vpu/.*(u_sweep[./]|_sw[0-9]_q)",
-     {"lbp_vpu": r"(u_sweep[./]|_sw[0-9]_q)", "lbp_vpu_sweep": r"."}),
+     {"lbp_vpu": r"(u_sweep[./]|_sw[0-9]_q|^vpu_cand_sw1)", "lbp_vpu_sweep": r"."}),
+    ("Best-bit read port", r"^u_vpu/.*best_rd_data\S*\$", {"lbp_vpu": r"best_rd_data\S*\$"}),
 ]
 
 

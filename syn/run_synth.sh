@@ -29,14 +29,9 @@ units="lbp_vpu lbp_cnp_array lbp_ctx_store lbp_edge_mem lbp_commit
        lbp_loader lbp_sched lbp_leg_ctrl lbp_synd_check lbp_sol_select
        lbp_ingest lbp_host"
 
-# The large lbp_vpu as one flat module needs more than 13 GB in Yosys, so
-# the default large run takes the other units whole and, of lbp_vpu, one
-# posterior bank. OpenSTA did not finish the path report of the large
-# lbp_vpu_sweep within 10 minutes, so the sweep is left out.
 requested=("$@")
 if [[ ${#requested[@]} -eq 0 ]]; then
-  requested=(small:lbp_top large:units large:lbp_vpu_bank:part)
-  units=${units/lbp_vpu /}
+  requested=(small:lbp_top large:units)
 fi
 
 runs=()

@@ -6,6 +6,14 @@ set results $::env(LBP_RESULTS_DIR)
 set reports $::env(LBP_REPORTS_DIR)
 set top     $::env(LBP_TOP)
 
+# Worst paths to report, one per endpoint
+set path_count 200
+
+set start_time [clock seconds]
+proc step_done { name } {
+  puts "sta: $name done after [expr { [clock seconds] - $::start_time }] s"
+}
+
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
@@ -15,27 +23,44 @@ foreach lib $::env(LBP_LIB_FILES) {
 read_verilog $results/1_2_yosys.v
 link_design $top
 read_sdc $::env(LBP_SDC_FILE)
+step_done "link"
 
 # ----------------------------------------------------------------------------
-# Checks
+# Endpoints
 # ----------------------------------------------------------------------------
-report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-    -fields {fanout cap slew input_pins} -digits 1 \
-    > $reports/sta_worst_paths.txt
+# Worst setup slack of every endpoint, for the per-unit figures
+set timed {}
+set table [open $reports/sta_endpoints.txt w]
+foreach pin [sta::endpoints] {
+  set slack [get_property $pin slack_max]
+  if { $slack eq "INF" || $slack eq "inf" || abs($slack) > 1e20 } {
+    continue
+  }
+  puts $table "[get_full_name $pin] $slack"
+  lappend timed [list $slack $pin]
+}
+close $table
+step_done "endpoint slacks"
 
 report_clock_properties core_clock > $reports/sta_summary.txt
 report_worst_slack -max -digits 1 >> $reports/sta_summary.txt
 report_tns -max -digits 1 >> $reports/sta_summary.txt
 
-# Worst setup slack of every endpoint, for the per-unit figures
-set table [open $reports/sta_endpoints.txt w]
-foreach pin [sta::endpoints] {
-  set slack [get_property $pin slack_max]
-  if {$slack eq "INF" || $slack eq "inf" || abs($slack) > 1e20} {
-    continue
-  }
-  puts $table "[get_full_name $pin] $slack"
+# ----------------------------------------------------------------------------
+# Worst paths
+# ----------------------------------------------------------------------------
+# One report_checks over the whole group enumerates paths through the wide
+# mux trees of the posterior unit and did not end in 10 minutes. The worst
+# path of each of the worst endpoints, taken one at a time, needs no
+# enumeration and gives the same list.
+set paths [open $reports/sta_worst_paths.txt w]
+close $paths
+foreach entry [lrange [lsort -real -index 0 $timed] 0 [expr { $path_count - 1 }]] {
+  report_checks -path_delay max -to [lindex $entry 1] \
+      -fields {fanout cap slew input_pins} -digits 1 \
+      >> $reports/sta_worst_paths.txt
 }
-close $table
+step_done "worst paths"
 
 check_setup -verbose > $reports/sta_check_setup.txt
+step_done "setup checks"

@@ -271,56 +271,60 @@ module lbp_vpu (
   genvar slot;
 
   generate
+    for (bank = 0; bank < PBANKS; bank = bank + 1) begin : g_bank_read
+      assign bank_hz_read[bank] = hz_iter_go & emem_bank_rd_en_hz[bank];
+      assign bank_hz_set_pending[bank] = bank_hz_read[bank] & hz_layered;
+    end
+  endgenerate
+
+  // One plane of banks is one module, so that synthesis maps it once and
+  // buffers the signals that every bank of the plane shares.
+  generate
     for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_plane
-      for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_bank
-        localparam integer PB = plane * LBP_BANKS + bank;
-        localparam integer VAR_LSB = PB * LBP_ENTRIES;
+      localparam integer BANK_LSB = plane * LBP_BANKS;
+      localparam integer VAR_LSB = BANK_LSB * LBP_ENTRIES;
 
-        assign bank_hz_read[PB] = hz_iter_go & emem_bank_rd_en_hz[PB];
-        assign bank_hz_set_pending[PB] = bank_hz_read[PB] & hz_layered;
-
-        lbp_vpu_bank #(
-            .TAG_W  (TAG_W),
-            .COUNT_W(COUNT_W),
-            .STEP_W (STEP_W)
-        ) u_bank (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .hz_entry      (emem_bank_rd_entry_hz[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .hz_read       (bank_hz_read[PB]),
-            .hz_count      (bank_hz_set_pending[PB]),
-            .hz_layered    (hz_layered),
-            .hz_layer_start(hz_layer_start),
-            .hz_layer_clear(hz_layer_clear),
-            .hz_tag        (tag_now),
-            .hz_post       (bank_hz_post[PB*LBP_POST_W+:LBP_POST_W]),
-            .hz_snap       (bank_hz_snap[PB]),
-            .hz_cand       (bank_hz_cand[PB]),
-            .hz_best       (bank_hz_best[PB]),
-            .pc_en         (bank_pc_en[PB]),
-            .pc_entry      (bank_pc_entry[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .pc_layer_start(bank_pc_layer_start),
-            .pc_busy       (bank_pc_busy[PB]),
-            .wb_en         (bank_wb_en[PB]),
-            .wb_entry      (wb_entry_q[PB*LBP_ENTRY_W+:LBP_ENTRY_W]),
-            .wb_layered    (wb_layered),
-            .wb_step       (wb_step_q[PB*STEP_W+:STEP_W]),
-            .upd_en        (upd_en_sw1),
-            .upd_entry     (upd_entry_sw1),
-            .sw_en         (sw_en_sw3[PB]),
-            .sw_entry      (sw_entry_sw3),
-            .sw_init       (sw_init_sw3),
-            .sw_post_we    (sw_post_we_sw3),
-            .sw_post       (sw_post_sw3[PB*LBP_POST_W+:LBP_POST_W]),
-            .cap_en        (cap_en_sw1),
-            .cap_snap      (cap_snap_sw1),
-            .cap_tag       (tag_q),
-            .best_sel      (best_sel_q),
-            .post_all      (post_all[VAR_LSB*LBP_POST_W+:LBP_ENTRIES*LBP_POST_W]),
-            .cand_all      (cand_all[VAR_LSB+:LBP_ENTRIES]),
-            .best_all      (best_all[VAR_LSB+:LBP_ENTRIES])
-        );
-      end
+      lbp_vpu_plane #(
+          .TAG_W  (TAG_W),
+          .COUNT_W(COUNT_W),
+          .STEP_W (STEP_W)
+      ) u_plane (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .hz_entry      (emem_bank_rd_entry_hz[BANK_LSB*LBP_ENTRY_W+:LBP_BANKS*LBP_ENTRY_W]),
+          .hz_read       (bank_hz_read[BANK_LSB+:LBP_BANKS]),
+          .hz_count      (bank_hz_set_pending[BANK_LSB+:LBP_BANKS]),
+          .hz_layered    (hz_layered),
+          .hz_layer_start(hz_layer_start),
+          .hz_layer_clear(hz_layer_clear),
+          .hz_tag        (tag_now),
+          .hz_post       (bank_hz_post[BANK_LSB*LBP_POST_W+:LBP_BANKS*LBP_POST_W]),
+          .hz_snap       (bank_hz_snap[BANK_LSB+:LBP_BANKS]),
+          .hz_cand       (bank_hz_cand[BANK_LSB+:LBP_BANKS]),
+          .hz_best       (bank_hz_best[BANK_LSB+:LBP_BANKS]),
+          .pc_en         (bank_pc_en[BANK_LSB+:LBP_BANKS]),
+          .pc_entry      (bank_pc_entry[BANK_LSB*LBP_ENTRY_W+:LBP_BANKS*LBP_ENTRY_W]),
+          .pc_layer_start(bank_pc_layer_start),
+          .pc_busy       (bank_pc_busy[BANK_LSB+:LBP_BANKS]),
+          .wb_en         (bank_wb_en[BANK_LSB+:LBP_BANKS]),
+          .wb_entry      (wb_entry_q[BANK_LSB*LBP_ENTRY_W+:LBP_BANKS*LBP_ENTRY_W]),
+          .wb_layered    (wb_layered),
+          .wb_step       (wb_step_q[BANK_LSB*STEP_W+:LBP_BANKS*STEP_W]),
+          .upd_en        (upd_en_sw1),
+          .upd_entry     (upd_entry_sw1),
+          .sw_en         (sw_en_sw3[BANK_LSB+:LBP_BANKS]),
+          .sw_entry      (sw_entry_sw3),
+          .sw_init       (sw_init_sw3),
+          .sw_post_we    (sw_post_we_sw3),
+          .sw_post       (sw_post_sw3[BANK_LSB*LBP_POST_W+:LBP_BANKS*LBP_POST_W]),
+          .cap_en        (cap_en_sw1),
+          .cap_snap      (cap_snap_sw1),
+          .cap_tag       (tag_q),
+          .best_sel      (best_sel_q),
+          .post_all      (post_all[VAR_LSB*LBP_POST_W+:LBP_BANKS*LBP_ENTRIES*LBP_POST_W]),
+          .cand_all      (cand_all[VAR_LSB+:LBP_BANKS*LBP_ENTRIES]),
+          .best_all      (best_all[VAR_LSB+:LBP_BANKS*LBP_ENTRIES])
+      );
     end
   endgenerate
 
@@ -370,21 +374,15 @@ module lbp_vpu (
       for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_rx_slot
         localparam integer SLOT = lane * LBP_SLOTS + plane;
 
-        wire [LBP_BANKS*LBP_POST_W-1:0] plane_post;
-        wire [           LBP_BANKS-1:0] plane_bit;
-        wire [          LBP_BANK_W-1:0] slot_bank;
-        wire [          LBP_POST_W-1:0] post;
-        wire [           LBP_MSG_W-1:0] message;
-
-        assign plane_post = post_rx_q[plane*LBP_BANKS*LBP_POST_W+:LBP_BANKS*LBP_POST_W];
-        assign plane_bit = bit_rx_q[plane*LBP_BANKS+:LBP_BANKS];
-        assign slot_bank = emem_slot_bank_rx[SLOT*LBP_BANK_W+:LBP_BANK_W];
-        assign post = plane_post[slot_bank*LBP_POST_W+:LBP_POST_W];
-        assign message = emem_r_rx[SLOT*LBP_MSG_W+:LBP_MSG_W];
-
-        assign bit_rx[SLOT] = plane_bit[slot_bank] & emem_slot_valid_rx[SLOT];
-        assign q_rx[SLOT*LBP_Q_W+:LBP_Q_W] = {post[LBP_POST_W-1], post} -
-            {{(LBP_Q_W - LBP_MSG_W) {message[LBP_MSG_W-1]}}, message};
+        lbp_vpu_rx_slot u_slot (
+            .plane_post(post_rx_q[plane*LBP_BANKS*LBP_POST_W+:LBP_BANKS*LBP_POST_W]),
+            .plane_bit (bit_rx_q[plane*LBP_BANKS+:LBP_BANKS]),
+            .slot_bank (emem_slot_bank_rx[SLOT*LBP_BANK_W+:LBP_BANK_W]),
+            .slot_valid(emem_slot_valid_rx[SLOT]),
+            .message   (emem_r_rx[SLOT*LBP_MSG_W+:LBP_MSG_W]),
+            .slot_q    (q_rx[SLOT*LBP_Q_W+:LBP_Q_W]),
+            .slot_bit  (bit_rx[SLOT])
+        );
       end
     end
   endgenerate
@@ -472,10 +470,11 @@ module lbp_vpu (
       for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_wx_bank
         localparam integer PB = plane * LBP_BANKS + bank;
 
-        wire [LBP_LANE_W-1:0] source_lane;
-
-        assign source_lane = emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W];
-        assign step_wb[PB*STEP_W+:STEP_W] = plane_step[source_lane*STEP_W+:STEP_W];
+        lbp_vpu_wx_bank u_select (
+            .plane_step (plane_step),
+            .source_lane(emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W]),
+            .bank_step  (step_wb[PB*STEP_W+:STEP_W])
+        );
       end
     end
   endgenerate

@@ -36,15 +36,6 @@ module lbp_vpu_sweep (
   localparam integer PBANKS = LBP_PLANES * LBP_BANKS;
   localparam integer POSITIONS = LBP_SWEEP_VARS;
   localparam integer LANE_BANKS = 8;
-  localparam integer PROD_W = LBP_GAMMA_W + LBP_Q_W;
-  localparam integer MIX_SHIFT = 7;
-  localparam integer RND_W = PROD_W - MIX_SHIFT;
-  localparam integer EFF_W = RND_W + 1;
-
-  localparam signed [PROD_W-1:0] HALF_UP = 64;
-  localparam signed [PROD_W-1:0] HALF_DOWN = 63;
-  localparam signed [EFF_W-1:0] EFF_POST_MAX = LBP_POST_MAX[EFF_W-1:0];
-  localparam signed [EFF_W-1:0] EFF_POST_MIN = -EFF_POST_MAX;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -83,19 +74,6 @@ module lbp_vpu_sweep (
     begin
       position_id = ((position >> 3) * LBP_BANKS + (step >> 4) * LANE_BANKS + (position & 7)) *
           LBP_ENTRIES + (step & 15);
-    end
-  endfunction
-
-  function [LBP_POST_W-1:0] sat_post;
-    input signed [EFF_W-1:0] value;
-    begin
-      if (value > EFF_POST_MAX) begin
-        sat_post = EFF_POST_MAX[LBP_POST_W-1:0];
-      end else if (value < EFF_POST_MIN) begin
-        sat_post = EFF_POST_MIN[LBP_POST_W-1:0];
-      end else begin
-        sat_post = value[LBP_POST_W-1:0];
-      end
     end
   endfunction
 
@@ -160,19 +138,17 @@ module lbp_vpu_sweep (
   assign cap_snap_sw1  = snap_sw1_q;
 
   // ==========================================================================
-  // SW1: position reads and M - lambda
+  // Positions
   // ==========================================================================
-  wire [POSITIONS*LBP_Q_W-1:0] diff_sw1;
+  wire [POSITIONS*LBP_POST_W-1:0] value_sw3;
 
   genvar position;
   genvar step;
 
   generate
-    for (position = 0; position < POSITIONS; position = position + 1) begin : g_read
+    for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
       wire [LBP_SWEEP_STEPS*LBP_POST_W-1:0] post_choices;
       wire [           LBP_SWEEP_STEPS-1:0] cand_choices;
-      wire [                LBP_POST_W-1:0] post_now;
-      wire [                 LBP_MSG_W-1:0] prior;
 
       for (step = 0; step < LBP_SWEEP_STEPS; step = step + 1) begin : g_step
         localparam integer ID = position_id(position, step);
@@ -180,69 +156,18 @@ module lbp_vpu_sweep (
         assign cand_choices[step] = cand_all[ID];
       end
 
-      assign post_now = post_choices[step_sw1_q*LBP_POST_W+:LBP_POST_W];
-      assign prior = ctx_prior_sw1[position*LBP_MSG_W+:LBP_MSG_W];
-
-      assign diff_sw1[position*LBP_Q_W+:LBP_Q_W] =
-          {post_now[LBP_POST_W-1], post_now} -
-          {{(LBP_Q_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior};
-      assign vpu_cand_sw1[position] = cand_choices[step_sw1_q];
-    end
-  endgenerate
-
-  // ==========================================================================
-  // SW2 and SW3: effective prior
-  // ==========================================================================
-  reg [POSITIONS*LBP_MSG_W-1:0] prior_sw2_q;
-  reg [POSITIONS*LBP_Q_W-1:0] diff_sw2_q;
-  reg [POSITIONS*LBP_GAMMA_W-1:0] gamma_sw2_q;
-  reg [POSITIONS*LBP_MSG_W-1:0] prior_sw3_q;
-  reg [POSITIONS*PROD_W-1:0] product_sw3_q;
-  wire [POSITIONS*PROD_W-1:0] product_sw2;
-  wire [POSITIONS*LBP_POST_W-1:0] value_sw3;
-
-  always @(posedge clk) begin
-    if (prior_op_sw1) begin
-      prior_sw2_q <= ctx_prior_sw1;
-      diff_sw2_q  <= diff_sw1;
-      gamma_sw2_q <= leg_gamma_sw1;
-    end
-    if (valid_sw2_q) begin
-      prior_sw3_q   <= prior_sw2_q;
-      product_sw3_q <= product_sw2;
-    end
-  end
-
-  generate
-    for (position = 0; position < POSITIONS; position = position + 1) begin : g_mix
-      wire signed [LBP_GAMMA_W-1:0] gamma;
-      wire signed [    LBP_Q_W-1:0] diff;
-      wire signed [     PROD_W-1:0] product;
-      // The low bits fall off the rounding shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [     PROD_W-1:0] biased;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [      RND_W-1:0] rounded;
-      wire signed [      EFF_W-1:0] effective;
-      wire        [  LBP_MSG_W-1:0] prior;
-
-      // SW2 multiply
-      assign gamma = gamma_sw2_q[position*LBP_GAMMA_W+:LBP_GAMMA_W];
-      assign diff = diff_sw2_q[position*LBP_Q_W+:LBP_Q_W];
-      assign product = gamma * diff;
-      assign product_sw2[position*PROD_W+:PROD_W] = product;
-
-      // SW3 round half away from zero, add lambda, saturate
-      assign biased = product_sw3_q[position*PROD_W+:PROD_W] +
-          (product_sw3_q[(position+1)*PROD_W-1] ? HALF_DOWN : HALF_UP);
-      assign rounded = biased[PROD_W-1:MIX_SHIFT];
-      assign prior = prior_sw3_q[position*LBP_MSG_W+:LBP_MSG_W];
-      assign effective = {rounded[RND_W-1], rounded} +
-          {{(EFF_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior};
-
-      assign value_sw3[position*LBP_POST_W+:LBP_POST_W] = init_sw3_q ?
-          {{(LBP_POST_W - LBP_MSG_W) {prior[LBP_MSG_W-1]}}, prior} : sat_post(
-          effective
+      lbp_vpu_sweep_position u_position (
+          .clk         (clk),
+          .step_sw1    (step_sw1_q),
+          .post_choices(post_choices),
+          .cand_choices(cand_choices),
+          .prior_sw1   (ctx_prior_sw1[position*LBP_MSG_W+:LBP_MSG_W]),
+          .gamma_sw1   (leg_gamma_sw1[position*LBP_GAMMA_W+:LBP_GAMMA_W]),
+          .load_sw1    (prior_op_sw1),
+          .load_sw2    (valid_sw2_q),
+          .init_sw3    (init_sw3_q),
+          .cand_sw1    (vpu_cand_sw1[position]),
+          .value_sw3   (value_sw3[position*LBP_POST_W+:LBP_POST_W])
       );
     end
   endgenerate

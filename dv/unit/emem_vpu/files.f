@@ -11,7 +11,11 @@ rtl/common/lbp_ram_2p.v
 rtl/core/lbp_edge_mem.v
 rtl/core/lbp_vpu_bank.v
 rtl/core/lbp_vpu_out_queue.v
+rtl/core/lbp_vpu_plane.v
+rtl/core/lbp_vpu_rx_slot.v
 rtl/core/lbp_vpu_sweep.v
+rtl/core/lbp_vpu_sweep_position.v
+rtl/core/lbp_vpu_wx_bank.v
 rtl/core/lbp_vpu.v
 dv/checkers/lbp_ram_2p_checker.sv
 dv/checkers/lbp_edge_mem_checker.sv

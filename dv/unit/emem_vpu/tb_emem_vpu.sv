@@ -271,11 +271,11 @@ module tb_emem_vpu;
       for (genvar entry = 0; entry < LBP_ENTRIES; entry++) begin : g_peek_entry
         localparam int ID = (plane * LBP_BANKS + bank) * LBP_ENTRIES + entry;
         assign peek_sum[ID*LBP_DELTA_W+:LBP_DELTA_W] =
-            u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].sum_q;
-        assign peek_count[ID*4+:4] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].count_q;
-        assign peek_open[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].open_q;
-        assign peek_snap[ID] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].snap_q;
-        assign peek_tag[ID*2+:2] = u_vpu.g_plane[plane].g_bank[bank].u_bank.g_entry[entry].tag_q;
+            u_vpu.g_plane[plane].u_plane.g_bank[bank].u_bank.g_entry[entry].sum_q;
+        assign peek_count[ID*4+:4] = u_vpu.g_plane[plane].u_plane.g_bank[bank].u_bank.g_entry[entry].count_q;
+        assign peek_open[ID] = u_vpu.g_plane[plane].u_plane.g_bank[bank].u_bank.g_entry[entry].open_q;
+        assign peek_snap[ID] = u_vpu.g_plane[plane].u_plane.g_bank[bank].u_bank.g_entry[entry].snap_q;
+        assign peek_tag[ID*2+:2] = u_vpu.g_plane[plane].u_plane.g_bank[bank].u_bank.g_entry[entry].tag_q;
       end
     end
   end
