@@ -6,7 +6,9 @@
 
 Each argument is one flow run, given as BUILD:TOP:REPORTS_DIR:RESULTS_DIR.
 A run of lbp_top is split into its top-level instances. A run of a unit
-module is that unit. A missing report, section or value is an error.
+module is that unit. Kept submodules are counted once per instance, and the
+sum must agree with the hierarchy totals of the Yosys statistics. A missing
+report, section or value is an error.
 """
 
 import argparse
@@ -38,6 +40,8 @@ STRUCTURES = [
      {"lbp_cnp_array": CN2_REGS}),
     ("FN: normalization into the row queue", r"^u_cnp_array/.*u_rowq[./]",
      {"lbp_cnp_array": r"u_rowq[./]"}),
+    ("OUT queue: pointers and RAM tiles", r"^u_vpu/.*u_out_queue[./]",
+     {"lbp_vpu": r"u_out_queue[./]"}),
     ("OUT: R' - R", r"^u_vpu/.*(value|step)_wx_q", {"lbp_vpu": r"(value|step)_wx_q"}),
     ("WX: write crossbar", r"^u_vpu/.*wb_(step|entry|en)_q",
      {"lbp_vpu": r"wb_(step|entry|en)_q"}),
@@ -61,7 +65,7 @@ def read_text(path):
 
 
 def clean_name(name):
-    return name.strip().lstrip("\\").strip("'")
+    return name.strip().strip("'").lstrip("\\")
 
 
 # ----------------------------------------------------------------------------
@@ -73,6 +77,7 @@ def parse_stat(path):
     modules = {}
     current = None
     section = None
+    hierarchy = None
     for line in text.splitlines():
         header = re.match(r"^=== (.+) ===$", line.strip())
         if header:
@@ -80,9 +85,18 @@ def parse_stat(path):
             current = None if name == "design hierarchy" else name
             if current is not None:
                 modules[current] = {"cells": {}, "subs": {}, "area": None}
+            else:
+                hierarchy = {"cells": None, "area": None}
             section = None
             continue
         if current is None:
+            if hierarchy is not None:
+                count = re.match(r"^\s+(\d+)\s+\S+\s+cells\s*$", line)
+                if count:
+                    hierarchy["cells"] = int(count.group(1))
+                area = re.match(r"^\s+Chip area for top module (\S+): ([0-9.]+)", line)
+                if area:
+                    hierarchy["area"] = (clean_name(area.group(1)), float(area.group(2)))
             continue
         row = re.match(r"^\s+(\d+)\s+(\S+)\s+(cells|submodules)\s*$", line)
         if row:
@@ -105,7 +119,23 @@ def parse_stat(path):
     for name, module in modules.items():
         if module["area"] is None:
             raise ReportError(f"no chip area line for module {name} in {path}")
+    if hierarchy is not None:
+        if hierarchy["cells"] is None or hierarchy["area"] is None:
+            raise ReportError(f"cell count or top area missing in the hierarchy of {path}")
+        modules[None] = hierarchy
     return modules
+
+
+def check_hierarchy(modules, top, path):
+    """Compare the summed instances with the totals Yosys gives, if any."""
+    hierarchy = modules.get(None)
+    if hierarchy is None:
+        return
+    cells, _, _, area = totals(modules, top)
+    name, top_area = hierarchy["area"]
+    if name != top or cells != hierarchy["cells"] or abs(area - top_area) > 1e-3 * top_area:
+        raise ReportError(f"summed instances of {top} ({cells:,d} cells, {area:.0f} um2) "
+                          f"disagree with the hierarchy totals in {path}")
 
 
 def totals(modules, name, memo=None):
@@ -228,6 +258,7 @@ def load_run(spec):
     run["netlist"] = results / "1_2_yosys.v"
     if top not in run["modules"]:
         raise ReportError(f"top {top} has no statistics section in {reports}")
+    check_hierarchy(run["modules"], top, reports / "synth_stat.txt")
     return run
 
 
@@ -260,11 +291,13 @@ def main():
     args = parser.parse_args()
 
     try:
-        runs = [load_run(spec) for spec in args.runs]
+        return summarize([load_run(spec) for spec in args.runs], args.paths)
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
 
+
+def summarize(runs, path_count):
     # Units
     print(f"{'Build':6} {'Instance':16} {'Module':18} {'Cells':>9} {'Flops':>8} "
           f"{'Macros':>6} {'Area um2':>10} {'WNS ps':>11} {'Endpoints':>9}")
@@ -328,7 +361,7 @@ def main():
         seen.add(key)
         print(f"  {slack:8.1f}  {build:6} {top:14} {start} -> {end}")
         listed += 1
-        if listed == args.paths:
+        if listed == path_count:
             break
     return 0
 

@@ -49,10 +49,10 @@ report_tns -max -digits 1 >> $reports/sta_summary.txt
 # ----------------------------------------------------------------------------
 # Worst paths
 # ----------------------------------------------------------------------------
-# One report_checks over the whole group enumerates paths through the wide
-# mux trees of the posterior unit and did not end in 10 minutes. The worst
-# path of each of the worst endpoints, taken one at a time, needs no
-# enumeration and gives the same list.
+# One report_checks over the whole path group did not end within 10
+# minutes on the large sweep unit, so the worst path of each of the worst
+# endpoints is reported on its own. The list is the same, and no search
+# runs across endpoints.
 set paths [open $reports/sta_worst_paths.txt w]
 close $paths
 foreach entry [lrange [lsort -real -index 0 $timed] 0 [expr { $path_count - 1 }]] {
