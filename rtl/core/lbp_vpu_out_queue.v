@@ -22,25 +22,12 @@ module lbp_vpu_out_queue #(
   reg  [ADDR_W-1:0] fetch_ptr_q;
   reg  [  ADDR_W:0] stored_q;
   reg               head_valid_q;
-  wire              stored_any;
-  wire              fetch_idle;
   wire              fetch;
-  wire [  ADDR_W:0] stored_pushed;
-  wire [  ADDR_W:0] stored_pop;
-  wire [  ADDR_W:0] stored_idle;
 
   // Prefetch
   // The RAM output register is the head. A pop refetches in the same cycle,
   // so back-to-back pops see a new head every cycle.
-  assign stored_any = stored_q != {(ADDR_W + 1) {1'b0}};
-  assign fetch_idle = ~head_valid_q & stored_any;
-  assign fetch = pop ? stored_any : fetch_idle;
-
-  // The pointers and counts select on pop late instead of reading the
-  // fetch, because the fetch drives the read enable of every RAM tile.
-  assign stored_pushed = stored_q + {{ADDR_W{1'b0}}, push};
-  assign stored_pop = stored_pushed - {{ADDR_W{1'b0}}, stored_any};
-  assign stored_idle = stored_pushed - {{ADDR_W{1'b0}}, fetch_idle};
+  assign fetch = (~head_valid_q | pop) & (stored_q != {(ADDR_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,15 +39,17 @@ module lbp_vpu_out_queue #(
       if (push) begin
         wr_ptr_q <= wr_ptr_q + PTR_ONE;
       end
-      if (pop) begin
-        fetch_ptr_q  <= fetch_ptr_q + {{(ADDR_W - 1) {1'b0}}, stored_any};
-        stored_q     <= stored_pop;
-        head_valid_q <= stored_any;
-      end else begin
-        fetch_ptr_q  <= fetch_ptr_q + {{(ADDR_W - 1) {1'b0}}, fetch_idle};
-        stored_q     <= stored_idle;
-        head_valid_q <= head_valid_q | stored_any;
+      if (fetch) begin
+        fetch_ptr_q <= fetch_ptr_q + PTR_ONE;
       end
+      case ({
+        push, fetch
+      })
+        2'b10:   stored_q <= stored_q + {{ADDR_W{1'b0}}, 1'b1};
+        2'b01:   stored_q <= stored_q - {{ADDR_W{1'b0}}, 1'b1};
+        default: stored_q <= stored_q;
+      endcase
+      head_valid_q <= fetch | (head_valid_q & ~pop);
     end
   end
 
