@@ -47,10 +47,10 @@ The findings of the first review are listed in the following table.
 8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Unit tests emem_vpu and engine_ctrl (terms and
                                                                  plane, so HZ ORs 8 terms.                       holds against a pending-state model); timing
                                                                                                                  in make synth, Microarchitecture section 6
-9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,199 ps,
-                                                                                                                 CN1 1,000 ps and CN2 1,235 ps (small build),
-                                                                                                                 CN1 606 ps and CN2 1,147 ps (large
-                                                                                                                 lbp_cnp_array). Large RX not run
+9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,437 ps,
+                                                                                                                 CN1 1,026 ps and CN2 1,219 ps (small build),
+                                                                                                                 RX 874 ps (large lbp_vpu), CN1 606 ps and CN2
+                                                                                                                 1,147 ps (large lbp_cnp_array)
 10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf: 2,269 and 1,814 cycles with every
       pass.                                                      runs beside the leg-end sweep.                  step counted
 ====  ==============================================  =========  ==============================================  ==============================================

@@ -463,8 +463,9 @@ on the ASAP7 platform and then times the netlist with OpenSTA at the slow
 corner (SS, 0.63 V, 100 C) and 450 MHz (2,222 ps). One ``syn/config.mk``
 and one ``syn/constraint.sdc`` serve every run. ``LBP_BUILD`` selects the
 file list and ``LBP_TOP`` the top module. The flow keeps the unit modules
-as hierarchy and flattens everything inside them, so the report gives one
-line per unit. Run directories are created under ``build/syn``.
+as hierarchy, so the report gives one line per unit, and flattens
+everything inside them but the posterior modules of section 6.2. Run
+directories are created under ``build/syn``.
 
 The constraints are listed in the following table.
 
@@ -491,135 +492,123 @@ lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
 6.2 Runs
 --------
 
-The small build is synthesized whole. The large build is synthesized unit
-by unit, each unit module as the top with the large-build sizes, because
-the whole small build already takes 53 minutes in Yosys on the build
-machine. The large ``lbp_vpu`` as one module was stopped by the system at
-12.9 GB, so the large run takes one of its 256 posterior banks instead.
-OpenSTA did not finish the path report of the large sweep unit
-(``lbp_vpu_sweep``) within 10 minutes, so that run was stopped and is left
-out. In a unit run every port carries the delays of section 5.1, so a path from
-a port is a budget, not a measured path.
+The default ``make synth`` synthesizes the small build whole and the large
+build unit by unit, each unit module as the top with the large-build
+sizes. The large units are listed largest first, and ``SYNTH_JOBS`` runs
+that many at once. In a unit run every port carries the delays of section
+6.1, so a path from a port is a budget, not a measured path.
+``SYNTH_RUNS`` names other runs, for example ``large:lbp_top`` for the
+whole large build or ``small:lbp_vpu`` for one unit.
+
+The slang front end elaborates every instance into a module of its own.
+``syn/share_modules.tcl`` merges the copies of the posterior plane, read
+slot and write select modules into one kept module each, after it has
+checked that the copies are identical, and stops the run if they are not.
+Yosys therefore maps one plane of 32 posterior banks instead of 256 banks,
+and the large ``lbp_vpu`` takes 1.7 GB and 21 minutes in Yosys. The banks
+inside a plane are flattened, because a net that enters many kept
+instances reaches ABC as one output, which it never buffers. In the whole
+small build Yosys took 17 minutes and 1.2 GB.
 
 6.3 Results
 -----------
 
-The figures of the small build, measured by ``make synth``, are listed in
-the following table. Slack is the worst setup slack of the paths that end
-in the unit.
+The figures of the small build, synthesized whole by ``make synth``, are
+listed in the following table. Slack is the worst setup slack of the
+paths that end in the unit.
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
 ==============  =========  ===========  ======  ===========  ==========
-lbp_host        8,659      1,735        0       1,283        818.9
-lbp_loader      5,687      1,482        0       980          753.0
-lbp_ctx_store   748,083    146,855      134     142,240      122.2
-lbp_ingest      8,741      1,062        1       1,404        954.8
-lbp_sched       4,752      725          0       632          1,205.8
-lbp_edge_mem    23,202     4,884        24      9,702        1,096.8
-lbp_vpu         472,363    41,275       13      62,621       409.7
-lbp_cnp_array   22,159     1,736        6       4,069        1,000.2
-lbp_synd_check  11,097     598          0       1,285        1,070.6
-lbp_leg_ctrl    47,184     2,679        0       5,804        878.0
-lbp_sol_select  4,020      180          0       511          129.0
-lbp_commit      14,215     1,153        0       1,977        1,290.6
-Whole           1,370,167  204,366      178     232,510      122.2
+lbp_host        9,006      1,768        0       1,334        920.6
+lbp_loader      5,687      1,482        0       980          495.8
+lbp_ctx_store   28,020     5,731        199     45,664       1,065.2
+lbp_ingest      20,557     3,206        1       3,003        791.6
+lbp_sched       6,368      967          0       853          1,217.5
+lbp_edge_mem    23,690     5,071        24      9,799        1,210.3
+lbp_vpu         602,723    44,346       8       72,356       202.8
+lbp_cnp_array   21,522     1,736        6       3,987        1,025.6
+lbp_synd_check  11,408     604          0       1,306        1,389.3
+lbp_leg_ctrl    46,629     2,689        0       5,729        847.0
+lbp_sol_select  3,972      180          0       502          244.1
+lbp_commit      14,217     1,153        0       2,001        1,290.6
+Whole           793,804    68,935       238     147,517      202.8
 ==============  =========  ===========  ======  ===========  ==========
 
 The figures of the large build, unit by unit, measured by ``make synth``,
-are listed in the following table. lbp_vpu is missing, and the
-lbp_vpu_bank row is one of its 256 banks and not part of the sum.
+are listed in the following table. The sum row adds the unit runs.
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
 ==============  =========  ===========  ======  ===========  ==========
-lbp_host        8,589      1,735        0       1,279        847.3
+lbp_host        8,892      1,768        0       1,323        847.3
 lbp_loader      5,674      1,513        0       986          894.8
-lbp_ctx_store   86,959     18,665       812     174,321      -4,769.3
-lbp_ingest      22,251     2,606        1       3,278        844.7
-lbp_sched       4,639      725          0       616          578.4
-lbp_edge_mem    145,864    23,060       104     47,058       -162.3
+lbp_ctx_store   55,640     11,927       457     160,747      953.6
+lbp_ingest      34,180     4,750        1       4,889        774.2
+lbp_sched       6,347      967          0       837          430.6
+lbp_edge_mem    147,376    23,703       104     47,371       387.2
+lbp_vpu         2,479,296  165,888      32      286,536      126.9
 lbp_cnp_array   86,211     6,752        21      15,235       559.5
-lbp_synd_check  148,364    2,606        0       16,164       919.3
-lbp_leg_ctrl    46,573     2,682        0       5,715        482.1
+lbp_synd_check  148,378    2,612        0       16,166       945.0
+lbp_leg_ctrl    47,190     2,692        0       5,799        502.3
 lbp_sol_select  3,958      180          0       501          711.5
-lbp_commit      14,196     1,155        0       1,977        746.6
-lbp_vpu_bank    6,231      496          0       787          496.5
-Sum             573,278    61,679       938     267,130      -4,769.3
+lbp_commit      14,165     1,155        0       2,004        621.5
+Sum             3,037,307  223,907      615     542,394      126.9
 ==============  =========  ===========  ======  ===========  ==========
 
 The worst setup slack of the pipeline structures, measured by
 ``make synth``, is listed in the following table. The large column comes
-from the unit runs, and "not run" marks a structure of the large lbp_vpu.
+from the unit runs of lbp_vpu, lbp_cnp_array and lbp_edge_mem.
 
 ==================================================  ===========  ===========
 Structure (stage of the endpoint)                   Small (ps)   Large (ps)
 ==================================================  ===========  ===========
-Bank routing and conflict check (DEC to PC)         1,439.1      818.6
-Posterior bank read (HZ to RX)                      1,265.8      not run
-RX: read crossbar, Q = P - R                        1,198.7      not run
-CN1: saturation, min tree levels 1 and 2            1,000.2      605.6
-CN2: min tree level 3, row merge                    1,235.1      1,146.6
-FN: normalization into the row queue                1,171.8      559.5
-OUT: R', then D or P'                               409.7        not run
-WX: write crossbar                                  1,467.8      not run
-Posterior sweeps                                    918.7        not run
+Bank routing and conflict check (DEC to PC)         1,394.4      803.6
+PC: interlock terms                                 1,011.5      450.2
+Posterior bank read (HZ to RX)                      1,021.8      296.2
+RX: read crossbar, Q = P - R                        1,436.9      873.9
+CN1: saturation, min tree levels 1 and 2            1,025.6      605.6
+CN2: min tree level 3, row merge                    1,218.5      1,146.6
+FN: normalization into the row queue                1,178.8      559.5
+OUT queue: pointers and RAM tiles                   1,323.4      126.9
+OUT: R' - R                                         909.7        1,101.6
+WX: write crossbar                                  1,556.2      1,234.3
+Posterior entries: fold, write-back, sweeps         202.8        205.7
+Posterior sweeps                                    939.1        270.1
+Best-bit read port                                  1,295.2      1,004.8
 ==================================================  ===========  ===========
 
-6.4 Failing Paths
------------------
+The worst path of the large build runs from the ``sch_valid_out`` port,
+with its 667 ps input budget, to the fetch pointer of the OUT queue,
+through the read enable of its 32 register-file tiles. The worst path of
+the small build runs from the sweep's update entry register to the
+posterior entries of every bank.
 
-Every path of the small build meets 2,222 ps. Two paths of the large unit
-runs fail, both on a net that synthesis leaves unbuffered. They are listed
-in the following table.
+6.4 High-Fanout Nets
+--------------------
 
-==============  ================================  ==========  ======================================
-Unit            Path                              Slack (ps)  Cause
-==============  ================================  ==========  ======================================
-lbp_ctx_store   cmt_obs_step to the address of    -4,769.3    The address mux of a context drives
-                the observable mask RAMs                      195 macro address pins (65 RAMs of 3
-                                                              tiles) from one AO21x1 cell
-lbp_edge_mem    sch_addr_hz to the same-address   -162.3      The port drives the address
-                bypass of the message store                   comparators of all 32 lane RAMs,
-                                                              fanout 65, from one BUFx2
-==============  ================================  ==========  ======================================
+Before placement every net is unbuffered, so a register or port that
+drives the pins of many macros sets the worst paths. Such nets are driven
+from registered copies, each loading a few macros, as listed in the
+following table. Synthesis merges identical registers, so the copies and
+the register they share a next state with carry the keep attribute.
 
-The worst path of the small build is of the same kind. The segment RAM
-address mux of a context drives 48 macro address pins from one OAI21x1
-cell in 1,538 ps, and the path still meets timing with 122.2 ps of slack.
-Placement, which has not been run, buffers such nets.
+==============  =============================================  ==================================
+Unit            Net                                            Copies
+==============  =============================================  ==================================
+lbp_ctx_store   Observable read enable and address             One per group RAM (section 7.3)
+lbp_ctx_store   Context select of the segment and prior RAMs   One per lane RAM and one for priors
+lbp_ctx_store   Segment write address and data                 One per pair of lanes
+lbp_edge_mem    Message store read and write address, enable   One per lane (section 2.4)
+lbp_edge_mem    Route queue push and pop                       One per plane (section 2.4)
+==============  =============================================  ==================================
 
-In the small build the observable masks take 146,855 of the 204,366
-flip-flops, because each of their 130 arrays holds 1,024 bits and stays
-below the macro threshold.
-
-6.5 Units After the Layered Order
----------------------------------
-
-The units that the layered order changed were synthesized again with
-``make synth SYNTH_RUNS="small:lbp_vpu small:lbp_sched small:lbp_leg_ctrl
-small:lbp_synd_check large:lbp_sched large:lbp_leg_ctrl
-large:lbp_vpu_bank:part"``. The results are listed in the following
-table. The whole small build was not run again, so its figures in section
-6.3 are those of the posterior unit before the layered order.
-
-=====  ==============  =======  ======  ==========  ======================================
-Build  Unit            Cells    Flops   WNS (ps)    Worst path
-=====  ==============  =======  ======  ==========  ======================================
-Small  lbp_vpu         549,425  44,346  149.6       emem_slot_bank_rx to vpu_bit_rx
-Small  lbp_sched       6,328    967     498.8       vpu_hazard_hz to sch_ctx_rd_tf
-Small  lbp_leg_ctrl    45,942   2,689   490.4       ing_win_ready to leg_win_take
-Small  lbp_synd_check  11,414   604     1,060.1
-Large  lbp_sched       6,328    967     498.8       vpu_hazard_hz to sch_ctx_rd_tf
-Large  lbp_leg_ctrl    47,190   2,692   502.3       host_swap_req to leg_win_take
-Large  lbp_vpu_bank    7,078    560     31.7        hz_entry to hz_post (HZ read and fold)
-=====  ==============  =======  ======  ==========  ======================================
-
-In the small lbp_vpu the HZ read into RX has 246.5 ps of slack, the RX
-crossbar 677.8 ps, OUT 1,101.5 ps, the write crossbar 1,319.3 ps and the
-sweeps 804.3 ps. The posterior bank is one of 256 in the large build. Its
-worst path is the entry select, the fold adder and saturation of the HZ
-read, timed with the SDC's port delays at both ends.
+The observable tables of both contexts sit in fakeregfile tiles (section
+7.1), which takes the small build's context store, whose observable
+masks were 130 flip-flop arrays of 1,024 bits, from 146,855 flip-flops to
+5,731. In the large build the address copies took
+the context store from -4,769.3 ps to 953.6 ps and the edge memory from
+-162.3 ps to 387.2 ps (``make synth``).
 
 
 7. Code Table Path

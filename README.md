@@ -97,6 +97,7 @@ against them, each with the make target that measured it.
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 124 and 124 cycles on a random code at the limits (one layer), 96 and 96 cycles on a windowed two-block code (32 layers): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,269 cycles (random code) and 1,814 cycles (two-block code): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 126.9 ps (large build, unit by unit) and 202.8 ps (small build, whole): met | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables, 1,024 checks and about 24,500 edges.
@@ -123,19 +124,22 @@ failed jobs, layered 7, 30 and 76).
 ## Synthesis
 
 `make synth` synthesizes the small build whole and the large build unit by
-unit with the OpenROAD flow on ASAP7, and times the netlists with OpenSTA
-at the slow corner and 450 MHz (2,222 ps). The large build is run unit by
-unit because the small build alone takes about 53 minutes in Yosys. Arrays
-of 4,096 bits or more map to the platform's fakeram and fakeregfile
-macros. The small build met 450 MHz with 122 ps of setup slack, in
-1,370,167 cells, 204,366 flip-flops and 178 macros, in a run made before
-the layered order was built. The units changed for the layered order were synthesized again
-afterwards: the scheduler, leg controller and syndrome checker of both
-builds, the small posterior unit (549,425 cells, 44,346 flip-flops, 150
-ps of slack) and one posterior bank of the large build (32 ps of slack on
-its HZ read) all meet 450 MHz (`make synth` with `SYNTH_RUNS`, Lynton-BPD
-Microarchitecture, section 6.5). The whole small build was not run again.
-Per-unit figures and the timing of each pipeline stage are in the
+unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
+times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
+Arrays of 4,096 bits or more map to the platform's fakeram and
+fakeregfile macros. Every path of both builds meets 450 MHz before
+placement. The figures below come from one run of `make synth`.
+
+| Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|---|
+| Small | whole | 793,804 | 68,935 | 238 | 147,517 | 202.8 ps |
+| Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
+| Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
+
+The large build runs unit by unit, because the whole small build already
+took 17 minutes in Yosys and the large posterior unit alone 21 minutes.
+In a unit run every port carries the SDC's 667 ps input and output
+budget. Per-unit figures and the slack of every pipeline stage are in the
 Lynton-BPD Microarchitecture, section 6.
 
 ## Known issues
@@ -144,16 +148,8 @@ Lynton-BPD Microarchitecture, section 6.
   iteration at the large build's maximum size in the compiler's cycle
   model, over the 128-cycle target (`make perf-model`). The codes that
   `make perf` runs meet it.
-- Two paths of the large build fail timing in the unit runs of
-  `make synth`, both on nets that are unbuffered before placement: the
-  observable-mask RAM address in lbp_ctx_store (-4,769 ps, fanout 195) and
-  the message-store address comparators in lbp_edge_mem (-162 ps, fanout
-  65). Placement has not been run.
-- The large lbp_vpu does not fit in memory as one synthesis run (Yosys was
-  stopped at 12.9 GB), so `make synth` times only one posterior bank of it.
-  Its crossbars, OUT stage and sweeps are timed in the small build only.
-- In the small build the observable masks are flip-flops and take 146,855
-  of the 204,366 flip-flops (`make synth`).
+- Timing is measured before placement only. Placement and routing have
+  not been run, and the reset nets are not timed until they are buffered.
 - Coverage, formal and place-and-route flows are not set up.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test does.
