@@ -476,7 +476,9 @@ Clock                          core_clock on clk, 2,222 ps
 Input and output delay         667 ps maximum (30% of the period), 40 ps minimum, every port
 Input drive, output load       BUFx2_ASAP7_75t_R, 2 fF
 rst_n                          False path (asynchronous, synchronized by lbp_rst_sync)
-Synchronized reset             Not timed before placement, because the net is unbuffered
+Synchronized reset             Not timed before placement, because the net is unbuffered. Its
+                               driver is given a 50 ps slew, so the port ready gates that take it
+                               are timed on their data inputs
 =============================  ===============================================================
 
 The RAM wrappers map every array of 4,096 bits or more to the platform's
@@ -494,7 +496,9 @@ lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
 
 The default ``make synth`` synthesizes the small build whole and the large
 build unit by unit, each unit module as the top with the large-build
-sizes. The large units are listed largest first, and ``SYNTH_JOBS`` runs
+sizes. The large build also synthesizes whole with
+``make synth SYNTH_RUNS=large:lbp_top``, in 44 minutes of Yosys at 3.7 GB
+and 50 minutes in all. The large units are listed largest first, and ``SYNTH_JOBS`` runs
 that many at once. In a unit run every port carries the delays of section
 6.1, so a path from a port is a budget, not a measured path.
 ``SYNTH_RUNS`` names other runs, for example ``large:lbp_top`` for the
@@ -520,10 +524,10 @@ paths that end in the unit.
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
 ==============  =========  ===========  ======  ===========  ==========
-lbp_host        9,006      1,768        0       1,334        920.6
-lbp_loader      5,687      1,482        0       980          495.8
+lbp_host        9,006      1,768        0       1,334        954.1
+lbp_loader      5,687      1,482        0       980          889.9
 lbp_ctx_store   28,020     5,731        199     45,664       1,065.2
-lbp_ingest      20,557     3,206        1       3,003        791.6
+lbp_ingest      20,557     3,206        1       3,003        966.3
 lbp_sched       6,368      967          0       853          1,217.5
 lbp_edge_mem    23,690     5,071        24      9,799        1,210.3
 lbp_vpu         602,723    44,346       8       72,356       202.8
@@ -535,8 +539,12 @@ lbp_commit      14,217     1,153        0       2,001        1,290.6
 Whole           793,804    68,935       238     147,517      202.8
 ==============  =========  ===========  ======  ===========  ==========
 
-The figures of the large build, unit by unit, measured by ``make synth``,
-are listed in the following table. The sum row adds the unit runs.
+The whole large build (``make synth SYNTH_RUNS=large:lbp_top``) has
+3,030,799 cells, 223,909 flip-flops, 615 macros and 542,207 um2, and its
+worst setup slack is 179.0 ps, in lbp_sol_select on a path from the sweep
+step register of lbp_vpu. The figures of the large build, unit by unit,
+measured by ``make synth``, are listed in the following table. The sum
+row adds the unit runs, whose ports carry the SDC's budgets.
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)

@@ -45,5 +45,11 @@ if {![info exists ::env(LBP_TIME_RESETS)] || !$::env(LBP_TIME_RESETS)} {
   set reset_net [get_nets -quiet core_rst_n]
   if {[llength $reset_net] > 0} {
     set_false_path -through $reset_net
+
+    # The same net also enters the ready terms of the ports, where a gate
+    # combines it with a valid. Its computed slew, about 19 ns at the fanout
+    # of the whole large build, would pass through that gate to the data
+    # path, so its driver gets the 50 ps slew of a buffered tree instead.
+    set_assigned_transition 50 [get_pins -quiet -of_objects $reset_net -filter "direction == output"]
   }
 }

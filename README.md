@@ -97,7 +97,7 @@ against them, each with the make target that measured it.
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 124 and 124 cycles on a random code at the limits (one layer), 96 and 96 cycles on a windowed two-block code (32 layers): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,269 cycles (random code) and 1,814 cycles (two-block code): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 126.9 ps (large build, unit by unit) and 202.8 ps (small build, whole): met | `make synth` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 179.0 ps (large build, whole), 126.9 ps (large build, unit by unit) and 202.8 ps (small build, whole): met | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables, 1,024 checks and about 24,500 edges.
@@ -128,18 +128,21 @@ unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
 times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. Every path of both builds meets 450 MHz before
-placement. The figures below come from one run of `make synth`.
+placement. The figures below come from `make synth` runs on the same RTL.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|---|
 | Small | whole | 793,804 | 68,935 | 238 | 147,517 | 202.8 ps |
+| Large | whole (`SYNTH_RUNS=large:lbp_top`) | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
 | Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
 | Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
 
-The large build runs unit by unit, because the whole small build already
-took 17 minutes in Yosys and the large posterior unit alone 21 minutes.
-In a unit run every port carries the SDC's 667 ps input and output
-budget. Per-unit figures and the slack of every pipeline stage are in the
+By default the large build runs unit by unit, which gives per-unit
+figures. The whole large build also synthesizes within the hour (44
+minutes of Yosys, 50 minutes in all) with
+`make synth SYNTH_RUNS=large:lbp_top`. In a unit run every port carries
+the SDC's 667 ps input and output budget, so the unit runs' worst slack
+(an OUT-queue path from a port) is lower than the whole build's. Per-unit figures and the slack of every pipeline stage are in the
 Lynton-BPD Microarchitecture, section 6.
 
 ## Known issues
