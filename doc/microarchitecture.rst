@@ -586,7 +586,7 @@ Posterior sweeps                                    939.1        270.1
 Best-bit read port                                  1,295.2      1,004.8
 ==================================================  ===========  ===========
 
-The worst path of the large build runs from the ``sch_valid_out`` port,
+The worst path of the large unit runs goes from the ``sch_valid_out`` port,
 with its 667 ps input budget, to the fetch pointer of the OUT queue,
 through the read enable of its 32 register-file tiles. The worst path of
 the small build runs from the sweep's update entry register to the

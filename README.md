@@ -142,7 +142,8 @@ figures. The whole large build also synthesizes within the hour (44
 minutes of Yosys, 50 minutes in all) with
 `make synth SYNTH_RUNS=large:lbp_top`. In a unit run every port carries
 the SDC's 667 ps input and output budget, so the unit runs' worst slack
-(an OUT-queue path from a port) is lower than the whole build's. Per-unit figures and the slack of every pipeline stage are in the
+(an OUT-queue path from a port) is lower than the whole build's.
+Per-unit figures and the slack of every pipeline stage are in the
 Lynton-BPD Microarchitecture, section 6.
 
 ## Known issues
