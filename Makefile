@@ -12,9 +12,14 @@ PYTHON ?= python3
 all: lint elab test
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each build
+# Lint: Verible format, then Verilator -Wall and slang on each build
 # ----------------------------------------------------------------------------
 lint:
+	@echo "lint verible-verilog-format"; fails=0; \
+	for f in $$(git ls-files 'rtl/*.v'); do \
+	  verible-verilog-format --flagfile=rtl/lint/verible_format.flags --verify $$f > /dev/null \
+	    || { echo "format differs: $$f"; fails=1; }; \
+	done; exit $$fails
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/lbp_$$b.f --top-module lbp_top; \

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module lbp_top (
-    input  wire        clk,
-    input  wire        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     input  wire        s_syn_tvalid,
     output wire        s_syn_tready,
@@ -23,41 +23,41 @@ module lbp_top (
     input  wire        s_axil_wvalid,
     output wire        s_axil_wready,
     input  wire [31:0] s_axil_wdata,
-    input  wire [3:0]  s_axil_wstrb,
+    input  wire [ 3:0] s_axil_wstrb,
     output wire        s_axil_bvalid,
     input  wire        s_axil_bready,
-    output wire [1:0]  s_axil_bresp,
+    output wire [ 1:0] s_axil_bresp,
     input  wire        s_axil_arvalid,
     output wire        s_axil_arready,
     input  wire [11:0] s_axil_araddr,
     output wire        s_axil_rvalid,
     input  wire        s_axil_rready,
     output wire [31:0] s_axil_rdata,
-    output wire [1:0]  s_axil_rresp,
+    output wire [ 1:0] s_axil_rresp,
 
     output wire        m_axi_arvalid,
     input  wire        m_axi_arready,
     output wire [31:0] m_axi_araddr,
-    output wire [7:0]  m_axi_arlen,
-    output wire [2:0]  m_axi_arsize,
-    output wire [1:0]  m_axi_arburst,
-    output wire [3:0]  m_axi_arid,
+    output wire [ 7:0] m_axi_arlen,
+    output wire [ 2:0] m_axi_arsize,
+    output wire [ 1:0] m_axi_arburst,
+    output wire [ 3:0] m_axi_arid,
     input  wire        m_axi_rvalid,
     output wire        m_axi_rready,
     input  wire [63:0] m_axi_rdata,
-    input  wire [1:0]  m_axi_rresp,
+    input  wire [ 1:0] m_axi_rresp,
     input  wire        m_axi_rlast,
-    input  wire [3:0]  m_axi_rid,
+    input  wire [ 3:0] m_axi_rid,
 
-    output wire        irq
+    output wire irq
 );
 
-`include "lbp_build.vh"
-`include "lbp_defs.vh"
+  `include "lbp_build.vh"
+  `include "lbp_defs.vh"
 
-  localparam integer SEGS_W   = LBP_LANES * LBP_SEG_W;
-  localparam integer MSGS_W   = LBP_LANE_SLOTS * LBP_MSG_W;
-  localparam integer PBANKS   = LBP_PLANES * LBP_BANKS;
+  localparam integer SEGS_W = LBP_LANES * LBP_SEG_W;
+  localparam integer MSGS_W = LBP_LANE_SLOTS * LBP_MSG_W;
+  localparam integer PBANKS = LBP_PLANES * LBP_BANKS;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -75,198 +75,198 @@ module lbp_top (
   // --------------------------------------------------------------------------
   // Host settings and job control
   // --------------------------------------------------------------------------
-  wire                       host_job_start;
-  wire [15:0]                host_job_id;
-  wire [15:0]                host_job_windows;
-  wire [31:0]                host_job_seed;
-  wire                       host_job_dump;
-  wire [LBP_NORM_A_W-1:0]    host_cfg_norm_a;
-  wire [LBP_NORM_B_W-1:0]    host_cfg_norm_b;
-  wire                       host_cfg_flooding;
-  wire [LBP_LEG_W-1:0]       host_cfg_legs;
-  wire [LBP_LEG_W-1:0]       host_cfg_sol_target;
-  wire [LBP_GAMMA_W-1:0]     host_cfg_gamma_min;
-  wire [LBP_GAMMA_W-1:0]     host_cfg_gamma_max;
-  wire [16*LBP_CAP_W-1:0]    host_cfg_caps;
-  wire                       host_load_start;
-  wire [31:0]                host_load_addr;
-  wire [19:0]                host_load_words;
-  wire                       host_swap_req;
+  wire                                 host_job_start;
+  wire [                         15:0] host_job_id;
+  wire [                         15:0] host_job_windows;
+  wire [                         31:0] host_job_seed;
+  wire                                 host_job_dump;
+  wire [             LBP_NORM_A_W-1:0] host_cfg_norm_a;
+  wire [             LBP_NORM_B_W-1:0] host_cfg_norm_b;
+  wire                                 host_cfg_flooding;
+  wire [                LBP_LEG_W-1:0] host_cfg_legs;
+  wire [                LBP_LEG_W-1:0] host_cfg_sol_target;
+  wire [              LBP_GAMMA_W-1:0] host_cfg_gamma_min;
+  wire [              LBP_GAMMA_W-1:0] host_cfg_gamma_max;
+  wire [             16*LBP_CAP_W-1:0] host_cfg_caps;
+  wire                                 host_load_start;
+  wire [                         31:0] host_load_addr;
+  wire [                         19:0] host_load_words;
+  wire                                 host_swap_req;
 
   // --------------------------------------------------------------------------
   // Loader and context store
   // --------------------------------------------------------------------------
-  wire                       ldr_busy;
-  wire                       ldr_done;
-  wire                       ldr_error;
-  wire [LBP_LDERR_W-1:0]     ldr_error_kind;
-  wire                       ldr_shadow_inval;
-  wire                       ldr_shadow_set;
-  wire                       ldr_geom_wr;
-  wire [10:0]                ldr_geom_r_d;
-  wire [7:0]                 ldr_geom_w;
-  wire [7:0]                 ldr_geom_c;
-  wire [8:0]                 ldr_geom_l_it;
-  wire [8:0]                 ldr_geom_l_cm;
-  wire                       ldr_desc_wr;
-  wire [LBP_SEG_ADDR_W-1:0]  ldr_desc_addr;
-  wire [LBP_DESC_W-1:0]      ldr_desc_data;
-  wire                       ldr_seg_wr;
-  wire [LBP_SEG_ADDR_W-1:0]  ldr_seg_addr;
-  wire [LBP_LANE_W-1:0]      ldr_seg_lane;
-  wire [LBP_SEG_W-1:0]       ldr_seg_data;
-  wire                       ldr_prior_wr;
-  wire [LBP_SWEEP_W-1:0]     ldr_prior_step;
-  wire [511:0]               ldr_prior_data;
-  wire                       ldr_obs_wr;
-  wire [LBP_SWEEP_W-1:0]     ldr_obs_step;
-  wire [6:0]                 ldr_obs_pos;
-  wire [63:0]                ldr_obs_data;
+  wire                                 ldr_busy;
+  wire                                 ldr_done;
+  wire                                 ldr_error;
+  wire [              LBP_LDERR_W-1:0] ldr_error_kind;
+  wire                                 ldr_shadow_inval;
+  wire                                 ldr_shadow_set;
+  wire                                 ldr_geom_wr;
+  wire [                         10:0] ldr_geom_r_d;
+  wire [                          7:0] ldr_geom_w;
+  wire [                          7:0] ldr_geom_c;
+  wire [                          8:0] ldr_geom_l_it;
+  wire [                          8:0] ldr_geom_l_cm;
+  wire                                 ldr_desc_wr;
+  wire [           LBP_SEG_ADDR_W-1:0] ldr_desc_addr;
+  wire [               LBP_DESC_W-1:0] ldr_desc_data;
+  wire                                 ldr_seg_wr;
+  wire [           LBP_SEG_ADDR_W-1:0] ldr_seg_addr;
+  wire [               LBP_LANE_W-1:0] ldr_seg_lane;
+  wire [                LBP_SEG_W-1:0] ldr_seg_data;
+  wire                                 ldr_prior_wr;
+  wire [              LBP_SWEEP_W-1:0] ldr_prior_step;
+  wire [                        511:0] ldr_prior_data;
+  wire                                 ldr_obs_wr;
+  wire [              LBP_SWEEP_W-1:0] ldr_obs_step;
+  wire [                          6:0] ldr_obs_pos;
+  wire [                         63:0] ldr_obs_data;
 
-  wire                       ctx_shadow_valid;
-  wire                       ctx_active_valid;
-  wire                       ctx_geom_match;
-  wire                       ctx_swap_done;
-  wire [10:0]                ctx_r_d;
-  wire [7:0]                 ctx_w;
-  wire [7:0]                 ctx_c;
-  wire [8:0]                 ctx_l_it;
-  wire [8:0]                 ctx_l_cm;
-  wire [SEGS_W-1:0]          ctx_seg_dec;
-  wire [LBP_DESC_W-1:0]      ctx_desc_dec;
-  wire [511:0]               ctx_prior_sw1;
-  wire [64*LBP_OBS-1:0]      ctx_obs_mask;
-  wire [63:0]                ctx_commit_flags;
+  wire                                 ctx_shadow_valid;
+  wire                                 ctx_active_valid;
+  wire                                 ctx_geom_match;
+  wire                                 ctx_swap_done;
+  wire [                         10:0] ctx_r_d;
+  wire [                          7:0] ctx_w;
+  wire [                          7:0] ctx_c;
+  wire [                          8:0] ctx_l_it;
+  wire [                          8:0] ctx_l_cm;
+  wire [                   SEGS_W-1:0] ctx_seg_dec;
+  wire [               LBP_DESC_W-1:0] ctx_desc_dec;
+  wire [                        511:0] ctx_prior_sw1;
+  wire [               64*LBP_OBS-1:0] ctx_obs_mask;
+  wire [                         63:0] ctx_commit_flags;
 
   // --------------------------------------------------------------------------
   // Ingest
   // --------------------------------------------------------------------------
-  wire                       ing_win_ready;
-  wire [15:0]                ing_win_index;
-  wire                       ing_win_last;
-  wire                       ing_win_error;
-  wire [LBP_CHECKS-1:0]      ing_syndrome;
-  wire                       ing_win_complete;
-  wire [31:0]                ing_win_age;
-  wire                       ing_in_stall;
-  wire [6:0]                 ing_backlog;
+  wire                                 ing_win_ready;
+  wire [                         15:0] ing_win_index;
+  wire                                 ing_win_last;
+  wire                                 ing_win_error;
+  wire [               LBP_CHECKS-1:0] ing_syndrome;
+  wire                                 ing_win_complete;
+  wire [                         31:0] ing_win_age;
+  wire                                 ing_in_stall;
+  wire [                          6:0] ing_backlog;
 
   // --------------------------------------------------------------------------
   // Scheduler pipeline control
   // --------------------------------------------------------------------------
-  wire                       sch_ctx_rd_tf;
-  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_tf;
-  wire                       sch_stall;
-  wire                       sch_pass_start;
-  wire                       sch_valid_dec;
-  wire [LBP_CTL_W-1:0]       sch_ctl_dec;
-  wire                       sch_valid_pc;
-  wire [LBP_CTL_W-1:0]       sch_ctl_pc;
-  wire                       sch_valid_hz;
-  wire [LBP_CTL_W-1:0]       sch_ctl_hz;
-  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_pc;
-  wire                       sch_valid_rx;
-  wire [LBP_CTL_W-1:0]       sch_ctl_rx;
-  wire                       sch_valid_cn1;
-  wire [LBP_CTL_W-1:0]       sch_ctl_cn1;
-  wire                       sch_valid_cn2;
-  wire [LBP_CTL_W-1:0]       sch_ctl_cn2;
-  wire                       sch_valid_fn;
-  wire                       sch_valid_out;
-  wire [LBP_CTL_W-1:0]       sch_ctl_out;
-  wire                       sch_valid_wx;
-  wire                       sch_valid_wb;
-  wire [LBP_CTL_W-1:0]       sch_ctl_wb;
-  wire [LBP_SEG_ADDR_W-1:0]  sch_addr_wx;
-  wire                       sch_busy;
-  wire                       sch_pass_done;
-  wire                       sch_pass_abort;
-  wire [LBP_ERR_CODE_W-1:0]  sch_abort_code;
-  wire [LBP_CAP_W-1:0]       sch_run_iters;
-  wire                       sch_run_converged;
-  wire                       sch_hold_cycle;
+  wire                                 sch_ctx_rd_tf;
+  wire [           LBP_SEG_ADDR_W-1:0] sch_addr_tf;
+  wire                                 sch_stall;
+  wire                                 sch_pass_start;
+  wire                                 sch_valid_dec;
+  wire [                LBP_CTL_W-1:0] sch_ctl_dec;
+  wire                                 sch_valid_pc;
+  wire [                LBP_CTL_W-1:0] sch_ctl_pc;
+  wire                                 sch_valid_hz;
+  wire [                LBP_CTL_W-1:0] sch_ctl_hz;
+  wire [           LBP_SEG_ADDR_W-1:0] sch_addr_pc;
+  wire                                 sch_valid_rx;
+  wire [                LBP_CTL_W-1:0] sch_ctl_rx;
+  wire                                 sch_valid_cn1;
+  wire [                LBP_CTL_W-1:0] sch_ctl_cn1;
+  wire                                 sch_valid_cn2;
+  wire [                LBP_CTL_W-1:0] sch_ctl_cn2;
+  wire                                 sch_valid_fn;
+  wire                                 sch_valid_out;
+  wire [                LBP_CTL_W-1:0] sch_ctl_out;
+  wire                                 sch_valid_wx;
+  wire                                 sch_valid_wb;
+  wire [                LBP_CTL_W-1:0] sch_ctl_wb;
+  wire [           LBP_SEG_ADDR_W-1:0] sch_addr_wx;
+  wire                                 sch_busy;
+  wire                                 sch_pass_done;
+  wire                                 sch_pass_abort;
+  wire [           LBP_ERR_CODE_W-1:0] sch_abort_code;
+  wire [                LBP_CAP_W-1:0] sch_run_iters;
+  wire                                 sch_run_converged;
+  wire                                 sch_hold_cycle;
 
   // --------------------------------------------------------------------------
   // Edge memory, posterior unit and check-node array
   // --------------------------------------------------------------------------
-  wire                       emem_conflict;
-  wire [PBANKS-1:0]          emem_bank_rd_en_pc;
-  wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
-  wire [PBANKS-1:0]          emem_bank_rd_en_hz;
-  wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
-  wire [LBP_LANE_SLOTS-1:0]  emem_slot_valid_rx;
+  wire                                 emem_conflict;
+  wire [                   PBANKS-1:0] emem_bank_rd_en_pc;
+  wire [       PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
+  wire [                   PBANKS-1:0] emem_bank_rd_en_hz;
+  wire [       PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  wire [           LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
   wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
-  wire [MSGS_W-1:0]          emem_r_rx;
-  wire [PBANKS-1:0]          emem_bank_wr_en_wx;
-  wire [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
-  wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
+  wire [                   MSGS_W-1:0] emem_r_rx;
+  wire [                   PBANKS-1:0] emem_bank_wr_en_wx;
+  wire [        PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
+  wire [       PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
 
-  wire [MSGS_W-1:0]          vpu_q8_cn1;
-  wire [LBP_LANE_SLOTS-1:0]  vpu_bit_rx;
-  wire [LBP_PLANES-1:0]      vpu_hazard_hz;
-  wire [63:0]                vpu_cand_sw1;
-  wire [63:0]                vpu_best_rd_data;
+  wire [                   MSGS_W-1:0] vpu_q8_cn1;
+  wire [           LBP_LANE_SLOTS-1:0] vpu_bit_rx;
+  wire [               LBP_PLANES-1:0] vpu_hazard_hz;
+  wire [                         63:0] vpu_cand_sw1;
+  wire [                         63:0] vpu_best_rd_data;
 
-  wire [MSGS_W-1:0]          cnp_r_out;
+  wire [                   MSGS_W-1:0] cnp_r_out;
 
   // --------------------------------------------------------------------------
   // Syndrome checker, leg controller, selector and commit
   // --------------------------------------------------------------------------
-  wire [LBP_LANES-1:0]       chk_syn_bit_rx;
-  wire [LBP_UNSAT_W-1:0]     chk_unsat;
-  wire [LBP_CHECKS-1:0]      chk_fold;
-  wire                       chk_iter_fail;
-  wire [LBP_ITER_ID_W-1:0]   chk_iter_id;
+  wire [                LBP_LANES-1:0] chk_syn_bit_rx;
+  wire [              LBP_UNSAT_W-1:0] chk_unsat;
+  wire [               LBP_CHECKS-1:0] chk_fold;
+  wire                                 chk_iter_fail;
+  wire [            LBP_ITER_ID_W-1:0] chk_iter_id;
 
-  wire                       leg_win_take;
-  wire                       leg_ctx_busy;
-  wire                       leg_pass_req;
-  wire [1:0]                 leg_pass_mode;
-  wire                       leg_pass_first_iter;
-  wire [LBP_CAP_W-1:0]       leg_pass_cap;
-  wire                       leg_capture_snap;
-  wire                       leg_sweep_valid_sw0;
-  wire [LBP_SWEEP_OP_W-1:0]  leg_sweep_op_sw0;
-  wire [LBP_SWEEP_W-1:0]     leg_sweep_step_sw0;
-  wire                       leg_sweep_mix_sw0;
-  wire                       leg_sweep_last_sw0;
-  wire [64*LBP_GAMMA_W-1:0]  leg_gamma_sw1;
-  wire                       leg_win_start;
-  wire                       leg_sel_req;
-  wire [LBP_UNSAT_W-1:0]     leg_sel_unsat;
-  wire                       leg_win_done;
-  wire [15:0]                leg_win_index;
-  wire                       leg_win_last;
-  wire                       leg_win_error;
-  wire [LBP_ERR_CODE_W-1:0]  leg_win_err_code;
-  wire [LBP_LEG_W-1:0]       leg_win_legs;
-  wire [LBP_ITER_CNT_W-1:0]  leg_win_iters;
+  wire                                 leg_win_take;
+  wire                                 leg_ctx_busy;
+  wire                                 leg_pass_req;
+  wire [                          1:0] leg_pass_mode;
+  wire                                 leg_pass_first_iter;
+  wire [                LBP_CAP_W-1:0] leg_pass_cap;
+  wire                                 leg_capture_snap;
+  wire                                 leg_sweep_valid_sw0;
+  wire [           LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
+  wire [              LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  wire                                 leg_sweep_mix_sw0;
+  wire                                 leg_sweep_last_sw0;
+  wire [           64*LBP_GAMMA_W-1:0] leg_gamma_sw1;
+  wire                                 leg_win_start;
+  wire                                 leg_sel_req;
+  wire [              LBP_UNSAT_W-1:0] leg_sel_unsat;
+  wire                                 leg_win_done;
+  wire [                         15:0] leg_win_index;
+  wire                                 leg_win_last;
+  wire                                 leg_win_error;
+  wire [           LBP_ERR_CODE_W-1:0] leg_win_err_code;
+  wire [                LBP_LEG_W-1:0] leg_win_legs;
+  wire [           LBP_ITER_CNT_W-1:0] leg_win_iters;
 
-  wire                       sel_done;
-  wire                       sel_flip;
-  wire [LBP_LEG_W-1:0]       sel_found;
-  wire [LBP_UNSAT_W-1:0]     sel_best_unsat;
-  wire [LBP_WEIGHT_W-1:0]    sel_best_weight;
+  wire                                 sel_done;
+  wire                                 sel_flip;
+  wire [                LBP_LEG_W-1:0] sel_found;
+  wire [              LBP_UNSAT_W-1:0] sel_best_unsat;
+  wire [             LBP_WEIGHT_W-1:0] sel_best_weight;
 
-  wire                       cmt_pass_req;
-  wire                       cmt_ctx_busy;
-  wire                       cmt_obs_rd;
-  wire [LBP_SWEEP_W-1:0]     cmt_obs_step;
-  wire                       cmt_best_rd;
-  wire                       cmt_best_rd_dump;
-  wire [5:0]                 cmt_best_rd_index;
-  wire                       cmt_win_release;
-  wire                       cmt_fold_apply;
-  wire                       cmt_dump_busy;
-  wire                       cmt_win_done;
-  wire                       cmt_win_converged;
-  wire                       cmt_win_failed;
-  wire [LBP_LEG_W-1:0]       cmt_win_legs;
-  wire [LBP_ITER_CNT_W-1:0]  cmt_win_iters;
-  wire                       cmt_job_done;
-  wire                       cmt_job_error;
-  wire [LBP_ERR_CODE_W-1:0]  cmt_job_err_code;
-  wire                       cmt_out_stall;
+  wire                                 cmt_pass_req;
+  wire                                 cmt_ctx_busy;
+  wire                                 cmt_obs_rd;
+  wire [              LBP_SWEEP_W-1:0] cmt_obs_step;
+  wire                                 cmt_best_rd;
+  wire                                 cmt_best_rd_dump;
+  wire [                          5:0] cmt_best_rd_index;
+  wire                                 cmt_win_release;
+  wire                                 cmt_fold_apply;
+  wire                                 cmt_dump_busy;
+  wire                                 cmt_win_done;
+  wire                                 cmt_win_converged;
+  wire                                 cmt_win_failed;
+  wire [                LBP_LEG_W-1:0] cmt_win_legs;
+  wire [           LBP_ITER_CNT_W-1:0] cmt_win_iters;
+  wire                                 cmt_job_done;
+  wire                                 cmt_job_error;
+  wire [           LBP_ERR_CODE_W-1:0] cmt_job_err_code;
+  wire                                 cmt_out_stall;
 
   // ==========================================================================
   // Host interface
@@ -384,86 +384,86 @@ module lbp_top (
   );
 
   lbp_ctx_store u_ctx_store (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .ldr_shadow_inval  (ldr_shadow_inval),
-      .ldr_shadow_set    (ldr_shadow_set),
-      .ldr_geom_wr       (ldr_geom_wr),
-      .ldr_geom_r_d      (ldr_geom_r_d),
-      .ldr_geom_w        (ldr_geom_w),
-      .ldr_geom_c        (ldr_geom_c),
-      .ldr_geom_l_it     (ldr_geom_l_it),
-      .ldr_geom_l_cm     (ldr_geom_l_cm),
-      .ldr_desc_wr       (ldr_desc_wr),
-      .ldr_desc_addr     (ldr_desc_addr),
-      .ldr_desc_data     (ldr_desc_data),
-      .ldr_seg_wr        (ldr_seg_wr),
-      .ldr_seg_addr      (ldr_seg_addr),
-      .ldr_seg_lane      (ldr_seg_lane),
-      .ldr_seg_data      (ldr_seg_data),
-      .ldr_prior_wr      (ldr_prior_wr),
-      .ldr_prior_step    (ldr_prior_step),
-      .ldr_prior_data    (ldr_prior_data),
-      .ldr_obs_wr        (ldr_obs_wr),
-      .ldr_obs_step      (ldr_obs_step),
-      .ldr_obs_pos       (ldr_obs_pos),
-      .ldr_obs_data      (ldr_obs_data),
-      .host_swap_req     (host_swap_req),
-      .leg_ctx_busy      (leg_ctx_busy),
-      .cmt_ctx_busy      (cmt_ctx_busy),
-      .ctx_swap_done     (ctx_swap_done),
-      .ctx_shadow_valid  (ctx_shadow_valid),
-      .ctx_active_valid  (ctx_active_valid),
-      .ctx_geom_match    (ctx_geom_match),
-      .ctx_r_d           (ctx_r_d),
-      .ctx_w             (ctx_w),
-      .ctx_c             (ctx_c),
-      .ctx_l_it          (ctx_l_it),
-      .ctx_l_cm          (ctx_l_cm),
-      .sch_ctx_rd_tf     (sch_ctx_rd_tf),
-      .sch_addr_tf       (sch_addr_tf),
-      .ctx_seg_dec       (ctx_seg_dec),
-      .ctx_desc_dec      (ctx_desc_dec),
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .ldr_shadow_inval   (ldr_shadow_inval),
+      .ldr_shadow_set     (ldr_shadow_set),
+      .ldr_geom_wr        (ldr_geom_wr),
+      .ldr_geom_r_d       (ldr_geom_r_d),
+      .ldr_geom_w         (ldr_geom_w),
+      .ldr_geom_c         (ldr_geom_c),
+      .ldr_geom_l_it      (ldr_geom_l_it),
+      .ldr_geom_l_cm      (ldr_geom_l_cm),
+      .ldr_desc_wr        (ldr_desc_wr),
+      .ldr_desc_addr      (ldr_desc_addr),
+      .ldr_desc_data      (ldr_desc_data),
+      .ldr_seg_wr         (ldr_seg_wr),
+      .ldr_seg_addr       (ldr_seg_addr),
+      .ldr_seg_lane       (ldr_seg_lane),
+      .ldr_seg_data       (ldr_seg_data),
+      .ldr_prior_wr       (ldr_prior_wr),
+      .ldr_prior_step     (ldr_prior_step),
+      .ldr_prior_data     (ldr_prior_data),
+      .ldr_obs_wr         (ldr_obs_wr),
+      .ldr_obs_step       (ldr_obs_step),
+      .ldr_obs_pos        (ldr_obs_pos),
+      .ldr_obs_data       (ldr_obs_data),
+      .host_swap_req      (host_swap_req),
+      .leg_ctx_busy       (leg_ctx_busy),
+      .cmt_ctx_busy       (cmt_ctx_busy),
+      .ctx_swap_done      (ctx_swap_done),
+      .ctx_shadow_valid   (ctx_shadow_valid),
+      .ctx_active_valid   (ctx_active_valid),
+      .ctx_geom_match     (ctx_geom_match),
+      .ctx_r_d            (ctx_r_d),
+      .ctx_w              (ctx_w),
+      .ctx_c              (ctx_c),
+      .ctx_l_it           (ctx_l_it),
+      .ctx_l_cm           (ctx_l_cm),
+      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_addr_tf        (sch_addr_tf),
+      .ctx_seg_dec        (ctx_seg_dec),
+      .ctx_desc_dec       (ctx_desc_dec),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-      .leg_sweep_step_sw0(leg_sweep_step_sw0),
-      .ctx_prior_sw1     (ctx_prior_sw1),
-      .cmt_obs_rd        (cmt_obs_rd),
-      .cmt_obs_step      (cmt_obs_step),
-      .ctx_obs_mask      (ctx_obs_mask),
-      .ctx_commit_flags  (ctx_commit_flags)
+      .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .ctx_prior_sw1      (ctx_prior_sw1),
+      .cmt_obs_rd         (cmt_obs_rd),
+      .cmt_obs_step       (cmt_obs_step),
+      .ctx_obs_mask       (ctx_obs_mask),
+      .ctx_commit_flags   (ctx_commit_flags)
   );
 
   // ==========================================================================
   // Syndrome ingest and window builder
   // ==========================================================================
   lbp_ingest u_ingest (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .s_syn_tvalid     (s_syn_tvalid),
-      .s_syn_tready     (s_syn_tready),
-      .s_syn_tdata      (s_syn_tdata),
-      .s_syn_tuser      (s_syn_tuser),
-      .s_syn_tlast      (s_syn_tlast),
-      .host_job_start   (host_job_start),
-      .host_job_windows (host_job_windows),
-      .ctx_r_d          (ctx_r_d),
-      .ctx_w            (ctx_w),
-      .ctx_c            (ctx_c),
-      .leg_win_take     (leg_win_take),
-      .cmt_win_release  (cmt_win_release),
-      .cmt_fold_apply   (cmt_fold_apply),
-      .chk_fold         (chk_fold),
-      .cmt_job_done     (cmt_job_done),
-      .cmt_job_error    (cmt_job_error),
-      .ing_win_ready    (ing_win_ready),
-      .ing_win_index    (ing_win_index),
-      .ing_win_last     (ing_win_last),
-      .ing_win_error    (ing_win_error),
-      .ing_syndrome     (ing_syndrome),
-      .ing_win_complete (ing_win_complete),
-      .ing_win_age      (ing_win_age),
-      .ing_in_stall     (ing_in_stall),
-      .ing_backlog      (ing_backlog)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .s_syn_tvalid    (s_syn_tvalid),
+      .s_syn_tready    (s_syn_tready),
+      .s_syn_tdata     (s_syn_tdata),
+      .s_syn_tuser     (s_syn_tuser),
+      .s_syn_tlast     (s_syn_tlast),
+      .host_job_start  (host_job_start),
+      .host_job_windows(host_job_windows),
+      .ctx_r_d         (ctx_r_d),
+      .ctx_w           (ctx_w),
+      .ctx_c           (ctx_c),
+      .leg_win_take    (leg_win_take),
+      .cmt_win_release (cmt_win_release),
+      .cmt_fold_apply  (cmt_fold_apply),
+      .chk_fold        (chk_fold),
+      .cmt_job_done    (cmt_job_done),
+      .cmt_job_error   (cmt_job_error),
+      .ing_win_ready   (ing_win_ready),
+      .ing_win_index   (ing_win_index),
+      .ing_win_last    (ing_win_last),
+      .ing_win_error   (ing_win_error),
+      .ing_syndrome    (ing_syndrome),
+      .ing_win_complete(ing_win_complete),
+      .ing_win_age     (ing_win_age),
+      .ing_in_stall    (ing_in_stall),
+      .ing_backlog     (ing_backlog)
   );
 
   // ==========================================================================
