@@ -33,6 +33,6 @@ run_mutant() {
 }
 export -f run_mutant
 : > "$out/status.txt"
-ls -d "$out"/M* | xargs -P "$(nproc)" -I{} bash -c 'run_mutant {}'
+ls -d "$out"/M* | xargs -P "${LBP_JOBS:-$(nproc)}" -I{} bash -c 'run_mutant {}'
 
 python3 dv/mutants/apply.py report "$out"

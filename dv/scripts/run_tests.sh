@@ -4,7 +4,8 @@
 # ============================================================================
 # Usage: run_tests.sh [unit|model|top|all]
 # Tests named in dv/tests/known_failing.txt are run and reported, but their
-# failure does not fail the run. Every other failure does.
+# failure does not fail the run. Every other failure does. LBP_JOBS sets
+# the number of tests run at once (default: every core).
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -73,7 +74,7 @@ run_job() {
 }
 export -f run_job
 : > "$out/status.txt"
-ls "$out"/jobs/*.sh | xargs -P "$(nproc)" -I{} bash -c 'run_job {}'
+ls "$out"/jobs/*.sh | xargs -P "${LBP_JOBS:-$(nproc)}" -I{} bash -c 'run_job {}'
 
 known=$(grep -v '^#' dv/tests/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
 passed=0; failed=0; known_failed=0; total=0
