@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl loads-large
+        lengths perf perf-short perf-model mutants formal synth clean regress-long accuracy-rtl loads-large
 
 all: lint elab test
 
@@ -88,6 +88,13 @@ perf-model:
 
 mutants:
 	@bash dv/mutants/run_mutants.sh
+
+# ----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs of dv/formal at small sizes
+# ----------------------------------------------------------------------------
+FORMAL_JOBS ?= 3
+formal:
+	@FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run_formal.sh
 
 # ----------------------------------------------------------------------------
 # Synthesis: ORFS and OpenSTA at the slow corner, outside CI
