@@ -1,0 +1,116 @@
+// ============================================================================
+// lbp_vpu_bank_formal.sv : formal harness for lbp_vpu_bank
+// ============================================================================
+
+module lbp_vpu_bank_formal #(
+    parameter int ENTRIES = 16,
+    parameter int ENTRY_W = 4,
+    parameter int POST_W  = 12
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [ENTRY_W-1:0] hz_entry,
+    input logic               hz_read,
+    input logic               hz_count,
+    input logic               hz_layered,
+    input logic               hz_layer_start,
+    input logic               hz_layer_clear,
+    input logic [        1:0] hz_tag,
+    input logic               pc_en,
+    input logic [ENTRY_W-1:0] pc_entry,
+    input logic               pc_layer_start,
+    input logic               wb_en,
+    input logic [ENTRY_W-1:0] wb_entry,
+    input logic               wb_layered,
+    input logic [        8:0] wb_step,
+    input logic               upd_en,
+    input logic [ENTRY_W-1:0] upd_entry,
+    input logic               sw_en,
+    input logic [ENTRY_W-1:0] sw_entry,
+    input logic               sw_init,
+    input logic               sw_post_we,
+    input logic [ POST_W-1:0] sw_post,
+    input logic               cap_en,
+    input logic               cap_snap,
+    input logic [        1:0] cap_tag,
+    input logic               best_sel
+);
+
+  localparam logic [POST_W-1:0] POST_WRAP = {1'b1, {(POST_W - 1) {1'b0}}};
+
+  logic [        POST_W-1:0] hz_post;
+  logic                      hz_snap;
+  logic                      hz_cand;
+  logic                      hz_best;
+  logic                      pc_busy;
+  logic [ENTRIES*POST_W-1:0] post_all;
+  logic [       ENTRIES-1:0] cand_all;
+  logic [       ENTRIES-1:0] best_all;
+
+  lbp_vpu_bank dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hz_entry      (hz_entry),
+      .hz_read       (hz_read),
+      .hz_count      (hz_count),
+      .hz_layered    (hz_layered),
+      .hz_layer_start(hz_layer_start),
+      .hz_layer_clear(hz_layer_clear),
+      .hz_tag        (hz_tag),
+      .hz_post       (hz_post),
+      .hz_snap       (hz_snap),
+      .hz_cand       (hz_cand),
+      .hz_best       (hz_best),
+      .pc_en         (pc_en),
+      .pc_entry      (pc_entry),
+      .pc_layer_start(pc_layer_start),
+      .pc_busy       (pc_busy),
+      .wb_en         (wb_en),
+      .wb_entry      (wb_entry),
+      .wb_layered    (wb_layered),
+      .wb_step       (wb_step),
+      .upd_en        (upd_en),
+      .upd_entry     (upd_entry),
+      .sw_en         (sw_en),
+      .sw_entry      (sw_entry),
+      .sw_init       (sw_init),
+      .sw_post_we    (sw_post_we),
+      .sw_post       (sw_post),
+      .cap_en        (cap_en),
+      .cap_snap      (cap_snap),
+      .cap_tag       (cap_tag),
+      .best_sel      (best_sel),
+      .post_all      (post_all),
+      .cand_all      (cand_all),
+      .best_all      (best_all)
+  );
+
+  // Reset in the first cycle only
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) assume (rst_n == started);
+
+  // The sweep writes saturated posteriors and sign-extended priors
+  always @(*) assume (sw_post != POST_WRAP);
+
+  // Entries written by a sweep since the start
+  logic [ENTRIES-1:0] written = '0;
+
+  always @(posedge clk) begin
+    if (sw_en && sw_post_we) written[sw_entry] <= 1'b1;
+  end
+
+  // Properties
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    always @(posedge clk) begin
+      if (written[entry]) p_post_range : assert (post_all[entry*POST_W+:POST_W] != POST_WRAP);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (written[hz_entry]) p_read_range : assert (hz_post != POST_WRAP);
+  end
+
+endmodule
