@@ -33,9 +33,8 @@ if [[ ${#names[@]} -eq 0 ]]; then
   done
 fi
 
-rm -rf "$out"
 mkdir -p "$out"
-list=$out/tasks.txt
+list=$out/tasks.$$.txt
 : > "$list"
 for name in "${names[@]}"; do
   file=dv/formal/$name.sby
@@ -60,6 +59,7 @@ done
 run_task() {
   local file=$1 task=$2 name=$3 start
   start=$(date +%s)
+  rm -rf "${out:?}/$name" "$out/$name.log" "$out/$name.seconds"
   if [[ $task == - ]]; then task=; fi
   (cd dv/formal && timeout "$limit" sby -f -d "../../$out/$name" "$file.sby" $task) \
     > "$out/$name.log" 2>&1
@@ -95,6 +95,7 @@ while read -r file task name; do
   esac
 done < "$list"
 
+rm -f "$list"
 echo "formal run took $(($(date +%s) - start)) s"
 if [[ $fails -ne 0 ]]; then
   echo "FORMAL FAILED"
