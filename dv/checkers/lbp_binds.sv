@@ -146,6 +146,19 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .msg_read_rx_q     (msg_read_rx_q)
   );
 
+bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .push_data (push_data),
+    .pop       (pop),
+    .head_valid(head_valid),
+    .head_data (head_data)
+);
+
 bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
     .OP_W(LBP_SWEEP_OP_W)
 ) u_sweep_checker (
@@ -350,7 +363,9 @@ bind lbp_host lbp_host_checker #(
     .ctx_active_valid   (ctx_active_valid),
     .ctx_geom_match     (ctx_geom_match),
     .ctx_swap_done      (ctx_swap_done),
-    .cmt_job_done       (cmt_job_done)
+    .cmt_job_done       (cmt_job_done),
+    .queue_push         (queue_in_valid),
+    .queue_push_desc    (queue_in_data)
   );
 
 bind lbp_ingest lbp_ingest_checker #(
@@ -375,7 +390,13 @@ bind lbp_ingest lbp_ingest_checker #(
     .ing_syndrome    (ing_syndrome),
     .ing_win_complete(ing_win_complete),
     .ing_in_stall    (ing_in_stall),
-    .ing_backlog     (ing_backlog)
+    .ing_backlog     (ing_backlog),
+    .ring_wr_ptr     (ing_wr_ptr_q),
+    .ring_tail       (ing_tail_q),
+    .ring_tail_next  (ing_tail_next),
+    .ring_rd_ptr     (ing_rd_ptr_q),
+    .ring_read       (ing_rd_go_rr),
+    .reader_stop     (ing_rd_stop_q)
   );
 
 bind lbp_loader lbp_loader_checker #(

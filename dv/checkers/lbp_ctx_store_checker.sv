@@ -67,6 +67,11 @@ module lbp_ctx_store_checker (
   a_swap_no_load : assert property (@(posedge clk) disable iff (!rst_n)
       swap_now |-> !loader_writes);
 
+  // The loader writes only an invalid shadow, which no swap can make active
+  a_write_invalid_shadow : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_geom_wr || ldr_desc_wr || ldr_seg_wr || ldr_prior_wr || ldr_obs_wr |->
+      !ctx_shadow_valid);
+
   // --------------------------------------------------------------------------
   // Valid flags
   // --------------------------------------------------------------------------

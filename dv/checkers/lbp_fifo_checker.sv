@@ -61,6 +61,26 @@ module lbp_fifo_checker #(
   a_out_known : assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> !$isunknown(out_data));
 
+  // Words leave in push order, none lost or repeated
+  logic [WIDTH-1:0] order_model[$];
+  logic [WIDTH-1:0] order_head;
+  logic             order_empty;
+
+  assign order_empty = order_model.size() == 0;
+  assign order_head  = order_empty ? '0 : order_model[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_model.delete();
+    end else begin
+      if (pop && !order_empty) void'(order_model.pop_front());
+      if (push) order_model.push_back(in_data);
+    end
+  end
+
+  a_out_order : assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> !order_empty && out_data == order_head);
+
   // Occupancy
   a_count_range : assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH);
   a_no_pop_empty : assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,5 +93,9 @@ module lbp_fifo_checker #(
       push && int'(count) == DEPTH |-> pop);
   a_ready_rule : assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> in_ready == (int'(count) < DEPTH || out_ready));
+
+  // A sink that takes a word frees the input in the same cycle
+  a_ready_drained : assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && out_ready |-> in_ready);
 
 endmodule

@@ -48,7 +48,9 @@ module lbp_host_checker #(
     input logic              ctx_active_valid,
     input logic              ctx_geom_match,
     input logic              ctx_swap_done,
-    input logic              cmt_job_done
+    input logic              cmt_job_done,
+    input logic              queue_push,
+    input logic [      64:0] queue_push_desc
 );
 
   logic aw_taken;
@@ -148,6 +150,27 @@ module lbp_host_checker #(
       host_job_start |-> $past(ctx_active_valid));
   a_start_windows : assert property (@(posedge clk) disable iff (!rst_n)
       host_job_start |-> host_job_windows != 16'd0);
+
+  // Every queued descriptor starts one job, in push order
+  logic [64:0] job_model[$];
+  logic [64:0] job_head;
+  logic        job_model_empty;
+
+  assign job_model_empty = job_model.size() == 0;
+  assign job_head        = job_model_empty ? '0 : job_model[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_model.delete();
+    end else begin
+      if (host_job_start && !job_model_empty) void'(job_model.pop_front());
+      if (queue_push) job_model.push_back(queue_push_desc);
+    end
+  end
+
+  a_job_order : assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start |-> !job_model_empty &&
+      {host_job_dump, host_job_seed, host_job_windows, host_job_id} == job_head);
 
   // Settings and descriptor hold for the whole job
   a_settings_hold : assert property (@(posedge clk) disable iff (!rst_n)

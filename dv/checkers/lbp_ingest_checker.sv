@@ -24,7 +24,13 @@ module lbp_ingest_checker #(
     input logic [CHECKS-1:0] ing_syndrome,
     input logic              ing_win_complete,
     input logic              ing_in_stall,
-    input logic [       6:0] ing_backlog
+    input logic [       6:0] ing_backlog,
+    input logic [       6:0] ring_wr_ptr,
+    input logic [       6:0] ring_tail,
+    input logic [       6:0] ring_tail_next,
+    input logic [       6:0] ring_rd_ptr,
+    input logic              ring_read,
+    input logic              reader_stop
 );
 
   logic              accept;
@@ -119,6 +125,24 @@ module lbp_ingest_checker #(
   a_stall_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_in_stall == (s_syn_tvalid && !s_syn_tready));
+
+  // Ring positions counted from the tail: the reader reads only stored
+  // beats, and the tail never passes the newest beat
+  logic [6:0] ring_stored;
+  logic [6:0] ring_read_offset;
+  logic [6:0] ring_tail_step;
+
+  assign ring_stored      = ring_wr_ptr - ring_tail;
+  assign ring_read_offset = ring_rd_ptr - ring_tail;
+  assign ring_tail_step   = ring_tail_next - ring_tail;
+
+  a_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_read |-> ring_read_offset < ring_stored);
+  a_read_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reader_stop |-> ring_read_offset <= ring_stored);
+  a_tail_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_tail_step <= ring_stored);
 
   // Window handshake
   a_ready_in_job :

@@ -98,6 +98,9 @@ module lbp_loader_checker #(
   a_r_resp_known : assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid |-> !$isunknown(m_axi_rresp));
 
+  // Every beat is taken in the cycle it is offered
+  a_r_ready : assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
+
   // --------------------------------------------------------------------------
   // Load sequence
   // --------------------------------------------------------------------------
@@ -117,6 +120,28 @@ module lbp_loader_checker #(
       ldr_done || ldr_error |-> $past(ldr_busy) && !ldr_busy);
   a_write_busy : assert property (@(posedge clk) disable iff (!rst_n)
       ldr_geom_wr || ldr_desc_wr || ldr_seg_wr || ldr_prior_wr || ldr_obs_wr |-> ldr_busy);
+
+  // Shadow writes fall strictly between the inval that opens a load and the
+  // set or error that closes it
+  logic load_open;
+  logic shadow_write;
+
+  assign shadow_write = ldr_geom_wr || ldr_desc_wr || ldr_seg_wr || ldr_prior_wr || ldr_obs_wr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open <= 1'b0;
+    end else if (ldr_shadow_set || ldr_error) begin
+      load_open <= 1'b0;
+    end else if (ldr_shadow_inval) begin
+      load_open <= 1'b1;
+    end
+  end
+
+  a_write_in_load : assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_write |-> load_open && !ldr_shadow_inval && !ldr_shadow_set);
+  a_set_in_load : assert property (@(posedge clk) disable iff (!rst_n)
+      ldr_shadow_set |-> load_open);
   a_obs_pos : assert property (@(posedge clk) disable iff (!rst_n)
       ldr_obs_wr |-> ldr_obs_pos <= 7'd64);
 

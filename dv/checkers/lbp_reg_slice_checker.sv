@@ -62,11 +62,35 @@ module lbp_reg_slice_checker #(
   a_m_stable : assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && !m_ready |=> $stable(m_data));
 
+  // Words leave in order, none lost or repeated
+  logic [WIDTH-1:0] order_model[$];
+  logic [WIDTH-1:0] order_head;
+  logic             order_empty;
+
+  assign order_empty = order_model.size() == 0;
+  assign order_head  = order_empty ? '0 : order_model[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_model.delete();
+    end else begin
+      if (pop && !order_empty) void'(order_model.pop_front());
+      if (push) order_model.push_back(s_data);
+    end
+  end
+
+  a_m_order : assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid |-> !order_empty && m_data == order_head);
+
   // Occupancy and full throughput
   a_held_range : assert property (@(posedge clk) disable iff (!rst_n) held <= 2);
   a_m_valid_held : assert property (@(posedge clk) disable iff (!rst_n) m_valid == (held != 0));
   a_ready_room : assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> s_ready == (held < 2));
+
+  // A taken word frees the input in the next cycle
+  a_ready_returns : assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && m_ready |=> s_ready);
 
   // s_ready is a flop output. Outside reset it may change only at a clock
   // edge, which catches any combinational path from m_ready.

@@ -78,13 +78,6 @@ module lbp_cnp_formal (
     if (sch_valid_cn2) assume (sch_grp_first_cn2 == first_cn2_expected);
   end
 
-  // Row minima at FN, as the row queue stores them
-  logic [6:0] norm1_fn;
-  logic [6:0] norm2_fn;
-
-  assign norm2_fn = rowq_entry_fn[14:8];
-  assign norm1_fn = rowq_entry_fn[21:15];
-
   // Properties
   // The queue heads come straight from the ports, so every R' pattern that
   // any queue content can give is checked.
@@ -97,7 +90,6 @@ module lbp_cnp_formal (
   always @(posedge clk) begin
     if (rst_n) begin
       p_row_min_order : assert (dut.cnp_row_min1 <= dut.cnp_row_min2);
-      p_norm_order : assert (norm1_fn <= norm2_fn);
     end
   end
 

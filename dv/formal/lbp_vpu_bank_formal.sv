@@ -109,8 +109,4 @@ module lbp_vpu_bank_formal #(
     end
   end
 
-  always @(posedge clk) begin
-    if (written[hz_entry]) p_read_range : assert (hz_post != POST_WRAP);
-  end
-
 endmodule

@@ -20,6 +20,7 @@ dv/checkers/lbp_sched_checker.sv
 dv/checkers/lbp_sol_select_checker.sv
 dv/checkers/lbp_synd_check_checker.sv
 dv/checkers/lbp_vpu_checker.sv
+dv/checkers/lbp_vpu_out_queue_checker.sv
 dv/checkers/lbp_vpu_sweep_checker.sv
 dv/checkers/lbp_binds.sv
 dv/tb/lbp_perf_monitor.sv

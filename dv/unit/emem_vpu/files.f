@@ -20,5 +20,6 @@ rtl/core/lbp_vpu.v
 dv/checkers/lbp_ram_2p_checker.sv
 dv/checkers/lbp_edge_mem_checker.sv
 dv/checkers/lbp_vpu_checker.sv
+dv/checkers/lbp_vpu_out_queue_checker.sv
 dv/checkers/lbp_vpu_sweep_checker.sv
 dv/unit/emem_vpu/tb_emem_vpu.sv

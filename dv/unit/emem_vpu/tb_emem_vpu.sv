@@ -239,6 +239,19 @@ module tb_emem_vpu;
       .sw_init_sw3        (sw_init_sw3)
   );
 
+  bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_checker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_data (push_data),
+      .pop       (pop),
+      .head_valid(head_valid),
+      .head_data (head_data)
+  );
+
   bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
       .OP_W(LBP_SWEEP_OP_W)
   ) u_sweep_checker (

@@ -279,7 +279,9 @@ module tb_host;
       .ctx_active_valid   (ctx_active_valid),
       .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
-      .cmt_job_done       (cmt_job_done)
+      .cmt_job_done       (cmt_job_done),
+      .queue_push         (queue_in_valid),
+      .queue_push_desc    (queue_in_data)
   );
 
   bind lbp_fifo lbp_fifo_checker #(

@@ -177,7 +177,13 @@ module tb_ingest;
       .ing_syndrome    (ing_syndrome),
       .ing_win_complete(ing_win_complete),
       .ing_in_stall    (ing_in_stall),
-      .ing_backlog     (ing_backlog)
+      .ing_backlog     (ing_backlog),
+      .ring_wr_ptr     (ing_wr_ptr_q),
+      .ring_tail       (ing_tail_q),
+      .ring_tail_next  (ing_tail_next),
+      .ring_rd_ptr     (ing_rd_ptr_q),
+      .ring_read       (ing_rd_go_rr),
+      .reader_stop     (ing_rd_stop_q)
   );
 
   // --------------------------------------------------------------------------

@@ -1,0 +1,47 @@
+// ============================================================================
+// lbp_vpu_out_queue_checker.sv : bound assertions for lbp_vpu_out_queue
+// ============================================================================
+
+module lbp_vpu_out_queue_checker #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 64
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             push,
+    input logic [WIDTH-1:0] push_data,
+    input logic             pop,
+    input logic             head_valid,
+    input logic [WIDTH-1:0] head_data
+);
+
+  // Segments in the queue, in push order
+  logic [WIDTH-1:0] order_model[$];
+  logic [WIDTH-1:0] order_head;
+  int unsigned      order_count;
+
+  assign order_count = order_model.size();
+  assign order_head  = order_count == 0 ? '0 : order_model[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_model.delete();
+    end else begin
+      if (pop && order_count != 0) void'(order_model.pop_front());
+      if (push) order_model.push_back(push_data);
+    end
+  end
+
+  // Pops only of a head, never past the depth
+  a_pop_head : assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  a_depth : assert property (@(posedge clk) disable iff (!rst_n) order_count <= DEPTH);
+
+  // Segments leave in push order, none lost or repeated
+  a_head_order : assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> order_count != 0 && head_data == order_head);
+
+  // A stored segment reaches the head in the next cycle
+  a_head_next : assert property (@(posedge clk) disable iff (!rst_n)
+      order_count != 0 && !head_valid |=> head_valid || order_count == 0);
+
+endmodule

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . lbp_vpu_bank.v lbp_vpu_interlock_formal.sv --top lbp_vpu_interlock_formal
+prep -flatten -top lbp_vpu_interlock_formal
+
+[files]
+../../rtl/include/lbp_defs.vh
+../../rtl/include/small/lbp_build.vh
+../../rtl/core/lbp_vpu_bank.v
+lbp_vpu_interlock_formal.sv
