@@ -96,6 +96,7 @@ module lbp_fifo_formal #(
       p_data : assert (!out_valid || out_data == model_data[model_head]);
       p_ready : assert (!opened || in_ready == (model_count < DEPTH || out_ready));
       p_out_hold : assert (!out_wait || (out_valid && out_data == out_last));
+      p_drained : assert (!opened || !out_ready || in_ready);
     end
   end
 
