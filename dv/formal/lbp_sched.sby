@@ -5,7 +5,7 @@ count
 
 [options]
 mode bmc
-depth 20
+depth 18
 
 [engines]
 abc bmc3
