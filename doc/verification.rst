@@ -1106,7 +1106,154 @@ without hints. They share the large testbench build with large_smoke. Each
 simulation takes about 75 seconds, and generating each case, most of it
 the table compile, takes one to two minutes.
 
-8. Open Items
+8. Formal Proofs
+================
+
+8.1 Method
+----------
+
+``make formal`` runs ``dv/formal/run_formal.sh``, which starts every
+SymbiYosys task of ``dv/formal``, at most three at a time (``FORMAL_JOBS``),
+and cuts each one at 240 seconds (``FORMAL_TIMEOUT``). The run fails on a
+missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices-smt2 or bitwuzla), on
+a task without a status file, on a time-out and on any status other than
+PASS.
+
+Each task reads one unit and a harness module (``<unit>_formal.sv``) with
+Yosys (read_slang). The harness instantiates the unit, drives its inputs
+freely under assumptions that restate the rules of its neighbours, and
+states every property as an immediate assertion in a clocked block, the
+form that the Yosys front end takes. Reset is asserted in the first cycle
+only. A reference model in the harness (a queue of the words pushed, the
+load window, the open AXI requests) gives the expected values.
+
+The units keep the sizes of the small build (``rtl/include/small``) except
+where the following table gives others. A queue of width 3 proves the same
+order as a wider one, because the control logic never looks at the data.
+
+=======================  ===========================================================
+Task                     Unit and sizes
+=======================  ===========================================================
+lbp_fifo_flops, _ram     lbp_fifo, WIDTH 3, DEPTH 4, flops and RAM storage
+lbp_reg_slice            lbp_reg_slice, WIDTH 3
+lbp_vpu_out_queue        lbp_vpu_out_queue, WIDTH 3, DEPTH 4
+lbp_cnp                  lbp_cnp (one lane), queue heads free at the ports
+lbp_vpu                  lbp_vpu with the posterior planes and the sweep left free
+lbp_vpu_bank             lbp_vpu_bank, 16 entries
+lbp_vpu_sweep_position   lbp_vpu_sweep_position
+lbp_vpu_interlock        lbp_vpu_bank with the pre-check, hazard register and stall
+                         of lbp_vpu rebuilt in the harness, 4 segments in flight,
+                         two entries (the entries of a bank are symmetric), the
+                         other planes as a free extra stall
+lbp_ctx_store            lbp_ctx_store, RAM wrappers with free read data
+lbp_loader               lbp_loader, AXI memory model of in-order bursts
+lbp_host                 lbp_host with the job queue (4 entries)
+lbp_commit               lbp_commit with its record FIFO
+lbp_ingest               lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS
+lbp_sched_reads, _order  lbp_sched, L_IT and L_CM of 1 to 3, caps of 1 or 2, table
+and _count               descriptors free, hazards of at most 3 cycles
+=======================  ===========================================================
+
+A proof in mode prove is complete. It uses abc pdr, or k-induction with
+smtbmc and yices at the depth given. Where the induction needed them, the
+harness adds invariants that tie the unit's state to the reference model,
+and these are proved like the properties. A proof in mode bmc holds for the
+number of cycles given after reset and says nothing beyond it. Where a
+property bounds a wait, the partner's READY is assumed never to stay low
+for three cycles in a row.
+
+8.2 Results
+-----------
+
+The properties are listed in the following table with the bound checker
+assertions that state them again in concurrent SVA for every Verilator run
+of ``make test``. Every row passed in ``make formal``, which took 2 minutes
+57 seconds on the shared machine with other jobs running (163 seconds for
+the proofs, three at a time).
+
+=======================  ===============================================  =====  =====  ======  ================================
+Unit                     Property                                         Mode   Depth  Result  Checker assertion
+=======================  ===============================================  =====  =====  ======  ================================
+lbp_fifo (both stores)   Words leave in push order, none lost or          prove  pdr    pass    a_out_order, a_count_step,
+                         repeated, and OUT valid exactly while words                            a_no_pop_empty
+                         are held
+lbp_fifo (both stores)   IN ready rule, and a taken word frees the input  prove  pdr    pass    a_ready_rule, a_ready_drained
+lbp_fifo (both stores)   OUT valid and data held until ready              prove  pdr    pass    a_out_hold, a_out_stable
+lbp_reg_slice            Words leave in order, none lost or repeated      prove  pdr    pass    a_m_order, a_m_valid_held,
+                                                                                                a_held_range
+lbp_reg_slice            Input ready rule, output held until ready        prove  pdr    pass    a_ready_room, a_m_hold,
+                                                                                                a_m_stable
+lbp_reg_slice            An offered word waits at most 3 cycles under     prove  pdr    pass    a_ready_returns
+                         fair m_ready
+lbp_vpu_out_queue        Segments leave OUT in push (read) order, none    prove  pdr    pass    a_head_order
+                         lost or repeated
+lbp_vpu_out_queue        A stored segment reaches the head in one cycle   prove  pdr    pass    a_head_next
+lbp_cnp                  R' never takes -128                              prove  pdr    pass    a_r_in_range
+lbp_cnp                  Row min1 never above min2                        prove  pdr    pass    a_row_min_order
+lbp_vpu                  Q8 never takes -128                              prove  1      pass    a_q8_range
+lbp_vpu_bank             A written posterior never takes -2,048           prove  2      pass    a_post_range
+lbp_vpu_sweep_position   The swept posterior never takes -2,048           prove  4      pass    a_post_range
+lbp_vpu_interlock        No read passes HZ while a write of its entry     prove  3      pass    a_no_overtake, a_hazard_exact
+                         from an earlier layer is pending
+lbp_ctx_store            A swap happens only on a request with both       prove  3      pass    a_swap_cause, a_swap_pulse
+                         busy signals low, and swap_done marks it
+lbp_ctx_store            The loader's writes reach only the shadow        prove  3      pass    a_write_invalid_shadow,
+                         context (segment, descriptor, prior and                                a_swap_no_load
+                         observable RAMs, geometry)
+lbp_ctx_store            Engine and commit reads reach only the active    prove  3      pass    a_read_valid, a_obs_no_swap
+                         context
+lbp_loader               AR valid and fields held until ready, fixed      prove  4      pass    a_ar_hold, a_ar_fixed, a_ar_page
+                         size, burst and ID, no 4 KB crossing
+lbp_loader               AR waits at most 3 cycles under fair arready,    prove  4      pass    a_ar_hold, a_outstanding,
+                         at most 4 bursts outstanding, R always ready                           a_r_ready
+lbp_loader               Shadow writes fall strictly between inval and    prove  4      pass    a_write_in_load, a_set_in_load,
+                         set, one end per load                                                  a_write_busy, a_end_one
+lbp_host                 B and R held until ready, one request open on    prove  4      pass    a_b_hold, a_r_hold, a_one_aw,
+                         each channel, B after AW and W, R after AR                             a_one_w, a_one_ar,
+                                                                                                a_b_after_both, a_r_after_ar
+lbp_host                 B within 4 cycles of AW and W, R within 3 of     prove  4      pass    a_b_hold, a_r_hold
+                         AR, AR waits at most 4, under fair ready
+lbp_host                 Every queued descriptor starts one job, in       prove  4      pass    a_job_order, a_start_pulse
+                         push order
+lbp_commit               Result beat and TLAST held until TREADY, a wait  prove  4      pass    a_out_hold, a_out_stable,
+                         of at most 3 cycles under fair TREADY                                  a_stall_flag
+lbp_commit               No record beat is pushed into a full FIFO        prove  4      pass    a_push_room
+lbp_ingest               Ring never holds more than 64 beats, no beat     prove  4      pass    a_backlog_range, a_no_overflow,
+                         overwritten, TREADY rule, TREADY low in reset                          a_ready_rule, a_reset_ready
+lbp_ingest               The reader reads only stored beats, and the      prove  4      pass    a_read_stored, a_read_in_ring,
+                         tail never passes the newest beat                                      a_tail_forward
+lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    bmc    18     pass    a_walk_range, a_read_in_sequence
+                         and wrap
+lbp_sched                Segments leave OUT in read order, write groups   bmc    18     pass    a_out_ctl_order, a_wb_order
+                         equal read groups, WB addresses in read order
+lbp_sched                An ITER pass writes as many segments as it       bmc    18     pass    a_written_once
+                         reads
+=======================  ===============================================  =====  =====  ======  ================================
+
+8.3 Properties Not Proved
+-------------------------
+
+The following properties are not proved by ``make formal``. They remain
+checked in simulation by the assertions named.
+
+=========================================  ====================================================
+Property                                   Reason
+=========================================  ====================================================
+Hold ends within 69 cycles (section 5.7    The bound depends on the scheduler, the check-node
+of the Lynton-BPD Microarchitecture)       pipeline and the posterior unit together, and their
+                                           composition was not set up
+Message store never read before the        Follows from the interlock and the layer boundary at
+previous iteration's write lands           the iteration wrap, but the composition with the edge
+                                           memory is not proved (a_read_after_write)
+A pass ends                                No liveness proof was set up. The scheduler proof
+                                           is bounded and states nothing about the end of a
+                                           pass
+Scheduler order beyond 18 cycles           Bounded only: above 18 cycles the solver time
+                                           grows past the five-minute budget of the target
+Edge memory route queue, syndrome checker  Not set up
+=========================================  ====================================================
+
+9. Open Items
 =============
 
 The following table lists what is not yet checked and why.
@@ -1133,4 +1280,6 @@ Load cases on the large build              Run by ``make loads-large``, not in `
                                            takes 4 to 10 minutes of simulation (section 3.7)
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)
+Formal proofs not closed                   The hold bound, the message store order, the end of a
+                                           pass and the scheduler beyond 18 cycles (section 8.3)
 =========================================  ====================================================
