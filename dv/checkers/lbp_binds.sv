@@ -143,7 +143,12 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .msg_lane_rd_addr  (msg_lane_rd_addr),
     .msg_lane_wr_addr  (msg_lane_wr_addr),
     .msg_r_wb_q        (msg_r_wb_q),
-    .msg_read_rx_q     (msg_read_rx_q)
+    .msg_read_rx_q     (msg_read_rx_q),
+    .route_en_hz       (bank_en_hz_q),
+    .route_lane_hz     (bank_lane_hz_q),
+    .route_entry_hz    (bank_entry_hz_q),
+    .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
+    .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx)
   );
 
 bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(

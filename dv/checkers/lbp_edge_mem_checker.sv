@@ -28,7 +28,12 @@ module lbp_edge_mem_checker (
     msg_lane_rd_addr,
     msg_lane_wr_addr,
     msg_r_wb_q,
-    msg_read_rx_q
+    msg_read_rx_q,
+    route_en_hz,
+    route_lane_hz,
+    route_entry_hz,
+    emem_bank_wr_lane_wx,
+    emem_bank_wr_entry_wx
 );
 
 `include "lbp_build.vh"
@@ -63,6 +68,11 @@ module lbp_edge_mem_checker (
   input logic [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_wr_addr;
   input logic [MSGS_W-1:0] msg_r_wb_q;
   input logic msg_read_rx_q;
+  input logic [PBANKS-1:0] route_en_hz;
+  input logic [PBANKS*LBP_LANE_W-1:0] route_lane_hz;
+  input logic [PBANKS*LBP_ENTRY_W-1:0] route_entry_hz;
+  input logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
+  input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -148,6 +158,28 @@ module lbp_edge_mem_checker (
   a_pop_read_every_plane : assert property (@(posedge clk) disable iff (!rst_n)
       route_pop |-> route_plane_read == {LBP_PLANES{1'b1}});
   a_pop_is_out : assert property (@(posedge clk) disable iff (!rst_n) route_pop == sch_valid_out);
+
+  // The routing used at WX is the one pushed at HZ by the same segment
+  typedef logic [PBANKS*(1+LBP_LANE_W+LBP_ENTRY_W)-1:0] route_t;
+
+  route_t route_model[$];
+  route_t route_expected;
+  logic   route_expected_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_model.delete();
+      route_expected_valid <= 1'b0;
+    end else begin
+      route_expected_valid <= route_pop && route_model.size() != 0;
+      if (route_pop && route_model.size() != 0) route_expected <= route_model.pop_front();
+      if (route_push) route_model.push_back({route_en_hz, route_lane_hz, route_entry_hz});
+    end
+  end
+
+  a_route_order : assert property (@(posedge clk) disable iff (!rst_n)
+      route_expected_valid |->
+      {emem_bank_wr_en_wx, emem_bank_wr_lane_wx, emem_bank_wr_entry_wx} == route_expected);
 
   // ==========================================================================
   // Edge accounting
