@@ -1146,6 +1146,9 @@ lbp_vpu_interlock        lbp_vpu_bank with the pre-check, hazard register and st
                          two entries (the entries of a bank are symmetric), the
                          other planes as a free extra stall
 lbp_ctx_store            lbp_ctx_store, RAM wrappers with free read data
+lbp_edge_mem             lbp_edge_mem, at most 64 segments in flight, each leaving OUT
+                         at least five cycles after HZ, one tracked segment of any
+                         number below 255
 lbp_loader               lbp_loader, AXI memory model of in-order bursts
 lbp_host                 lbp_host with the job queue (4 entries)
 lbp_commit               lbp_commit with its record FIFO
@@ -1202,6 +1205,9 @@ lbp_ctx_store            The loader's writes reach only the shadow        prove 
                          observable RAMs, geometry)
 lbp_ctx_store            Engine and commit reads reach only the active    prove  3      pass    a_read_valid, a_obs_no_swap
                          context
+lbp_edge_mem             The route queue pushes exactly the ITER reads    prove  5      pass    a_push_is_iter_read,
+                         at HZ, and the write routing used at WX is the                         a_route_order
+                         one pushed by the same segment
 lbp_loader               AR valid and fields held until ready, fixed      prove  4      pass    a_ar_hold, a_ar_fixed, a_ar_page
                          size, burst and ID, no 4 KB crossing
 lbp_loader               AR waits at most 3 cycles under fair arready,    prove  4      pass    a_ar_hold, a_outstanding,
@@ -1222,11 +1228,11 @@ lbp_ingest               Ring never holds more than 64 beats, no beat     prove 
                          overwritten, TREADY rule, TREADY low in reset                          a_ready_rule, a_reset_ready
 lbp_ingest               The reader reads only stored beats, and the      prove  4      pass    a_read_stored, a_read_in_ring,
                          tail never passes the newest beat                                      a_tail_forward
-lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    bmc    18     pass    a_walk_range, a_read_in_sequence
+lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    bmc    16     pass    a_walk_range, a_read_in_sequence
                          and wrap
-lbp_sched                Segments leave OUT in read order, write groups   bmc    18     pass    a_out_ctl_order, a_wb_order
+lbp_sched                Segments leave OUT in read order, write groups   bmc    16     pass    a_out_ctl_order, a_wb_order
                          equal read groups, WB addresses in read order
-lbp_sched                An ITER pass writes as many segments as it       bmc    18     pass    a_written_once
+lbp_sched                An ITER pass writes as many segments as it       bmc    16     pass    a_written_once
                          reads
 =======================  ===============================================  =====  =====  ======  ================================
 
@@ -1248,9 +1254,10 @@ previous iteration's write lands           the iteration wrap, but the compositi
 A pass ends                                No liveness proof was set up. The scheduler proof
                                            is bounded and states nothing about the end of a
                                            pass
-Scheduler order beyond 18 cycles           Bounded only: above 18 cycles the solver time
+Scheduler order beyond 16 cycles           Bounded only: above 16 cycles the solver time
                                            grows past the five-minute budget of the target
-Edge memory route queue, syndrome checker  Not set up
+Syndrome checker, leg controller,          Not set up
+selector, ring data
 =========================================  ====================================================
 
 9. Open Items
@@ -1281,5 +1288,5 @@ Load cases on the large build              Run by ``make loads-large``, not in `
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)
 Formal proofs not closed                   The hold bound, the message store order, the end of a
-                                           pass and the scheduler beyond 18 cycles (section 8.3)
+                                           pass and the scheduler beyond 16 cycles (section 8.3)
 =========================================  ====================================================

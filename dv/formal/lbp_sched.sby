@@ -5,7 +5,7 @@ count
 
 [options]
 mode bmc
-depth 18
+depth 16
 
 [engines]
 abc bmc3

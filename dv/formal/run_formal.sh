@@ -55,6 +55,12 @@ for name in "${names[@]}"; do
   fi
 done
 
+# Longest first, from the times of the last run where known
+sorted=$out/tasks.$$.sorted
+while read -r file task name; do
+  echo "$(cat "$out/$name.seconds" 2> /dev/null || echo 0) $file $task $name"
+done < "$list" | sort -rn -s -k1,1 | cut -d' ' -f2- > "$sorted"
+
 # Run
 run_task() {
   local file=$1 task=$2 name=$3 start
@@ -69,7 +75,7 @@ export -f run_task
 export out limit
 
 start=$(date +%s)
-xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _ < "$list"
+xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _ < "$sorted"
 
 # Verdicts from each task's status file
 fails=0
@@ -95,7 +101,7 @@ while read -r file task name; do
   esac
 done < "$list"
 
-rm -f "$list"
+rm -f "$list" "$sorted"
 echo "formal run took $(($(date +%s) - start)) s"
 if [[ $fails -ne 0 ]]; then
   echo "FORMAL FAILED"
