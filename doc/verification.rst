@@ -1171,8 +1171,8 @@ for three cycles in a row.
 The properties are listed in the following table with the bound checker
 assertions that state them again in concurrent SVA for every Verilator run
 of ``make test``. Every row passed in ``make formal``, which took 2 minutes
-57 seconds on the shared machine with other jobs running (163 seconds for
-the proofs, three at a time).
+on the shared eight-core machine with other jobs running (load average
+about 24), of which 115 seconds were the proofs, three at a time.
 
 =======================  ===============================================  =====  =====  ======  ================================
 Unit                     Property                                         Mode   Depth  Result  Checker assertion
