@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_cnp.sby : check-node message range proofs
+# ============================================================================
+
 [options]
 mode prove
 

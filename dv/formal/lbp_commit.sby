@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_commit.sby : result stream and record FIFO proofs
+# ============================================================================
+
 [options]
 mode prove
 depth 4

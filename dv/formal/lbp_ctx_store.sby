@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_ctx_store.sby : context ownership and swap proofs
+# ============================================================================
+
 [options]
 mode prove
 depth 3

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_edge_mem.sby : write routing queue order proof
+# ============================================================================
+
 [options]
 mode prove
 depth 5

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_fifo.sby : FIFO order and handshake proofs
+# ============================================================================
+
 [tasks]
 flops
 ram

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_host.sby : AXI4-Lite port and job queue proofs
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_ingest.sby : syndrome ring and stream port proofs
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_loader.sby : AXI4 read master and load window proofs
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_reg_slice.sby : register slice order and handshake proofs
+# ============================================================================
+
 [options]
 mode prove
 

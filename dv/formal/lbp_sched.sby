@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_sched.sby : scheduler read and write order, bounded
+# ============================================================================
+
 [tasks]
 reads
 order

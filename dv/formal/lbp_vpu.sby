@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_vpu.sby : Q8 range proof
+# ============================================================================
+
 [options]
 mode prove
 depth 1

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_vpu_bank.sby : posterior range proof
+# ============================================================================
+
 [options]
 mode prove
 depth 2

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_vpu_interlock.sby : layered interlock order proof
+# ============================================================================
+
 [options]
 mode prove
 depth 3

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_vpu_out_queue.sby : OUT queue order proofs
+# ============================================================================
+
 [options]
 mode prove
 

@@ -1,3 +1,7 @@
+# ============================================================================
+# lbp_vpu_sweep_position.sby : swept posterior range proof
+# ============================================================================
+
 [options]
 mode prove
 depth 4
