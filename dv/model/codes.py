@@ -288,6 +288,81 @@ def two_block_window_layout(code, window, lanes):
     return plane, bank, groups
 
 
+def hypergraph_product_balanced(seed_name, planes=8):
+    """Hypergraph product whose rows spread evenly over the planes, 768 columns and 256 checks a round.
+
+    h1 (16 x 16) holds two 8 x 8 blocks of column and row weight 6, one on
+    the even rows and columns and one on the odd, so row d of h1 stands for
+    plane d // 2 and every column of h1 leaves two planes spare. h2 (16 x 32)
+    has two columns of each block of 4 in every row, and rows 2i and 2i + 1
+    split each block between them. A check then meets 2 first-block columns
+    and 1 second-block or measurement column in every plane.
+    """
+    rng = rng_for(seed_name)
+    half = planes
+    h1 = np.zeros((2 * half, 2 * half), dtype=np.uint8)
+    spare = np.zeros((2 * half, 2), dtype=np.int64)
+    for parity in range(2):
+        first = rng.permutation(half)
+        second = first[(np.arange(half) + 1 + rng.integers(half - 1)) % half]
+        block = np.ones((half, half), dtype=np.uint8)
+        block[first, np.arange(half)] = 0
+        block[second, np.arange(half)] = 0
+        h1[parity::2, parity::2] = block
+        spare[parity::2, 0] = first
+        spare[parity::2, 1] = second
+    width = 4
+    h2 = np.zeros((2 * half, planes * width), dtype=np.uint8)
+    for pair in range(half):
+        for p in range(planes):
+            chosen = rng.permutation(width)[:width // 2]
+            for position in range(width):
+                h2[2 * pair + int(position not in chosen), p * width + position] = 1
+    code = hypergraph_product(h1, h2, "hgpb_%s" % seed_name)
+    code.layout = {"kind": "hgp", "h1": h1, "h2": h2, "spare": spare, "planes": planes}
+    return code
+
+
+def hypergraph_window_layout(code, window, lanes):
+    """Plane and bank of every window column, and row groups, of a balanced hypergraph-product window.
+
+    A group holds, in one round, the checks (a, b) with a in {2j, 2j + 1}
+    and b in {2i, 2i + 1}, i = (j + shift) mod 8. It then holds every
+    first-block column once, two of them in each bank of a plane, and the
+    other edge of each check a plane in its own bank, so every (plane, bank)
+    cell carries three edges and no column is shared inside a group.
+    """
+    layout = code.layout
+    h1, h2, spare, planes = layout["h1"], layout["h2"], layout["spare"], layout["planes"]
+    m1, n1 = h1.shape
+    m2, n2 = h2.shape
+    width = n2 // planes
+    if window.r_d != n1 * m2 or window.n != n1 * n2 + m1 * m2 or n1 * m2 != lanes * planes or lanes != 2 * n1:
+        raise ValueError("the window does not match the layout")
+    plane = np.zeros(window.columns, dtype=np.int64)
+    bank = np.zeros(window.columns, dtype=np.int64)
+    for column in range(window.columns):
+        r, offset = divmod(column, window.per_round)
+        if offset < n1 * n2:
+            a, c = divmod(offset, n2)
+            plane[column] = c // width
+            bank[column] = 2 * a + (c % width) // 2
+        elif offset < window.n:
+            d, b = divmod(offset - n1 * n2, m2)
+            plane[column] = d // 2
+            bank[column] = 4 * (b // 2) + 2 * (d % 2) + b % 2
+        else:
+            a, b = divmod(offset - window.n, m2)
+            plane[column] = spare[a, r % 2]
+            bank[column] = 4 * (b // 2) + 2 * (a % 2) + b % 2
+    groups = []
+    for r in range(window.w):
+        for shift in range(planes):
+            groups.append([r * window.r_d + (2 * j + e) * m2 + 2 * ((j + shift) % planes) + f
+                           for j in range(n1 // 2) for e in range(2) for f in range(2)])
+    return plane, bank, groups
+
+
 def explicit_code(h, name, observables=None):
     h = np.asarray(h, dtype=np.uint8)
     lz = classical_observables(h) if observables is None else np.asarray(observables, dtype=np.uint8)
@@ -322,6 +397,8 @@ def named_code(name, seed_name="code"):
         return random_sparse(192, 512, 12, seed_name, row_weight=32)
     if name == "sparse_768x2048_w32":
         return random_sparse(768, 2048, 12, seed_name, row_weight=32)
+    if name == "sparse_768x4096_w32":
+        return random_sparse(768, 4096, 6, seed_name, row_weight=32)
     if name == "limits_1024x4096":
         return random_limits(1024, 4096, 24576, (16, 32), (3, 12), seed_name)
     if name == "limits_256x768":
@@ -330,6 +407,8 @@ def named_code(name, seed_name="code"):
         return two_block_qc(256, 12, 10, seed_name)
     if name == "qcb_256_w22":
         return two_block_balanced(256, 12, 10, seed_name)
+    if name == "hgpb_768":
+        return hypergraph_product_balanced(seed_name)
     raise ValueError("unknown code %s" % name)
 
 

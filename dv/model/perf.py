@@ -39,12 +39,18 @@ class PerfCode:
     c: int
     measurement: bool
     p: float
+    short_orders: tuple = ("layered", "flooding")
 
 
+# The short form runs the codes at the weight limit in the layered order only, to keep make test short
 CODES = [
     PerfCode("random", "limits_1024x4096", "perf_random_code", "perf_random_table", "perf_random_errors",
              1, 1, False, 0.09),
     PerfCode("qc", "qcb_256_w22", "perf_qc_code", "perf_qc_table", "perf_qc_errors", 4, 2, True, 0.06),
+    PerfCode("w32", "sparse_768x4096_w32", "perf_w32_code", "perf_w32_table", "perf_w32_errors",
+             1, 1, False, 0.09, ("layered",)),
+    PerfCode("hgp", "hgpb_768", "perf_hgp_code", "perf_hgp_table", "perf_hgp_errors", 4, 2, True, 0.06,
+             ("layered",)),
 ]
 
 ORDERS = {"layered": lbp.ORDER_LAYERED, "flooding": lbp.ORDER_FLOODING}
@@ -78,7 +84,9 @@ def compile_table(spec):
     build = BUILDS["large"]
     options = {"refine_budget": 8 * window.h.nnz}
     if code.layout is not None:
-        plane, bank, groups = codes.two_block_window_layout(code, window, build.lanes)
+        layout = codes.hypergraph_window_layout if code.layout.get("kind") == "hgp" else \
+            codes.two_block_window_layout
+        plane, bank, groups = layout(code, window, build.lanes)
         options.update({"plane_hint": plane, "bank_hint": bank, "group_rows": groups})
     compiled = compiler.compile_window(build, window, spec.table_seed, **options)
     return code, window, compiled
@@ -301,6 +309,8 @@ def main(argv=None):
         if args.model_only:
             continue
         for order_name in args.orders.split(","):
+            if args.form == "short" and order_name not in spec.short_orders:
+                continue
             try:
                 row = measure(spec, order_name, cap, out, table, args.timeout)
             except (PerfError, cases.CaseError) as error:
