@@ -77,14 +77,17 @@ lengths:
 # ----------------------------------------------------------------------------
 # Performance: iteration period and window latency on the large build
 # ----------------------------------------------------------------------------
+# PERF_CODES picks the codes, for example PERF_CODES=w32,hgp
+PERF_CODES ?= random,qc,w32,hgp
+
 perf:
-	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full --codes $(PERF_CODES)
 
 perf-short:
-	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form short
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form short --codes $(PERF_CODES)
 
 perf-model:
-	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full --model-only
+	PYTHONPATH=. $(PYTHON) -m dv.model.perf --form full --model-only --codes $(PERF_CODES)
 
 mutants:
 	@bash dv/mutants/run_mutants.sh
