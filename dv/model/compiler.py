@@ -1542,7 +1542,6 @@ def main():
         args.build, build.iter_addresses, build.total_addresses, build.lanes))
     rows = random_lengths(args.build, code, args.seeds)
     if args.build == "large" and args.code is None:
-        rows += random_lengths(args.build, "sparse_768x4096_w32", args.seeds)
         rows += random_lengths(args.build, "limits_1024x4096", args.seeds, seed_prefix="limits")
     if not args.no_cases:
         rows += case_lengths(args.build)
