@@ -744,8 +744,8 @@ every group again.
 A code generator that knows the structure of its code can fix the plane and
 bank of every column and the rows of every group (the compile options
 ``plane_hint``, ``bank_hint`` and ``group_rows``). The compiler then only
-orders the groups and cuts the layers. The balanced two-block code of
-section 7 is compiled this way.
+orders the groups and cuts the layers. The balanced two-block and
+hypergraph-product codes of section 7 are compiled this way.
 
 Every edge takes one of the 8 x LANES slots of an address, so the iteration
 section needs at least edges / (8 x LANES) addresses, which is the bound
@@ -865,6 +865,18 @@ model's period is 131 cycles, over the target of 128. The ``limits``
 codes keep 98 to 117 of their 1,024 rows above ceil(weight / 8), and their
 periods are 124 to 126 cycles.
 
+The large ``sparse`` codes stay over the target for a reason of the plane
+rule, not of the search for banks. With one layer the wrap holds 6 cycles
+plus the longest group, 11 cycles for groups of 5 segments, so 24 groups of
+5 take 120 + 11 = 131 cycles. The period meets 128 cycles only with L_IT of
+at most 117, which needs 3 groups of 4 segments, or 96 rows with exactly 4
+variables in every plane. Over 2,048 columns every variable sits in 12
+rows, and moving it to another plane changes the counts of 11 other rows,
+most of them already at 5 in some plane, so the refinement balances only 8
+to 18 rows. The same rows over 4,096 columns (the w32 code of section 7)
+put every variable in 6 rows. There 7 of the 24 groups are 4 segments
+long, L_IT is 113 and the RTL period is 123 cycles (section 7.3).
+
 The tables that the top-level cases load are listed in the following table,
 one row for each distinct table, named by the first case that loads it. All
 fit.
@@ -966,7 +978,7 @@ the commit section and the observable sweep, and the record beats.
 7.2 Codes and Runs
 ------------------
 
-Two codes fill the large build. They are listed in the following table.
+Four codes fill the large build. They are listed in the following table.
 
 ==========  ==========================================================  ======  =======  ======
 Code        Window                                                      Checks  Columns  Edges
@@ -978,6 +990,13 @@ qc          Balanced two-block quasi-cyclic code (``qcb_256_w22``),     1,024   
             circulants of 256 with 12 and 10 terms, k = 2, window of
             W = 4 and C = 2 rounds with measurement errors,
             p = q = 0.06
+w32         Random checks (``sparse_768x4096_w32``), every row of       768     4,096    24,576
+            weight 32, every column of weight 6, one round without
+            measurement errors, p = 0.09
+hgp         Balanced hypergraph product (``hgpb_768``) of a 16 x 16     1,024   4,096    24,320
+            and a 16 x 32 code, 256 checks of weight 22 and 768
+            columns a round, k = 90, window of W = 4 and C = 2 rounds
+            with measurement errors, p = q = 0.06
 ==========  ==========================================================  ======  =======  ======
 
 A window of a two-block code has two data columns and one measurement
@@ -986,11 +1005,27 @@ columns. The terms of the qc code are drawn so that every row has three
 variables in each plane (``two_block_balanced`` in ``codes.py``), and its
 table is compiled with the plane, bank and group layout of its circulants.
 A group then holds the rows of one round with one residue modulo 8, and
-every bank of a plane carries three of its edges. The random code is
-compiled without hints.
+every bank of a plane carries three of its edges.
 
-Each code is run in the layered order (DEC_MODE.ORDER = 0) and in the
-flooding order (ORDER = 1). A layered run passes when its records match
+The hgp code is the hypergraph product of h1 (16 x 16) and h2 (16 x 32),
+both drawn so that the planes come out even (``hypergraph_product_balanced``
+in ``codes.py``). h1 holds two 8 x 8 blocks of row and column weight 6,
+one on its even rows and columns and one on its odd. Every row of h2 takes
+two columns of each block of four, and rows 2i and 2i + 1 split each block
+between them. A first-block column is placed by its column of h2, a
+second-block column by its row of h1, and the measurement column of a
+check goes to one of the two planes that its column of h1 leaves free, so
+every check has three variables in each plane. A group holds, in one
+round, the 32 checks whose column of h1 lies in {2j, 2j + 1} and whose row
+of h2 lies in {2i, 2i + 1}, with i = j + s modulo 8 for the group's shift
+s. Its rows share no variable, and every bank of a plane carries three of
+its edges. The random and w32 codes are compiled without hints, with the
+plane refinement budget raised to 8 steps an edge.
+
+Every code is run in the layered order (DEC_MODE.ORDER = 0) and in the
+flooding order (ORDER = 1) by the full form. The short form runs the
+random and qc codes in both orders, and the w32 and hgp codes in the
+layered order only. A layered run passes when its records match
 the model, the monitor reports the layered order, STAT_HOLDS equals the
 holds that the compiler's cycle model gives for the job, the worst period
 is within its target and the latency within its bound. A flooding run has
@@ -999,21 +1034,28 @@ present. A run that fails, a missing figure or an unparsed log fails the
 command.
 
 The commands are listed in the following table. ``make test`` runs the
-short form as its job top/perf_short, and the others run outside it. The
-times were taken on a shared machine.
+short form as its job top/perf_short, and the others run outside it.
+``PERF_CODES`` picks the codes of each (for example ``PERF_CODES=w32,hgp``).
+The times of the random and qc codes were taken on a shared machine, and
+those of the w32 and hgp codes on the same machine under a load of about
+25 jobs on 8 cores.
 
-=====================  =========================================================  ==========
-Command                Runs                                                       Time
-=====================  =========================================================  ==========
-``make perf``          Full form: CAP[0] = 16, both codes, both orders            5 to 8 min
-``make perf-short``    Short form: CAP[0] = 2, both codes, both orders            5 to 7 min
-``make perf-model``    The compiler's figures and the hold model check only       2 to 4 min
-=====================  =========================================================  ==========
+=====================  ====================================================  ===============  ===============
+Command                Runs                                                  random and qc    w32 and hgp
+=====================  ====================================================  ===============  ===============
+``make perf``          Full form: CAP[0] = 16, all four codes, both orders   5 to 8 min       28 and 14 min
+``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min
+                       orders, w32 and hgp in the layered order
+``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min
+=====================  ====================================================  ===============  ===============
 
 Most of a run is the table compile, the load and the model, so the short
 form saves only the simulated iterations. It runs in ``make test`` because
 the full form adds about eight minutes of large-build simulation to one
-CI job. The short form checks one period against 128 cycles and the
+CI job for the random and qc codes alone. The w32 table takes the longest
+compile of the four (about 21 minutes under the load above), and its
+flooding run and that of the hgp code are left to the full form because
+they have no target. The short form checks one period against 128 cycles and the
 latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
 cycles are left for the steps outside the iterations, and the short bound
 keeps them and allows 128 cycles for each of its two iterations
@@ -1028,25 +1070,33 @@ within one layer, each followed by the wrap (``hold_model_problems`` in
 7.3 Results
 -----------
 
-The figures of one run of the full form of ``make perf`` are listed in the
-following table. RTL figures come from simulation of the large build, and
+The figures of the full form of ``make perf`` are listed in the following
+table. The random and qc rows come from one run of those two codes, and the
+w32 and hgp rows from runs with ``PERF_CODES=w32`` and ``PERF_CODES=hgp``
+on the same RTL. RTL figures come from simulation of the large build, and
 the model figures from the compiler's cycle model of section 6.3 (also
-printed by ``make perf-model``). Both layered rows meet their targets, and
-STAT_HOLDS matched the model's holds in both.
+printed by ``make perf-model``). Every layered row meets both targets, and
+STAT_HOLDS matched the model's holds in every layered run.
 
 ======  ========  ======  ====  ======  ======  ======  =====  =======
 Code    Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
 ======  ========  ======  ====  ======  ======  ======  =====  =======
 random  layered   RTL     113   1       124     124     11     2,269
 qc      layered   RTL     96    32      96      96      0      1,814
+w32     layered   RTL     113   1       123     123     10     2,258
+hgp     layered   RTL     96    32      96      96      0      1,814
 random  layered   model   113   1       124     124     11     2,269
 qc      layered   model   96    32      96      96      0      1,814
+w32     layered   model   113   1       123     123     10     2,258
+hgp     layered   model   96    32      96      96      0      1,814
 random  flooding  RTL     113   1       151     151     0      2,674
 qc      flooding  RTL     96    32      132     132     0      2,354
+w32     flooding  RTL     113   1       151     151     0      2,678
+hgp     flooding  RTL     96    32      132     132     0      2,354
 ======  ========  ======  ====  ======  ======  ======  =====  =======
 
 The model's latency is the flooding RTL latency with its 15 periods
-replaced by the model's, and it equals the RTL's in both codes.
+replaced by the model's, and it equals the RTL's in every code.
 
 The Mean and Worst columns are iteration periods in cycles, and Holds
 counts the hold cycles of one period.
@@ -1056,9 +1106,10 @@ length, for the drain of the pipeline and the update sweep of 16 cycles
 that follow every flooding iteration. In the random table every group
 shares variables with every other group, so the compiler keeps one layer
 and the model holds 11 cycles at the wrap, which is 6 cycles plus its
-longest group of 5 segments. The qc table is cut into 32 one-group layers
-whose neighbours come from rounds or residues that share no variable, and
-the model shows no hold.
+longest group of 5 segments. The w32 table is alike, with 7 of its 24
+groups 4 segments long and the others 5, and it holds 10 cycles at the wrap.
+The qc and hgp tables are cut into 32 one-group layers whose neighbours
+do not wait on each other's writes, and the model shows no hold.
 
 7.4 Review Findings
 -------------------
@@ -1070,16 +1121,18 @@ listed in the following table.
 Review  What was measured                                   Status
 ======  ==================================================  ==========================================
 1.7     Holds of random codes at the weight limits whose    RTL: the random code holds 11 cycles a
-        groups all share variables, against the 128-cycle   period at the wrap and takes 124
-        iteration                                           cycles. Model: the regular (6,24) code
-                                                            of large_smoke takes 128 cycles, with
-                                                            no margin, and the weight-32 codes 131
-                                                            (section 6.4), so the finding stands
-                                                            for codes whose rows all have weight 32
-2.1     An iteration of 32 groups of 3 segments with        RTL: the qc table has 32 layers, no
-        dependent neighbours, cut into layers               hold and 96 cycles a period
-1.10    Window latency with every step of the path          RTL, layered order: 2,269 and 1,814
-        counted, the evaluation pass included               cycles against 2,400
+        groups all share variables, against the 128-cycle   period at the wrap and takes 124 cycles,
+        iteration                                           and the w32 code, every row of weight 32,
+                                                            holds 10 and takes 123. Model: the regular
+                                                            (6,24) code of large_smoke takes 128
+                                                            cycles, with no margin, and the weight-32
+                                                            codes over 2,048 columns 131 (section
+                                                            6.4), so the finding stands for those
+                                                            codes
+2.1     An iteration of 32 groups of 3 segments with        RTL: the qc and hgp tables have 32
+        dependent neighbours, cut into layers               layers, no hold and 96 cycles a period
+1.10    Window latency with every step of the path          RTL, layered order: 2,269, 1,814,
+        counted, the evaluation pass included               2,258 and 1,814 cycles against 2,400
 ======  ==================================================  ==========================================
 
 7.5 Large-Build Cases
@@ -1117,10 +1170,16 @@ Item                                       Reason
 Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
                                            so no top-level case can raise it. The scheduler's
                                            unit test forces a 129-cycle hazard
-Random codes with every row of weight 32   The model gives 131 cycles an iteration for them
-                                           at large size, over the target, because most of
-                                           their rows need 5 segments (section 6.4). The
-                                           regular (6,24) code takes 128, with no margin
+Random codes with every row of weight 32   Over 2,048 columns (column weight 12) the model
+and every column of weight 12              gives 131 cycles an iteration, over the target,
+                                           because nearly every row needs 5 segments
+                                           (section 6.4). Closing it needs a change of the
+                                           microarchitecture: 3 cycles fewer from the read
+                                           at HZ to the posterior write that a later read
+                                           waits for would bring the wrap hold of groups
+                                           of 5 from 11 to 8 cycles and the period to
+                                           120 + 8 = 128. The regular (6,24) code takes
+                                           128, with no margin
 STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
                                            the cycle model only in ``make perf``
 STAT_IN_STALL exactly                      Job start and end are not seen at the ports, so it
