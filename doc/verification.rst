@@ -1055,8 +1055,8 @@ the full form adds about eight minutes of large-build simulation to one
 CI job for the random and qc codes alone. The w32 table takes the longest
 compile of the four (about 21 minutes under the load above), and its
 flooding run and that of the hgp code are left to the full form because
-they have no target. The short form checks one period against 128 cycles and the
-latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
+they have no target. The short form checks one period against 128 cycles
+and the latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
 cycles are left for the steps outside the iterations, and the short bound
 keeps them and allows 128 cycles for each of its two iterations
 (352 + 2 x 128). The report is written to ``build/perf/<form>/report.txt``.
