@@ -1170,16 +1170,16 @@ Item                                       Reason
 Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
                                            so no top-level case can raise it. The scheduler's
                                            unit test forces a 129-cycle hazard
-Random codes with every row of weight 32   Over 2,048 columns the cycle model of ``make
-and every column of weight 12              lengths`` gives 131 cycles an iteration, over the
-                                           target, because nearly every row needs 5 segments
-                                           (section 6.4). Closing it needs a change of the
-                                           microarchitecture. For example, 3 cycles fewer from
-                                           the read at HZ to the posterior write that a later
-                                           read waits for would bring the wrap hold of groups
-                                           of 5 from 11 to 8 cycles and the period to 120 + 8 =
-                                           128. The regular (6,24) code takes 128, with no
-                                           margin
+Random codes with every row of weight 32   Over 2,048 columns the cycle model of
+and every column of weight 12              ``make lengths`` gives 131 cycles an iteration, over
+                                           the target, because nearly every row needs 5
+                                           segments (section 6.4). Closing it needs a change of
+                                           the microarchitecture. For example, 3 cycles fewer
+                                           from the read at HZ to the posterior write that a
+                                           later read waits for would bring the wrap hold of
+                                           groups of 5 from 11 to 8 cycles and the period to
+                                           120 + 8 = 128. The regular (6,24) code takes 128,
+                                           with no margin
 STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
                                            the cycle model only in ``make perf``
 STAT_IN_STALL exactly                      Job start and end are not seen at the ports, so it
