@@ -1034,7 +1034,10 @@ present. A run that fails, a missing figure or an unparsed log fails the
 command.
 
 The commands are listed in the following table. ``make test`` runs the
-short form as its job top/perf_short, and the others run outside it.
+short form as one job a code (top/perf_short_random, top/perf_short_qc,
+top/perf_short_w32 and top/perf_short_hgp), started before the other
+tests because the w32 table takes longest to compile, and the others run
+outside it.
 ``PERF_CODES`` picks the codes of each (for example ``PERF_CODES=w32,hgp``).
 The times of the random and qc codes were taken on a shared machine, and
 those of the w32 and hgp codes on the same machine under a load of about

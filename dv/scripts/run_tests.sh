@@ -15,10 +15,14 @@ rm -rf "$out"
 mkdir -p "$out/jobs"
 count=0
 
-# One job script per test: first line names it, the rest runs it
+# One job script per test: first line names it, the rest runs it. Jobs
+# added with a third argument "first" start before the others, because
+# their table compiles are the longest.
 add_job() {
   count=$((count + 1))
-  printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$(printf '%03d' $count).sh"
+  local order=b
+  [[ -z ${3:-} ]] || order=a
+  printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$order$(printf '%03d' $count).sh"
 }
 
 if [[ $kind == all || $kind == unit ]]; then
@@ -49,8 +53,11 @@ if [[ $kind == all || $kind == top ]]; then
     bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
       || echo "top-level build $b failed, log $out/build_top_$b.log"
   done
-  # The short performance run of the Verification Plan, section 7
-  add_job "top/perf_short" "PYTHONPATH=. python3 -m dv.model.perf --form short"
+  # The short performance runs of the Verification Plan, section 7, one job a code
+  for code in random qc w32 hgp; do
+    add_job "top/perf_short_$code" \
+      "PYTHONPATH=. python3 -m dv.model.perf --form short --codes $code --out build/perf_$code" first
+  done
   while read -r name build seed; do
     [[ -z ${name:-} || $name == \#* ]] && continue
     add_job "top/$name" "bash dv/scripts/run_case.sh $name ${build:-small} ${seed:-baseline}"
