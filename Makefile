@@ -7,7 +7,7 @@ BUILDS := small large
 PYTHON ?= python3
 
 .PHONY: all lint test elab test-unit test-model test-top accuracy \
-        lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl loads-large
+        lengths perf perf-short perf-model mutants synth pnr gls clean regress-long accuracy-rtl loads-large
 
 all: lint elab test
 
@@ -97,6 +97,19 @@ mutants:
 SYNTH_JOBS ?= 1
 synth:
 	@SYNTH_JOBS=$(SYNTH_JOBS) bash syn/run_synth.sh $(SYNTH_RUNS)
+
+# ----------------------------------------------------------------------------
+# Layout and gate-level simulation, outside CI
+# ----------------------------------------------------------------------------
+# PNR_RUNS picks the layout runs, for example PNR_RUNS="small:lbp_loader",
+# and PNR_CORES the cores of each. gls needs the netlist of
+# make synth SYNTH_RUNS=small:lbp_top.
+PNR_CORES ?= 3
+pnr:
+	@PNR_CORES=$(PNR_CORES) bash syn/run_pnr.sh $(PNR_RUNS)
+
+gls:
+	@bash dv/scripts/run_gls.sh all
 
 clean:
 	rm -rf build

@@ -618,6 +618,51 @@ masks were 130 flip-flop arrays of 1,024 bits, from 146,855 flip-flops to
 the context store from -4,769.3 ps to 953.6 ps and the edge memory from
 -162.3 ps to 387.2 ps (``make synth``).
 
+6.5 Layout
+----------
+
+``make pnr`` runs ``syn/run_pnr.sh``, which takes each layout run through
+the stock OpenROAD flow on ASAP7, from synthesis to the final report, with
+the ``syn/config.mk`` and ``syn/constraint.sdc`` of section 6.1. The
+synthesis settings are those of ``make synth``. Each run works in
+``build/pnr/BUILD`` and runs on ``PNR_CORES`` cores (default 3).
+``syn/pnr_signoff.tcl`` runs at the end of the final report, after
+extraction, and writes the timing of both corners, the routed nets, the
+cell counts and the area to ``6_lbp_signoff.txt`` in the run's report
+folder. ``syn/pnr_report.py`` reads that file and the detailed router's
+log of every run, prints the summary table to ``build/pnr/summary.txt``
+and fails on a missing report or line, an unrouted net, a router DRC
+violation or negative slack.
+
+The settings that ``LBP_FLOW = pnr`` adds are listed in the following
+table.
+
+=============================  ===============================================================
+Setting                        Value and reason
+=============================  ===============================================================
+``LBP_TIME_RESETS``            1. The flow writes the evaluated SDC once, after synthesis, so
+                               the reset paths are timed for the whole run. The resizer
+                               buffers the reset tree after placement, before the first
+                               timing repair
+Reset port of a unit run       Timed with the port delays of section 6.1, because it stands
+                               for the output of the reset synchronizer
+``CORNERS``                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), repaired
+                               together. Setup and hold are reported at both
+``HOLD_SLACK_MARGIN``          20 ps, to cover the change from the global-route parasitics
+                               that the repair sees to the extracted ones of the report
+``SETUP_SLACK_MARGIN``         0 ps
+``CORE_UTILIZATION``           40%, with ``PLACE_DENSITY`` 0.60, as for synthesis
+``MACRO_PLACE_HALO``           2 um on every side, the halo that the RAM wrappers count
+                               when they choose a tile
+``GDS_ALLOW_EMPTY``            ``fake.*``, because the fakeram and fakeregfile macros have no
+                               GDS
+=============================  ===============================================================
+
+A unit run places its ports around the die, and every port carries the
+delays of section 6.1. A path from or to a port is therefore a budget,
+as in synthesis. The flow's final report extracts the parasitics with
+OpenRCX from the platform's rules, and both corners are timed with them.
+
 
 7. Code Table Path
 ==================

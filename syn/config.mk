@@ -70,3 +70,26 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# syn/run_pnr.sh sets LBP_FLOW to pnr. Synthesis is the same as in a
+# make synth run, and only the settings below change.
+ifeq ($(LBP_FLOW),pnr)
+  # The flow writes the evaluated SDC once, after synthesis, and every
+  # later step reads that copy. The reset paths are therefore switched on
+  # for the whole layout run, and repair_design buffers the reset tree
+  # before the first timing repair after placement.
+  export LBP_TIME_RESETS = 1
+
+  # A hold margin of 20 ps covers the change from the global-route
+  # parasitics that the repair sees to the extracted ones of the final
+  # report. The slow corner is the setup corner and the fast one the
+  # hold corner, and both are repaired together.
+  export HOLD_SLACK_MARGIN  = 20
+  export SETUP_SLACK_MARGIN = 0
+
+  # Sign-off figures per corner, read by syn/pnr_report.py
+  export POST_FINAL_REPORT_TCL = $(LBP_REPO)/syn/pnr_signoff.tcl
+endif

@@ -31,16 +31,22 @@ set_load 2.0 [all_outputs]
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# rst_n is asynchronous to core_clock. The top level synchronizes it in
-# lbp_rst_sync, and a unit run takes it as the output of that synchronizer.
-set_false_path -from [get_ports rst_n]
+# rst_n is asynchronous to core_clock at the top level, which synchronizes
+# it in lbp_rst_sync. A unit run takes it as the output of that
+# synchronizer, so once resets are timed it keeps the input delays of a
+# register-driven port there.
+set time_resets [expr {[info exists ::env(LBP_TIME_RESETS)] && $::env(LBP_TIME_RESETS)}]
+set unit_run [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "lbp_top"}]
+if {!$time_resets || !$unit_run} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # Before placement the synchronized reset (core_rst_n) is one unbuffered
 # net to every flip-flop, so the delay of any path through it is
 # meaningless. Its recovery and removal checks and the logic that reads it
-# as data are not timed until the layout flow has buffered it. Set
-# LBP_TIME_RESETS to 1 after placement to time them.
-if {![info exists ::env(LBP_TIME_RESETS)] || !$::env(LBP_TIME_RESETS)} {
+# as data are not timed until the layout flow has buffered it. make pnr
+# sets LBP_TIME_RESETS to 1 to time them in the layout runs.
+if {!$time_resets} {
   set_false_path -to [all_registers -async_pins]
   set reset_net [get_nets -quiet core_rst_n]
   if {[llength $reset_net] > 0} {
