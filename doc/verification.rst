@@ -1106,7 +1106,63 @@ without hints. They share the large testbench build with large_smoke. Each
 simulation takes about 75 seconds, and generating each case, most of it
 the table compile, takes one to two minutes.
 
-8. Open Items
+8. Gate-Level Simulation
+========================
+
+``make gls`` runs ``dv/scripts/run_gls.sh`` on the netlist of the whole
+small build that ``make synth SYNTH_RUNS=small:lbp_top`` writes, with the
+ASAP7 cell models of the OpenROAD flow and the macro models of
+``rtl/common/macro_models``. It makes the two checks below and fails on a
+missing netlist, model or tool, a failed build or a log without its
+closing line.
+
+8.1 Reset from Unknown State
+----------------------------
+
+``dv/tb/tb_gls_reset.sv`` runs the netlist in Icarus Verilog, in which
+every net, flip-flop and RAM word starts at X. Neither the cell models nor
+the macro models have an initial value. rst_n is low from time zero for 8
+cycles with every input idle, and every control output is sampled in the
+last cycle of reset and in each of the 4 cycles after rst_n rises. The
+controls and their reset values (section 2.6 and the port table of the
+Lynton-BPD Interface Specification) are listed in the following table.
+
+=================================================  ===========================================
+Outputs                                            Expected
+=================================================  ===========================================
+m_res_tvalid, s_axil_bvalid, s_axil_rvalid,        0 in every sampled cycle
+m_axi_arvalid, irq
+s_axil_bresp, s_axil_rresp                         0 (OKAY) in every sampled cycle
+s_syn_tready, s_axil_awready, s_axil_wready,       0 in reset and in the first cycle after it,
+s_axil_arready, m_axi_rready                       then 0 or 1 (never unknown)
+=================================================  ===========================================
+
+The log also counts the unknown bits of three data outputs, which come
+from registers without reset and show that the run started from X.
+
+8.2 Top-Level Test on the Netlist
+---------------------------------
+
+The top-level testbench of section 1 is built by Verilator on the
+netlist, with the port checker but without the unit checkers and the
+performance monitor, which bind to RTL modules that the netlist does not
+keep. It runs one case, single_error_commit by default (``GLS_CASE``
+names another), which loads a table, decodes a job of three windows and
+compares every record with the model.
+
+8.3 Results
+-----------
+
+The results of ``make gls`` are listed in the following table.
+
+=======================  =========================================================================
+Check                    Result
+=======================  =========================================================================
+Reset from X             GLS_RESET_RESULT
+Top-level test           GLS_TEST_RESULT
+=======================  =========================================================================
+
+9. Open Items
 =============
 
 The following table lists what is not yet checked and why.

@@ -56,6 +56,11 @@ if {!$time_resets} {
     # combines it with a valid. Its computed slew, about 19 ns at the fanout
     # of the whole large build, would pass through that gate to the data
     # path, so its driver gets the 50 ps slew of a buffered tree instead.
-    set_assigned_transition 50 [get_pins -quiet -of_objects $reset_net -filter "direction == output"]
+    # The slew is set in every scene, because a run with both corners
+    # refuses it without one.
+    set reset_driver [get_pins -quiet -of_objects $reset_net -filter "direction == output"]
+    foreach scene [sta::scenes] {
+      set_assigned_transition -scene $scene 50 $reset_driver
+    }
   }
 }

@@ -7,7 +7,8 @@
 # the ASAP7 cell models of the OpenROAD flow in $FLOW_HOME. The reset check
 # runs in Icarus from unknown state, the test in Verilator with the
 # top-level testbench. GLS_CASE names the case (default
-# single_error_commit) and LBP_BUILD_JOBS the Verilator build jobs.
+# single_error_commit), LBP_BUILD_JOBS the Verilator build jobs (default
+# 2) and GLS_MEMORY_GB the memory limit of the build (default 10).
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
@@ -82,10 +83,10 @@ run_test() {
     echo "gls test: building the testbench on $netlist"
     rm -f "$binary"
     # shellcheck disable=SC2086
-    if ! /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    if ! (ulimit -v $((${GLS_MEMORY_GB:-10} * 1024 * 1024)) && exec /usr/bin/time -v verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --timescale 1ps/1ps --x-assign unique --x-initial unique \
         -j "${LBP_BUILD_JOBS:-2}" --top-module tb_top -Mdir "$build_dir/obj" \
-        "$netlist" "${cells[@]}" "${macros[@]}" $tb_files \
+        "$netlist" "${cells[@]}" "${macros[@]}" $tb_files) \
         > "$build_dir/build.log" 2>&1; then
       tail -20 "$build_dir/build.log"
       fail "Verilator build, log $build_dir/build.log"

@@ -126,6 +126,18 @@ module tb_gls_reset;
     endcase
   endfunction
 
+  function integer unknown_bits(input [63:0] value);
+    integer bit_index;
+    begin
+      unknown_bits = 0;
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
+          unknown_bits = unknown_bits + 1;
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Check
   // --------------------------------------------------------------------------
@@ -170,6 +182,11 @@ module tb_gls_reset;
       @(negedge clk);
       check_controls(cycle);
     end
+
+    // Data outputs from registers without reset stay unknown, which shows
+    // that the run started from X
+    $display("unknown data bits after reset: m_res_tdata %0d, s_axil_rdata %0d, m_axi_araddr %0d",
+             unknown_bits(m_res_tdata), unknown_bits(s_axil_rdata), unknown_bits(m_axi_araddr));
 
     if (errors == 0) begin
       $display("GLS RESET PASSED");

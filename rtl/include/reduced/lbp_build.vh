@@ -2,9 +2,10 @@
 // lbp_build.vh : reduced layout build sizes
 // ============================================================================
 
-// The small build with two posterior entries a bank instead of 16. Lanes,
-// slots, planes and banks are those of the small build, so the crossbars,
-// the min trees and every pipeline stage keep their small-build depth.
+// The small build with two posterior entries a bank instead of 16, for
+// layout runs. Lanes, slots, planes and banks are those of the small
+// build, so the crossbars, the min trees and every pipeline stage keep
+// their depth. Only the entry select inside a bank is shorter.
 
 // Every module includes the whole file and uses a subset of it
 // verilator lint_off UNUSEDPARAM

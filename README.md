@@ -79,13 +79,17 @@ make regress-long  # 200 random regression seeds, about 4,800 windows
 make loads-large   # the load and observable cases at the large build's size
 make lengths       # compiled table lengths at the weight limits
 make synth         # ORFS synthesis and slow-corner timing
+make pnr           # ORFS placement and routing, unit by unit
+make gls           # netlist reset from X and one top-level test on the netlist
 ```
 
 The test command used by continuous integration is `bash .ci/run`, which
 installs the Python packages and runs `make lint elab test mutants`.
 `make test` includes the short form of the performance run. `make perf`,
-`make accuracy`, `make accuracy-rtl`, `make regress-long` and `make synth`
-run outside CI, and `make synth` needs the OpenROAD flow in `$FLOW_HOME`.
+`make accuracy`, `make accuracy-rtl`, `make regress-long`, `make synth`,
+`make pnr` and `make gls` run outside CI. The last three need the OpenROAD
+flow in `$FLOW_HOME`, and `make gls` needs Icarus Verilog and the netlist
+of `make synth SYNTH_RUNS=small:lbp_top`.
 
 ## Measured results
 
