@@ -150,15 +150,58 @@ the SDC's 667 ps input and output budget, so the unit runs' worst slack
 Per-unit figures and the slack of every pipeline stage are in the
 Lynton-BPD Microarchitecture, section 6.
 
+## Layout
+
+`make pnr` takes the small build through placement and routing unit by
+unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
+and `syn/constraint.sdc` as `make synth`, to the final report at the slow
+(WC) and fast (BC) corners and 450 MHz. The whole small build has 793,804
+cells, far past the 40,000 that a whole run may have, so it is laid out
+unit by unit. Every unit but lbp_vpu is under 47,000 cells and is laid
+out as its own top at the small build's sizes, which are those of the
+test chip. lbp_vpu
+cannot be reduced below 40,000 cells without changing its structure.
+With two posterior entries a bank instead of 16 (the reduced build,
+`rtl/lbp_reduced.f`) it still has 187,743 cells, because its 64-position
+sweep alone has 97,087 (`make synth SYNTH_RUNS="reduced:lbp_vpu
+small:lbp_vpu_sweep"`). It is therefore laid out by its submodules: the
+posterior plane at the reduced size (8 banks of 2 entries, with the bank
+ports, write-back and sweep read of the small build), one sweep position,
+the OUT queue, one read slot and one write select at the small size. Each
+of these is the logic of section 6 of the Lynton-BPD Microarchitecture
+with its small-build depth, and the reduced plane differs from the small
+one only in its entry select (2 to 1 instead of 16 to 1). In a unit run
+every port carries the SDC's 667 ps budget, so paths to and from ports
+are budgets. `syn/pnr_report.py` reads the flow's reports of every run
+and fails on a missing report or line, an unrouted net, a router DRC
+violation or negative slack.
+
+The runs that have finished are listed in the following table. Slack is
+the worst over all paths at each corner, with extracted parasitics.
+
+| Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
+|---|---|---|---|---|---|---|---|---|---|
+| small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+
+Every run in this table was made by `make pnr` (`PNR_RUNS` naming the run). lbp_sol_select took 30
+minutes on 3 cores, at most 2.3 GB (in the detailed router), and meets
+every sign-off condition. The runs of lbp_loader, lbp_sched and lbp_host,
+then of the lbp_vpu submodules, had not finished when this table was
+written. The other units have not been run.
+
 ## Known issues
 
 - Random codes whose rows all have weight 32 take about 131 cycles an
   iteration at the large build's maximum size in the compiler's cycle
   model, over the 128-cycle target (`make perf-model`). The codes that
   `make perf` runs meet it.
-- Timing is measured before placement only. Placement and routing have
-  not been run, and the reset nets are not timed until they are buffered.
-- Coverage, formal and place-and-route flows are not set up.
+- Only lbp_sol_select has been placed and routed to sign-off. The other
+  layout runs have not finished or have not been run (see Layout).
+- lbp_vpu is laid out by its submodules only, because no reduced size that
+  keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
+  interlock and sweep wiring are timed only before placement
+  (`make synth`).
+- Coverage and formal flows are not set up.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test does.
 - STAT_IN_STALL is checked only within bounds at the top level, because
