@@ -658,6 +658,10 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
                                GDS
 =============================  ===============================================================
 
+The small build is laid out unit by unit. lbp_vpu is laid out by its
+submodules, with the posterior plane at the reduced size of
+``rtl/lbp_reduced.f`` (two entries a bank), because its 64-position sweep
+alone has 97,087 cells (``make synth SYNTH_RUNS=small:lbp_vpu_sweep``).
 A unit run places its ports around the die, and every port carries the
 delays of section 6.1. A path from or to a port is therefore a budget,
 as in synthesis. The flow's final report extracts the parasitics with
