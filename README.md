@@ -134,12 +134,10 @@ Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. Every path of both builds meets 450 MHz before
 placement. The figures below come from `make synth` runs on the same RTL.
 
-| Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
-|---|---|---|---|---|---|---|
-| Small | whole | 793,804 | 68,935 | 238 | 147,517 | 202.8 ps |
-| Large | whole (`SYNTH_RUNS=large:lbp_top`) | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
-| Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
-| Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
+| Build | Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
+|---|---|---|---|---|---|---|---|---|---|
+| small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+| small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
 
 By default the large build runs unit by unit, which gives per-unit
 figures. The whole large build also synthesizes within the hour (44
@@ -183,11 +181,13 @@ the worst over all paths at each corner, with extracted parasitics.
 |---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
 
-Every run in this table was made by `make pnr` (`PNR_RUNS` naming the run). lbp_sol_select took 30
-minutes on 3 cores, at most 2.3 GB (in the detailed router), and meets
-every sign-off condition. The runs of lbp_loader, lbp_sched and lbp_host,
-then of the lbp_vpu submodules, had not finished when this table was
-written. The other units have not been run.
+Every run in this table was made by `make pnr` (`PNR_RUNS` naming the
+run), and each meets every sign-off condition. lbp_sol_select took 30
+minutes on 3 cores and lbp_sched 70 minutes on one core of a loaded
+machine, at most 2.3 GB and 2.6 GB (in the detailed router). The runs of
+lbp_loader and lbp_host, then of the lbp_vpu submodules, had not
+finished when this table was written. The other units have not been
+run.
 
 ## Known issues
 
@@ -195,8 +195,9 @@ written. The other units have not been run.
   iteration at the large build's maximum size in the compiler's cycle
   model, over the 128-cycle target (`make perf-model`). The codes that
   `make perf` runs meet it.
-- Only lbp_sol_select has been placed and routed to sign-off. The other
-  layout runs have not finished or have not been run (see Layout).
+- Only lbp_sol_select and lbp_sched have been placed and routed to
+  sign-off. The other layout runs have not finished or have not been run
+  (see Layout).
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
