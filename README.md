@@ -134,10 +134,12 @@ Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. Every path of both builds meets 450 MHz before
 placement. The figures below come from `make synth` runs on the same RTL.
 
-| Build | Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
-|---|---|---|---|---|---|---|---|---|---|
-| small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
-| small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
+| Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|---|
+| Small | whole | 793,804 | 68,935 | 238 | 147,517 | 202.8 ps |
+| Large | whole (`SYNTH_RUNS=large:lbp_top`) | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
+| Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
+| Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
 
 By default the large build runs unit by unit, which gives per-unit
 figures. The whole large build also synthesizes within the hour (44
@@ -180,6 +182,7 @@ the worst over all paths at each corner, with extracted parasitics.
 | Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+| small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
 
 Every run in this table was made by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. lbp_sol_select took 30
