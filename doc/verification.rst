@@ -1162,7 +1162,7 @@ Reset from X             Passed. Every control was 0 in reset and in the first c
                          and every ready was 1 from the second cycle on. Icarus took 4 min 45 s,
                          at most 7.9 GB (in the compiler), for the 793,804-cell netlist
 Top-level test           Not yet measured. The Verilator build of the netlist had run for
-                         over 40 minutes at 5.1 GB without finishing
+                         over 60 minutes at 5.1 GB without finishing
 =======================  =========================================================================
 
 9. Open Items
