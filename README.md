@@ -182,15 +182,15 @@ the worst over all paths at each corner, with extracted parasitics.
 | Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+| small lbp_loader | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
 | small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
 
 Every run in this table was made by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. lbp_sol_select took 30
-minutes on 3 cores and lbp_sched 70 minutes on one core of a loaded
-machine, at most 2.3 GB and 2.6 GB (in the detailed router). The runs of
-lbp_loader and lbp_host, then of the lbp_vpu submodules, had not
-finished when this table was written. The other units have not been
-run.
+minutes on 3 cores, lbp_loader 75 and lbp_sched 70 minutes on one core
+each of a loaded machine, at most 2.7 GB (in the detailed router). The
+runs of lbp_host and of the lbp_vpu submodules had not finished when
+this table was written. The other units have not been run.
 
 ## Known issues
 
@@ -198,8 +198,8 @@ run.
   iteration at the large build's maximum size in the compiler's cycle
   model, over the 128-cycle target (`make perf-model`). The codes that
   `make perf` runs meet it.
-- Only lbp_sol_select and lbp_sched have been placed and routed to
-  sign-off. The other layout runs have not finished or have not been run
+- Only lbp_sol_select, lbp_loader and lbp_sched have been placed and
+  routed to sign-off. The other layout runs have not finished or have not been run
   (see Layout).
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
