@@ -66,7 +66,7 @@ accuracy-rtl:
 	@bash dv/scripts/run_regress.sh accuracy "$(ACCURACY_ORDERS)" $(ACCURACY_JOBS)
 
 loads-large:
-	@set -e; for c in observable_positions_large load_stop_large; do \
+	@set -e; for c in observable_positions_large load_stop_large failed_load_then_smaller_large; do \
 	  bash dv/scripts/run_case.sh $$c large; \
 	done
 

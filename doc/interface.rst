@@ -370,7 +370,8 @@ The loader also requires W x R_D <= CHECKS, W x ceil(R_D / 64) <= 32 (the
 ring keeps a whole window while the next one arrives), and WORDS equal to
 both LOAD_WORDS and the length computed from the header. A header that
 breaks a rule fails the load with a header error and no further word is
-parsed, although every requested beat is still read.
+parsed, although every requested beat is still read. The shadow is then
+invalid (section 8.5).
 
 5.4 Segments
 ------------
@@ -654,6 +655,18 @@ beat of LOAD_WORDS is still read, and only an RRESP error stops new bursts.
 A LOAD_WORDS value below 8 is a header error. The active context keeps
 decoding throughout.
 
+A load that ends with LOAD_ERROR leaves the shadow invalid. Words that it
+read before or after the error may have been written into the shadow, but
+none of them can reach a decode. Every swap request is rejected with
+SWAP_REJECTED until a later load passes, and the active context is left
+as it was. A load that passes writes every word that decoding reads for
+its own header: the header fields, segment addresses 0 to
+L_IT + L_CM - 1, and every prior, observable mask and commit flag.
+Addresses at or above its L_IT + L_CM are never read. After the swap, the
+records of every window therefore depend only on the image of the last
+load that passed, whatever earlier loads into the same context wrote,
+failed or not.
+
 8.6 Simultaneous requests
 -------------------------
 
@@ -666,6 +679,8 @@ PUSH and a job start in one cycle          The start pops first, so a full queue
                                            the push
 PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH
 SWAP while a load runs                     The swap is rejected (the shadow is invalid)
+SWAP after a failed load                   The swap is rejected until a load passes
+                                           (section 8.5)
 LOAD while a swap is pending               The load is rejected
 W1C write and a new event on one bit       The bit stays set
 Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code

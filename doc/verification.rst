@@ -549,7 +549,36 @@ observable_positions   Eleven weight-1 tables, table t with negative priors wher
                        step changes the set that one of the tables flips
 =====================  ==========================================================  ======
 
-Two large-build forms are defined in the same file and are not listed in
+The case of ``dv/tests/cases/failed_loads.json`` checks the outcome of a
+failed load that the Lynton-BPD Interface Specification, section 8.5, gives.
+Its generator is ``family_failed_load`` in ``dv/model/cases_loads.py``, and
+the model's ``ContextPair`` keeps the active and shadow contexts through
+every load and swap of the case. A decorated [[72,12,6]] table (W = 3,
+C = 1, 23 addresses) fails to load 14 times, and after each failure a SWAP
+must raise SWAP_REJECTED, leave STATUS with the shadow invalid and no swap
+pending, and a job must decode on the active table. A good load of a
+weight-1 table (one address, W = C = 1) into the same context follows, then
+a swap and a job whose records must match the model of that table alone.
+Three weight-1 tables rotate, so the good load never repeats the context's
+earlier table, and every other point first loads a good table into the
+shadow, which the failed load must invalidate. The generator fails unless
+the failed table's priors, masks and flags under the weight-1 rows would
+change the records of every job that follows a failure. The failures are
+listed in the following table.
+
+========================  =======================================================  ======
+Case                      Failed loads                                             Time
+========================  =======================================================  ======
+failed_load_then_smaller  HEADER: MAGIC changed, C above W, L_IT of zero, WORDS    40 s
+                          one above the image, LOAD_WORDS one short. PRIOR: -128
+                          in the first prior word, in step 7 and in the last
+                          byte of the last prior word. CRC: one bit flipped in a
+                          reserved header word, a segment word, a prior word, a
+                          mask of step 4, the flags word of the last step and
+                          the trailer
+========================  =======================================================  ======
+
+Three large-build forms are defined in the same files and are not listed in
 ``dv/tests/top_cases.txt``, because the large testbench simulates about
 400 cycles a second on a shared machine and each takes several minutes.
 observable_positions_large loads thirteen weight-1 tables, one for each bit
@@ -557,8 +586,12 @@ of the 4,096 sweep indices and one with every prior negative.
 load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
 the last masks and flags of steps 0 and 63, the first masks of step 32, the
 last segment word and the trailer, and fails two more with a PRIOR and a
-CRC error. ``make loads-large`` runs both outside CI. One run of each
-passed, in 219 and 608 seconds with the two at once.
+CRC error. failed_load_then_smaller_large fails the decorated table six
+times on the large build: WORDS one above the image, LOAD_WORDS one short,
+-128 in the last prior byte, and CRC errors in a segment word, the flags
+word of the last step and the trailer. ``make loads-large`` runs the three
+outside CI. One run of each of the first two passed, in 219 and 608 seconds
+with the two at once.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last

@@ -2,6 +2,8 @@
 # cases_loads.py : interrupted loads, swaps and table section cases
 # ============================================================================
 
+import dataclasses
+
 import numpy as np
 
 from dv.model import codes
@@ -639,10 +641,150 @@ def family_observable_positions(case, definition):
     case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
 
 
+# ============================================================================
+# Failed loads of a large table, then a smaller one
+# ============================================================================
+
+
+def failed_images(build, words, definition, l_it, l_cm):
+    """(kind, text, words, LOAD_WORDS, error bit) of every failed load of one image, in image order."""
+    priors, observables, trailer = section_offsets(build, l_it, l_cm)
+    sections = {"header": 0, "segments": HEADER_WORDS, "priors": priors, "observables": observables,
+                "trailer": trailer}
+    ends = {"header": HEADER_WORDS, "segments": priors, "priors": observables, "observables": trailer,
+            "trailer": trailer + 1}
+    failed = []
+
+    # A changed header field gets a new CRC, so the header is its only fault
+    def header(text, index, mask, value, load_words=len(words)):
+        broken = list(words)
+        broken[index] = (broken[index] & ~mask) | value
+        broken[-1] = lbp.crc32_words(broken[:-1])
+        failed.append(("header", text, broken, load_words, lbp.ERR_HEADER))
+
+    for name in definition.get("header_errors", []):
+        if name == "magic":
+            header("MAGIC changed", 0, 0xFFFFFFFF, (lbp.TABLE_MAGIC ^ 0x100) & 0xFFFFFFFF)
+        elif name == "commit_rounds":
+            w = (words[1] >> 16) & 0xFF
+            header("C above W", 1, 0xFF << 24, (w + 1) << 24)
+        elif name == "iteration_length":
+            header("L_IT of zero", 2, 0x1FF, 0)
+        elif name == "words_field":
+            header("WORDS one above the image", 3, 0xFFFFFFFF, len(words) + 1)
+        elif name == "load_words_short":
+            failed.append(("header", "LOAD_WORDS one short of the image", list(words), len(words) - 1,
+                           lbp.ERR_HEADER))
+        else:
+            raise base().CaseError("unknown header error %s" % name)
+    for step, j, i in definition.get("prior_errors", []):
+        step = step % build.steps
+        broken = list(words)
+        index = priors + 8 * step + j
+        broken[index] = (broken[index] & ~(0xFF << (8 * i))) | 0x80 << (8 * i)
+        broken[-1] = lbp.crc32_words(broken[:-1])
+        failed.append(("prior", "prior -128 in byte %d of word %d of step %d (word %d)" % (i, j, step, index),
+                       broken, len(words), lbp.ERR_PRIOR))
+    for section, offset, bit in definition.get("crc_errors", []):
+        index = (sections[section] + offset) if offset >= 0 else ends[section] + offset
+        require(sections[section] <= index < ends[section], "CRC error outside the %s" % section)
+        broken = list(words)
+        broken[index] ^= 1 << bit
+        failed.append(("crc", "bit %d of %s word %d (word %d)" % (bit, section, offset, index), broken,
+                       len(words), lbp.ERR_CRC))
+    return failed
+
+
+def family_failed_load(case, definition):
+    """Loads of a large table that fail, a refused swap, then a good load of a smaller table and its job."""
+    errors = errors_module()
+    build = case.build
+    setup = errors.Setup(case, definition)
+    rng = codes.rng_for(definition["seeds"]["tables"])
+    compiled = setup.compiled
+    large = decorated_tables(case, setup, rng, 1)[0]
+    small = plain_tables(build, rng, 3)
+    large_context = parse_image(build, large).context
+    small_contexts = [parse_image(build, words).context for words in small]
+    require(large_context.l_it + large_context.l_cm > small_contexts[0].l_it + small_contexts[0].l_cm
+            and large_context.w * large_context.r_d > small_contexts[0].w * small_contexts[0].r_d,
+            "the failed table is not the larger one")
+    for context in small_contexts:
+        require(not np.any(context.obs_masks == large_context.obs_masks), "a mask of the small table repeats")
+        require(np.any(np.sign(context.priors) != np.sign(large_context.priors)), "the priors agree in sign")
+    settings = base().make_settings(definition.get("settings"))
+    windows = definition.get("windows", 2)
+    jobs_rng = codes.rng_for(definition["seeds"]["syndrome"])
+    placer = Placer(case)
+    addresses = [placer.place("small%d" % index, words) for index, words in enumerate(small)]
+    failed = failed_images(build, large, definition, compiled.l_it, compiled.l_cm)
+    require(failed, "no failed load")
+    preload_every = definition.get("preload_every", 2)
+
+    pair = lbp.ContextPair()
+    case.comment("small table 0 active")
+    pair.load(parse_image(build, small[0]))
+    load_at(case, addresses[0], small[0])
+    require(pair.swap(), "the model refuses the first swap")
+    swap_now(case)
+    case.settings(settings)
+    active, previous = 0, None
+    for index, (kind, text, words, load_words, bit) in enumerate(failed):
+        following = next(table for table in (1, 2, 0) if table not in (active, previous))
+        clear_status(case)
+
+        # A shadow that was valid before the failed load must not survive it
+        if preload_every and index % preload_every == 0:
+            case.comment("point %d: small table %d in the shadow first" % (index, active))
+            pair.load(parse_image(build, small[active]))
+            load_at(case, addresses[active], small[active])
+            case.read(lbp.REG_STATUS, pair.status, STATUS_ALL)
+            case.write(lbp.REG_IRQ_STATUS, IRQ_MASK)
+
+        case.comment("point %d: %s error, %s" % (index, kind, text))
+        raised = pair.load(parse_image(build, words, load_words))
+        require(raised == [bit], "model gives %s for point %d" % (raised, index))
+        case.start_load(placer.place("failed%d" % index, words), load_words)
+        case.poll(lbp.REG_IRQ_STATUS, lbp.IRQ_LOAD_ERROR, lbp.IRQ_LOAD_ERROR)
+        case.poll(lbp.REG_STATUS, pair.status, STATUS_ALL)
+        case.read(lbp.REG_ERR_STATUS, 1 << bit, ERR_MASK)
+        case.read(lbp.REG_ERR_FIRST, bit + 1, 0xF)
+
+        case.comment("swap refused with the shadow invalid")
+        require(not pair.swap(), "the model honors a swap after a failed load")
+        case.write(lbp.REG_CTRL, CTRL_SWAP)
+        case.line("idle 20")
+        case.read(lbp.REG_STATUS, pair.status, STATUS_ALL)
+        case.read(lbp.REG_IRQ_STATUS, lbp.IRQ_LOAD_ERROR, IRQ_MASK)
+        case.read(lbp.REG_ERR_STATUS, 1 << bit | 1 << lbp.ERR_SWAP_REJECTED, ERR_MASK)
+        case.read(lbp.REG_ERR_FIRST, bit + 1, 0xF)
+        clear_status(case)
+        decode_job(case, "point%d_active" % index, pair.active, windows, settings,
+                   plain_beats(build, jobs_rng, windows))
+
+        case.comment("good load of small table %d over the failed words, swap and job" % following)
+        pair.load(parse_image(build, small[following]))
+        load_at(case, addresses[following], small[following])
+        require(pair.swap(), "the model refuses a swap after a good load")
+        swap_now(case)
+        require(pair.active.words == small_contexts[following].words, "the model swapped in another table")
+        beats = plain_beats(build, jobs_rng, windows)
+        outcome = decode_job(case, "point%d_loaded" % index, pair.active, windows, settings, beats)
+
+        # The failed table's priors, masks and flags under the small table's rows would change the records
+        stale = dataclasses.replace(pair.active, priors=large_context.priors, obs_masks=large_context.obs_masks,
+                                    commit=large_context.commit)
+        require([record.beats() for record in records_on(build, outcome.job, stale, beats).records]
+                != [record.beats() for record in outcome.records], "point %d: stale words would not show" % index)
+        active, previous = following, active
+    case.read(lbp.REG_ERR_STATUS, 0, ERR_MASK)
+
+
 FAMILIES = {
     "load_stop": family_load_stop,
     "swap_job_end": family_swap_job_end,
     "load_end_job_end": family_load_end_job_end,
     "loads_while_decoding": family_loads_while_decoding,
     "observable_positions": family_observable_positions,
+    "failed_load": family_failed_load,
 }

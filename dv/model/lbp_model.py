@@ -440,6 +440,41 @@ def parse_image(build, words, load_words=None, rresp_words=()):
 
 
 # ============================================================================
+# Active and shadow contexts
+# ============================================================================
+
+
+class ContextPair:
+    """Active and shadow contexts as loads and swaps leave them, with no job running.
+
+    A load invalidates the shadow when it starts, and only a load that
+    passes makes it valid again, so nothing of a failed image can become
+    active. A swap with an invalid shadow is rejected.
+    """
+
+    def __init__(self):
+        self.active = None
+        self.shadow = None
+
+    def load(self, result):
+        """Apply a load result; returns the ERR_STATUS bits it raises."""
+        self.shadow = result.context
+        return list(result.errors)
+
+    def swap(self):
+        """True when the swap is honored, False when it is rejected (SWAP_REJECTED)."""
+        if self.shadow is None:
+            return False
+        self.active, self.shadow = self.shadow, None
+        return True
+
+    @property
+    def status(self):
+        return ((STATUS_ACTIVE_VALID if self.active is not None else 0)
+                | (STATUS_SHADOW_VALID if self.shadow is not None else 0))
+
+
+# ============================================================================
 # Arithmetic of the fixed-point datapath
 # ============================================================================
 
@@ -655,6 +690,7 @@ def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counte
     legs = np.zeros(batch, dtype=np.int64)
     iterations = np.zeros(batch, dtype=np.int64)
     solutions = np.zeros(batch, dtype=np.int64)
+    best_leg = np.zeros(batch, dtype=np.int64)
     memory = np.repeat(lam[None, :], batch, axis=0)
     running = np.ones(batch, dtype=bool)
     for leg in range(settings.legs):
@@ -681,12 +717,19 @@ def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counte
         best_decision[chosen] = decision[better]
         best_unsat[chosen] = unsat[better]
         best_weight[chosen] = weight[better]
+        best_leg[chosen] = leg
 
         legs[index] += 1
         iterations[index] += its
         solutions[index] += unsat == 0
         memory[index] = posterior
         running[index] = (solutions[index] < settings.sol_target) & (leg + 1 < settings.legs)
+    if counters is not None:
+        failed = best_unsat > 0
+        counters["failed_best_after_first"] = counters.get("failed_best_after_first", 0) + int(
+            np.sum(failed & (best_leg > 0)))
+        counters["failed_best_before_last"] = counters.get("failed_best_before_last", 0) + int(
+            np.sum(failed & (best_leg < legs - 1)))
     return WindowResult(best_decision, best_unsat, best_weight, legs, iterations, solutions)
 
 

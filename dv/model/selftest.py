@@ -607,6 +607,17 @@ def loader_errors():
     check(errors(image) == [lbp.ERR_CRC], "CRC mismatch not refused")
     check(errors(words, None, (100,)) == [lbp.ERR_RRESP], "RRESP error not reported")
 
+    # A failed load leaves the shadow invalid, even over a good one, until a load passes
+    pair = lbp.ContextPair()
+    check(pair.load(parse_image(SMALL, words)) == [] and pair.swap(), "first swap refused")
+    check(pair.status == lbp.STATUS_ACTIVE_VALID, "shadow valid after a swap")
+    pair.load(parse_image(SMALL, words))
+    check(pair.load(parse_image(SMALL, image)) == [lbp.ERR_CRC], "CRC error lost")
+    check(not pair.swap() and pair.active is not None, "swap honored after a failed load")
+    check(pair.status == lbp.STATUS_ACTIVE_VALID, "shadow valid after a failed load")
+    pair.load(parse_image(SMALL, words))
+    check(pair.swap() and pair.active.words == [int(word) for word in words], "good load after a failure")
+
 
 @test
 def framing_errors():
