@@ -296,7 +296,8 @@ bank_conflict_abort            Conflict record at window 0, CONFLICT status, the
 reset_mid_traffic              Reset with a load and a stream in flight, access in the     1.3
                                first cycle after reset, reset values, clean job
 swap_in_flight                 Swap request while windows decode under 85 % result         ..
-                               stalls, then a dump that shows the new table is active
+                               stalls, SWAP_DONE while the job still runs, then a dump
+                               that shows the new table is active
 large_smoke                    Large build, 4,096 variables and 1,024 checks, one window   1.10
                                that converges and one 16-iteration leg that does not
 =============================  ==========================================================  ======
@@ -606,6 +607,46 @@ the flags of another step, a lost prior word, an unwritten last group of a
 step, and the last window of a swap or load step computed with the other
 table), on copies of the generated cases that were not kept. Both crossing
 checks were seen to fail on a fine range that ended before the job did.
+
+3.8 Corner Cases of the Requirements
+------------------------------------
+
+Every corner case that the requirements name is created by a case of
+``dv/tests/top_cases.txt``, and the case's generator fails when its
+instance does not show the condition. The cases are listed in the
+following table.
+
+=============================  ===============================  ==============================================
+Corner case                    Cases                            Condition checked on the generated instance
+=============================  ===============================  ==============================================
+Zero syndrome                  zero_syndrome and its layered    Every detector of the job is 0, and every
+                               variant                          record converges in one iteration with
+                                                                weight 0 and no flips
+Rows of weight 1 and 32        row_weight_1_32,                 The iteration section holds rows of weight 1
+                               row_weight_single_group and      and of weight 32, in one row group for the
+                               their layered variants,          second case. weight_limit_rows holds 192 rows
+                               weight_limit_rows                of weight 32
+Equal min1 and min2            equal_minima and its layered     The model meets rows whose two least
+                               variant                          magnitudes are equal, and the records of both
+                                                                settings change when the check node keeps
+                                                                min2 above min1 on a tie, so the tie reaches
+                                                                the records
+Zero and saturated priors      prior_zero_saturated and its     The window's columns hold priors of 0, +127
+                               layered variant,                 and -127, the model saturates Q to 8 bits,
+                               posterior_saturation             and a window converges.
+                                                                posterior_saturation saturates P at +/-2047
+Unsatisfiable window           unsatisfiable and its layered    Windows 1 and 2 have syndromes outside the
+                               variant                          column space of H and report FAILED with
+                                                                UNSAT above 0 and the dump of the best
+                                                                candidate. In one failed window the best
+                                                                comes from a leg after the first, and in one
+                                                                from a leg before the last
+Swap with a window in flight   swap_in_flight and its layered   The swap is written while the job decodes
+under result backpressure      variant,                         under 85 % sink stalls, and STATUS must show
+                               swap_at_window_boundary          the job still running once SWAP_DONE is set.
+                                                                swap_at_window_boundary writes its swaps
+                                                                while a record is held at the sink
+=============================  ===============================  ==============================================
 
 4. Model Self-Checks
 ====================

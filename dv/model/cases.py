@@ -480,9 +480,39 @@ def family_equal_minima(case, definition):
         case.comment("settings %d" % index)
         samples = [sample(code, window, definition["windows"], definition["p"], definition["p"], rng)]
         case.model.counters.clear()
-        one_run(case, definition, code, window, compiled, context, samples, make_settings(values),
-                definition.get("dump", False), label="set%d_" % index)
+        outcomes = one_run(case, definition, code, window, compiled, context, samples, make_settings(values),
+                           definition.get("dump", False), label="set%d_" % index)
         require(case.model.counters.get("equal_minima", 0) > 0, "no row saw equal minima")
+
+        # A check node that lets min2 skip a magnitude equal to min1 must change the records
+        jobs = [outcome.job for outcome in outcomes]
+        beats = [beat for sample_job in samples for beat in job_beats(sample_job.rounds, window.r_d)]
+        original = lbp.check_node
+        lbp.check_node = distinct_second_minimum
+        try:
+            faulty = Model(case.build).run(jobs, beats)
+        finally:
+            lbp.check_node = original
+        require([record.beats() for outcome in faulty for record in outcome.records]
+                != [record.beats() for outcome in outcomes for record in outcome.records],
+                "equal minima do not reach the records of settings %d" % index)
+
+
+def distinct_second_minimum(rows, syndrome, q, arithmetic, counters=None):
+    """Section 4.1 with a fault: min2 is the least magnitude above min1, so a tie is lost."""
+    magnitude = np.where(rows.mask, np.abs(q), arithmetic.magnitude_start)
+    min1 = magnitude.min(axis=2)
+    above = np.where(magnitude > min1[..., None], magnitude, arithmetic.magnitude_start)
+    first = np.argmin(magnitude, axis=2)
+    negative = (q < 0) & rows.mask
+    parity = (syndrome.astype(np.int64) + negative.sum(axis=2)) & 1
+    norm1 = arithmetic.normalize(min1)
+    norm2 = arithmetic.normalize(above.min(axis=2))
+    is_first = np.arange(rows.edges.shape[1])[None, None, :] == first[..., None]
+    out_magnitude = np.where(is_first, norm2[..., None], norm1[..., None])
+    out_negative = (parity[..., None] ^ negative.astype(np.int64)).astype(bool)
+    message = np.where(out_negative, -out_magnitude, out_magnitude)
+    return np.where(rows.mask, message, 0)
 
 
 def family_prior_extremes(case, definition):
@@ -498,6 +528,8 @@ def family_prior_extremes(case, definition):
     window.set_priors(prior)
     compiled = compile_for(case, window, definition["seeds"]["compile"])
     context = standard_start(case, "main", compiled.words)
+    present = set(context.priors[compiled.column_ids].tolist())
+    require({0, 127, -127} <= present, "the window's priors lack 0, 127 or -127")
     for index, values in enumerate(definition["settings_list"]):
         case.comment("settings %d" % index)
         windows = definition["windows"]
@@ -586,6 +618,7 @@ def family_unsatisfiable(case, definition):
                 break
         rounds[w] = candidate
     sample_job = noise.JobSample(rounds, None, None, 0)
+    case.model.counters.clear()
     outcomes = one_run(case, definition, code, window, compiled, context, [sample_job],
                        make_settings(definition.get("settings")), definition.get("dump", True))
     records = outcomes[0].records
@@ -593,6 +626,10 @@ def family_unsatisfiable(case, definition):
     for record in records[1:]:
         require(record.failed and record.unsat > 0 and record.solutions == 0,
                 "an unsatisfiable window does not report failure")
+
+    # The best of the failing legs is neither always the first nor always the last
+    for counter in ("failed_best_after_first", "failed_best_before_last"):
+        require(case.model.counters.get(counter, 0) > 0, "no failed window with %s" % counter)
 
 
 def family_multi_leg(case, definition):
@@ -847,6 +884,12 @@ def family_swap(case, definition):
     case.line("idle %d" % definition.get("swap_delay", 200))
     case.comment("swap while windows of the running job are in flight")
     case.write(lbp.REG_CTRL, CTRL_SWAP)
+
+    # Windows remain after the swap, so the job is still running when it completes
+    require(definition["windows"] >= 6, "the job is too short to outlast the swap")
+    case.poll(lbp.REG_IRQ_STATUS, lbp.IRQ_SWAP_DONE, lbp.IRQ_SWAP_DONE)
+    case.read(lbp.REG_STATUS, lbp.STATUS_JOB_ACTIVE | lbp.STATUS_ACTIVE_VALID,
+              lbp.STATUS_JOB_ACTIVE | lbp.STATUS_ACTIVE_VALID | lbp.STATUS_SWAP_PENDING)
     case.wait_records()
     case.line("stall_sink 0")
     case.poll(lbp.REG_IRQ_STATUS, lbp.IRQ_SWAP_DONE, lbp.IRQ_SWAP_DONE)
