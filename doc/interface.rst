@@ -601,6 +601,7 @@ Offset    Name            Access  Fields
 0x098     STAT_LATENCY    RO      Largest window latency in cycles
 0x09C     STAT_HOLDS      RO      Interlock hold cycles
 0x0A0     STAT_IN_STALL   RO      Cycles with s_syn_tvalid high and s_syn_tready low
+                                  since the previous job end (section 9)
 0x0A4     STAT_OUT_STALL  RO      Cycles with m_res_tvalid high and m_res_tready low
 0x0B0     BACKLOG         RO      [6:0] beats waiting in the syndrome ring (live)
 ========  ==============  ======  ======================================================
@@ -701,13 +702,24 @@ Framing error while a window decodes       The decoding window finishes normally
 =============
 
 Statistics count over the job and are copied into the STAT registers when
-a job ends (normally or with an error). The window latency is the number of
-cycles from the acceptance of a window's last syndrome beat to the
-acceptance of the last beat of its record. It includes any time the beat
-waited in the syndrome ring, even before its job started. STAT_LATENCY is
-the largest window latency of the job. A window whose record a framing
-error replaced never received its last beat and has no latency. BACKLOG is
-live.
+a job ends (normally or with an error). A job ends in the cycle in which
+the last beat of its last record is accepted.
+
+STAT_OUT_STALL counts the cycles in which a record of the job is offered
+and not accepted. STAT_IN_STALL counts the cycles with s_syn_tvalid high
+and s_syn_tready low after the cycle in which the previous job ended, up to
+and including the cycle in which the job ends. After a reset it counts from
+the first cycle in which s_syn_tready is high. Every input stall before the
+end of the last job is therefore counted in exactly one job, the next one
+to end, including the cycles in which beats wait for a job that has not
+been pushed yet, as the window latency counts them.
+
+The window latency is the number of cycles from the acceptance of a
+window's last syndrome beat to the acceptance of the last beat of its
+record. It includes any time the beat waited in the syndrome ring, even
+before its job started. STAT_LATENCY is the largest window latency of the
+job. A window whose record a framing error replaced never received its last
+beat and has no latency. BACKLOG is live.
 
 10. Limits and assumptions
 ==========================

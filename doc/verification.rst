@@ -162,20 +162,33 @@ STAT_LATENCY    Exactly the largest window latency of the job's records.
                 records all lack one reads 0
 STAT_OUT_STALL  Exactly the cycles with m_res_tvalid high and m_res_tready
                 low while a record of the job was offered
-STAT_IN_STALL   At least the cycles with s_syn_tvalid high and s_syn_tready
-                low from the first offer of the job's first record to the
-                first offer of its last record, and at most those from the
-                first offer of the previous job's last record (or from the
-                last reset) to the read
+STAT_IN_STALL   Exactly the cycles with s_syn_tvalid high and s_syn_tready
+                low after the acceptance of the previous job's last record
+                beat, up to and including the acceptance of the job's own
+                last record beat. After a reset the count starts at the
+                first cycle with s_syn_tready high
 ==============  ==============================================================
 
-The input stall count is checked within bounds only, because the cycles in
-which a job starts and ends are not seen at the ports. The output stall
-count is exact, because every record of a job is offered while the job runs
-and the job ends with its last record. ``stat_timing none`` expects all
-three registers to read zero, as they do after a reset until a job ends.
-The check fails when the last job that ended is not the one named, or when
-one of its records has no window end.
+All three counts are exact in every case that runs ``stat_timing``, because
+the Lynton-BPD Interface Specification, section 9, bounds each of them by
+events at the ports. A job ends with the acceptance of its last record
+beat, and the input stall count runs from the end of the previous job, not
+from the start of the job, which the ports do not show. The log also prints
+the input stalls from the first offer of the job's first record to the
+first offer of its last record, and from the previous job's last record to
+the read. ``stat_timing none`` expects all three registers to read zero, as
+they do after a reset until a job ends. The check fails when the last job
+that ended is not the one named, or when one of its records has no window
+end.
+
+Most cases see no input stall at the check, because the ring of 64 beats
+rarely fills. The case in_stall_job_ends (``dv/tests/cases/statistics.json``)
+offers the rounds of three jobs (32, 52 and 22 beats) at once and pushes
+one job at a time, the first after 300 cycles and each later one 300
+cycles after the previous job ended. The source stalls before the first
+push, across the end of the first job, which leaves 74 beats of the later
+jobs, and between the jobs, so every boundary of the count is met under a
+stall.
 
 Every case family that reads the other statistics also runs
 ``stat_timing``. The case ring_wait_latency (``dv/tests/cases/statistics.json``)
@@ -1197,8 +1210,6 @@ Random codes with every row of weight 32   The model gives 131 cycles an iterati
                                            regular (6,24) code takes 128, with no margin
 STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
                                            the cycle model only in ``make perf``
-STAT_IN_STALL exactly                      Job start and end are not seen at the ports, so it
-                                           is checked within bounds (section 2.2)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

@@ -234,6 +234,41 @@ def family_ring_wait(case, definition):
         end_of_jobs(case, host, [outcome])
 
 
+def family_in_stall(case, definition):
+    """Syndrome stalls before a push, across a job end and between jobs, against STAT_IN_STALL."""
+    setup = Setup(case, definition)
+    host = HostState()
+    context = load(case, host, "main", setup.compiled.words)
+    case.settings(setup.settings)
+    jobs, beat_lists = [], []
+    for index, windows in enumerate(definition["windows"]):
+        more, more_beats = jobs_of(case, setup, context, 1, windows, prefix="job%d_" % index)
+        jobs += more
+        beat_lists += more_beats
+    beats = [beat for beat_list in beat_lists for beat in beat_list]
+    require(sum(len(beat_list) for beat_list in beat_lists[1:]) > 64,
+            "the later jobs must overfill the ring, so that the stall spans the first job's end")
+    outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
+    first_beats = [case.beats_sent + sum(len(beat_list) for beat_list in beat_lists[:index])
+                   for index in range(len(beat_lists))]
+    wait = definition["wait"]
+
+    case.comment("every job's rounds offered at once, none pushed: the ring fills and the source stalls")
+    case.stream("all", beats)
+    case.line("wait_accepted 64")
+    case.line("idle %d" % wait)
+    case.line("pending %d" % (len(beats) - 64))
+    case.clear_job_irq()
+    host.irq &= ~(lbp.IRQ_JOB_DONE | lbp.IRQ_JOB_ERROR)
+    for index, (job, outcome) in enumerate(zip(jobs, outcomes)):
+        case.comment("job %d pushed alone, and the stall goes on %d cycles after it ends" % (index, wait))
+        case.push(job)
+        case.expect("job%d" % index, outcome.records, first_beats[index])
+        end_of_jobs(case, host, [outcome])
+        case.line("idle %d" % wait)
+    case.line("pending 0")
+
+
 def family_stat_read(case, definition):
     """Statistics reads while a job ends return the old or the new value of each register."""
     setup = Setup(case, definition)
@@ -720,6 +755,7 @@ FAMILIES = {
     "queue": family_queue,
     "ring_full": family_ring_full,
     "ring_wait": family_ring_wait,
+    "in_stall": family_in_stall,
     "stat_read": family_stat_read,
     "ctrl": family_ctrl,
     "commit_conflict": family_commit_conflict,

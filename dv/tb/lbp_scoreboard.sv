@@ -7,6 +7,7 @@ module lbp_scoreboard (
     input logic        rst_n,
     input logic [63:0] cycle,
     input logic        syn_accept,
+    input logic        syn_ready,
     input logic        syn_stall,
     input logic        res_valid,
     input logic        res_accept,
@@ -54,21 +55,26 @@ module lbp_scoreboard (
   longint       record_latency   [int];
   bit           offer_seen = 1'b0;
 
-  // Stall counts and the job whose records are leaving
+  // Stall counts and the job whose records are leaving. Input stalls are
+  // counted from the first cycle with s_syn_tready high after a reset.
   longint       in_stall_total = 0;
+  bit           in_counting = 1'b0;
   int           open_first = -1;
   longint       open_out_stall = 0;
 
-  // Last job ended since reset: record range, output stalls, and the input
-  // stall count from which its upper bound starts
+  // Last job ended since reset: record range, output stalls, its input
+  // stalls since the previous job end or reset, and the bounds of the
+  // job's own run that are printed beside them
   bit           closed_valid = 1'b0;
   int           closed_first = 0;
   int           closed_last = 0;
   int           closed_job = 0;
   longint       closed_out_stall = 0;
+  longint       closed_in_stall = 0;
   longint       closed_in_lower = 0;
   longint       closed_in_start = 0;
   longint       next_in_start = 0;
+  longint       last_end_in_stall = 0;
 
   // --------------------------------------------------------------------------
   // Script side
@@ -162,7 +168,9 @@ module lbp_scoreboard (
         open_first = -1;
         open_out_stall = 0;
         closed_valid = 1'b0;
+        in_counting = 1'b0;
         next_in_start = in_stall_total;
+        last_end_in_stall = in_stall_total;
       end else begin
 
         // Syndrome beats by queue index
@@ -177,7 +185,8 @@ module lbp_scoreboard (
           record_in_stall[records_received] = in_stall_total;
           if (open_first < 0) open_first = records_received;
         end
-        if (syn_stall) in_stall_total++;
+        if (syn_ready) in_counting = 1'b1;
+        if (syn_stall && in_counting) in_stall_total++;
         if (res_stall) open_out_stall++;
 
         // Result beats, collected into records
@@ -206,9 +215,11 @@ module lbp_scoreboard (
     closed_last      = last;
     closed_job       = job;
     closed_out_stall = open_out_stall;
+    closed_in_stall  = in_stall_total - last_end_in_stall;
     closed_in_lower  = record_in_stall[last] - record_in_stall[open_first];
     closed_in_start  = next_in_start;
     next_in_start    = record_in_stall[last];
+    last_end_in_stall = in_stall_total;
     open_first       = -1;
     open_out_stall   = 0;
   endfunction
@@ -217,16 +228,18 @@ module lbp_scoreboard (
   // Job timing against the statistics registers
   // --------------------------------------------------------------------------
   // The last ended job must be the given one (job below 0: none since
-  // reset). STAT_LATENCY and STAT_OUT_STALL are exact. The input stall count
-  // is bounded, because the job's start and end are not seen at the ports.
-  // The job runs from before its first record is offered until after its
-  // last record is offered, and it starts after the previous job's last
-  // record is offered.
+  // reset). All three counts are exact. The input stalls of a job run from
+  // the cycle after the previous job's last record beat was accepted (or
+  // from the end of reset) up to the acceptance of its own last record
+  // beat. The bounds of the job's own run from its first record offer to
+  // its last are given for the log only.
   function automatic bit job_timing(input int job, output longint latency,
-                                    output longint out_stall, output longint in_lower,
-                                    output longint in_upper, output string problem);
+                                    output longint out_stall, output longint in_stall,
+                                    output longint in_lower, output longint in_upper,
+                                    output string problem);
     latency   = 0;
     out_stall = 0;
+    in_stall  = 0;
     in_lower  = 0;
     in_upper  = 0;
     problem   = "";
@@ -254,6 +267,7 @@ module lbp_scoreboard (
       if (record_latency[record] > latency) latency = record_latency[record];
     end
     out_stall = closed_out_stall;
+    in_stall  = closed_in_stall;
     in_lower  = closed_in_lower;
     in_upper  = in_stall_total - closed_in_start;
     return 1'b1;

@@ -253,6 +253,7 @@ module tb_top;
       .rst_n     (rst_n),
       .cycle     (cycle),
       .syn_accept(s_syn_tvalid && s_syn_tready),
+      .syn_ready (s_syn_tready),
       .syn_stall (s_syn_tvalid && !s_syn_tready),
       .res_valid (m_res_tvalid),
       .res_accept(m_res_tvalid && m_res_tready),
@@ -491,12 +492,14 @@ module tb_top;
   task automatic command_stat_timing(input int job);
     longint      latency;
     longint      out_stall;
+    longint      in_stall;
     longint      in_lower;
     longint      in_upper;
     string       problem;
     logic [31:0] data;
 
-    if (!u_scoreboard.job_timing(job, latency, out_stall, in_lower, in_upper, problem)) begin
+    if (!u_scoreboard.job_timing(job, latency, out_stall, in_stall, in_lower, in_upper, problem))
+    begin
       fail($sformatf("stat_timing: %s", problem));
       return;
     end
@@ -513,13 +516,14 @@ module tb_top;
       return;
     end
     u_axil.read(REG_STAT_IN_STALL, data);
-    if (longint'(data) < in_lower || longint'(data) > in_upper) begin
-      fail($sformatf("STAT_IN_STALL reads %0d, expected %0d to %0d (syndrome stall cycles of job %s)",
-                     data, in_lower, in_upper, job < 0 ? "none" : $sformatf("%04h", job)));
+    if (longint'(data) != in_stall) begin
+      fail($sformatf({"STAT_IN_STALL reads %0d, expected %0d (syndrome stall cycles since the ",
+                      "previous job end, job %s; %0d to %0d from its first record offer to its last)"},
+                     data, in_stall, job < 0 ? "none" : $sformatf("%04h", job), in_lower, in_upper));
       return;
     end
-    $display("[%0d] stat_timing: latency %0d, out stall %0d, in stall %0d in %0d..%0d", cycle,
-             latency, out_stall, data, in_lower, in_upper);
+    $display("[%0d] stat_timing: latency %0d, out stall %0d, in stall %0d (run bounds %0d..%0d)",
+             cycle, latency, out_stall, data, in_lower, in_upper);
   endtask
 
   // A write and a read started together, each channel at once
