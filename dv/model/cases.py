@@ -462,6 +462,8 @@ def family_row_weight(case, definition):
     weights = np.asarray(h.sum(axis=1)).reshape(-1)
     require(weights.min() == 1 and weights.max() == 32, "row weights 1 and 32 are not both present")
     context = standard_start(case, "main", compiled.words)
+    loaded = context.iteration.weight
+    require(loaded.min() == 1 and loaded.max() == 32, "the loaded iteration section lacks a row of weight 1 or 32")
     rng = codes.rng_for(definition["seeds"]["noise"])
     samples = [sample(code, window, definition["windows"], definition["error_rate"], 0, rng)
                for _ in range(definition.get("jobs", 2))]
