@@ -18,7 +18,8 @@ The Python tools are listed in the following table.
 ==============  ============================================================
 File            Content
 ==============  ============================================================
-lbp_model.py    Bit-exact model: image parsing, layers and load errors,
+lbp_model.py    Bit-exact model: image parsing, layers and load errors, the
+                active and shadow contexts through loads and swaps,
                 framing, window assembly and folds, flooding and layered
                 iterations, legs, memory strengths, selection, commit and
                 record beats
@@ -707,7 +708,8 @@ weight_limit_code_fits_the_small_build       A random code of rows of weight 32 
                                              more than 4 segments and keeps its rows
 shared_variable_groups_decode_alike          Groups that share variables and groups chosen by the
                                              compiler hold the same rows and decode 4 jobs alike
-loader_errors                                Header fields, LOAD_WORDS, prior -128, CRC and RRESP
+loader_errors                                Header fields, LOAD_WORDS, prior -128, CRC and RRESP, and
+                                             a shadow left invalid by a failed load over a good one
 framing_errors                               Lost TLAST, extra TLAST and early TUSER outcomes
 gf2check_passes_model_and_catches_faults     Model records pass, and wrong flips, unsatisfied count,
                                              weight or solution bits fail
