@@ -606,7 +606,8 @@ times on the large build: WORDS one above the image, LOAD_WORDS one short,
 -128 in the last prior byte, and CRC errors in a segment word, the flags
 word of the last step and the trailer. ``make loads-large`` runs the three
 outside CI. One run of each of the first two passed, in 219 and 608 seconds
-with the two at once.
+with the two at once. One run of the third passed in 31 minutes of wall
+time and 9.5 minutes of CPU, on a machine loaded about threefold.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last
@@ -1214,6 +1215,11 @@ STAT_HOLDS in top-level cases              Not fixed by the specification. It is
                                            the cycle model only in ``make perf``
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
+STAT_IN_STALL before a job starts          The RTL leaves out the stalls between the previous
+                                           job's end and the job's start, which the count of
+                                           section 2.2 includes. in_stall_job_ends and
+                                           regress_small_layered_birch fail on it and are
+                                           listed as known failures
 Next capture waits for a held record       Internal; seen only as records that stay in order
                                            under held and stalled sinks
 Load cases on the large build              Run by ``make loads-large``, not in ``make test``, because each
