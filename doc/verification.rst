@@ -360,6 +360,7 @@ layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at 
                                decision, found from a named seed. The snapshots are
                                reported
 =============================  ==========================================================  ======
+
 3.5 Requests That Meet, Resets and Swaps
 ----------------------------------------
 
