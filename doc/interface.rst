@@ -370,7 +370,8 @@ The loader also requires W x R_D <= CHECKS, W x ceil(R_D / 64) <= 32 (the
 ring keeps a whole window while the next one arrives), and WORDS equal to
 both LOAD_WORDS and the length computed from the header. A header that
 breaks a rule fails the load with a header error and no further word is
-parsed, although every requested beat is still read.
+parsed, although every requested beat is still read. The shadow is then
+invalid (section 8.5).
 
 5.4 Segments
 ------------
@@ -600,6 +601,7 @@ Offset    Name            Access  Fields
 0x098     STAT_LATENCY    RO      Largest window latency in cycles
 0x09C     STAT_HOLDS      RO      Interlock hold cycles
 0x0A0     STAT_IN_STALL   RO      Cycles with s_syn_tvalid high and s_syn_tready low
+                                  since the previous job end (section 9)
 0x0A4     STAT_OUT_STALL  RO      Cycles with m_res_tvalid high and m_res_tready low
 0x0B0     BACKLOG         RO      [6:0] beats waiting in the syndrome ring (live)
 ========  ==============  ======  ======================================================
@@ -654,6 +656,18 @@ beat of LOAD_WORDS is still read, and only an RRESP error stops new bursts.
 A LOAD_WORDS value below 8 is a header error. The active context keeps
 decoding throughout.
 
+A load that ends with LOAD_ERROR leaves the shadow invalid. Words that it
+read before or after the error may have been written into the shadow, but
+none of them can reach a decode. Every swap request is rejected with
+SWAP_REJECTED until a later load passes, and the active context is left
+as it was. A load that passes writes every word that decoding reads for
+its own header: the header fields, segment addresses 0 to
+L_IT + L_CM - 1, and every prior, observable mask and commit flag.
+Addresses at or above its L_IT + L_CM are never read. After the swap, the
+records of every window therefore depend only on the image of the last
+load that passed, whatever earlier loads into the same context wrote,
+failed or not.
+
 8.6 Simultaneous requests
 -------------------------
 
@@ -666,6 +680,8 @@ PUSH and a job start in one cycle          The start pops first, so a full queue
                                            the push
 PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH
 SWAP while a load runs                     The swap is rejected (the shadow is invalid)
+SWAP after a failed load                   The swap is rejected until a load passes
+                                           (section 8.5)
 LOAD while a swap is pending               The load is rejected
 W1C write and a new event on one bit       The bit stays set
 Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code
@@ -686,13 +702,24 @@ Framing error while a window decodes       The decoding window finishes normally
 =============
 
 Statistics count over the job and are copied into the STAT registers when
-a job ends (normally or with an error). The window latency is the number of
-cycles from the acceptance of a window's last syndrome beat to the
-acceptance of the last beat of its record. It includes any time the beat
-waited in the syndrome ring, even before its job started. STAT_LATENCY is
-the largest window latency of the job. A window whose record a framing
-error replaced never received its last beat and has no latency. BACKLOG is
-live.
+a job ends (normally or with an error). A job ends in the cycle in which
+the last beat of its last record is accepted.
+
+STAT_OUT_STALL counts the cycles in which a record of the job is offered
+and not accepted. STAT_IN_STALL counts the cycles with s_syn_tvalid high
+and s_syn_tready low after the cycle in which the previous job ended, up to
+and including the cycle in which the job ends. After a reset it counts from
+the first cycle in which s_syn_tready is high. Every input stall before the
+end of the last job is therefore counted in exactly one job, the next one
+to end, including the cycles in which beats wait for a job that has not
+been pushed yet, as the window latency counts them.
+
+The window latency is the number of cycles from the acceptance of a
+window's last syndrome beat to the acceptance of the last beat of its
+record. It includes any time the beat waited in the syndrome ring, even
+before its job started. STAT_LATENCY is the largest window latency of the
+job. A window whose record a framing error replaced never received its last
+beat and has no latency. BACKLOG is live.
 
 10. Limits and assumptions
 ==========================

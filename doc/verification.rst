@@ -18,7 +18,8 @@ The Python tools are listed in the following table.
 ==============  ============================================================
 File            Content
 ==============  ============================================================
-lbp_model.py    Bit-exact model: image parsing, layers and load errors,
+lbp_model.py    Bit-exact model: image parsing, layers and load errors, the
+                active and shadow contexts through loads and swaps,
                 framing, window assembly and folds, flooding and layered
                 iterations, legs, memory strengths, selection, commit and
                 record beats
@@ -162,20 +163,33 @@ STAT_LATENCY    Exactly the largest window latency of the job's records.
                 records all lack one reads 0
 STAT_OUT_STALL  Exactly the cycles with m_res_tvalid high and m_res_tready
                 low while a record of the job was offered
-STAT_IN_STALL   At least the cycles with s_syn_tvalid high and s_syn_tready
-                low from the first offer of the job's first record to the
-                first offer of its last record, and at most those from the
-                first offer of the previous job's last record (or from the
-                last reset) to the read
+STAT_IN_STALL   Exactly the cycles with s_syn_tvalid high and s_syn_tready
+                low after the acceptance of the previous job's last record
+                beat, up to and including the acceptance of the job's own
+                last record beat. After a reset the count starts at the
+                first cycle with s_syn_tready high
 ==============  ==============================================================
 
-The input stall count is checked within bounds only, because the cycles in
-which a job starts and ends are not seen at the ports. The output stall
-count is exact, because every record of a job is offered while the job runs
-and the job ends with its last record. ``stat_timing none`` expects all
-three registers to read zero, as they do after a reset until a job ends.
-The check fails when the last job that ended is not the one named, or when
-one of its records has no window end.
+All three counts are exact in every case that runs ``stat_timing``, because
+the Lynton-BPD Interface Specification, section 9, bounds each of them by
+events at the ports. A job ends with the acceptance of its last record
+beat, and the input stall count runs from the end of the previous job, not
+from the start of the job, which the ports do not show. The log also prints
+the input stalls from the first offer of the job's first record to the
+first offer of its last record, and from the previous job's last record to
+the read. ``stat_timing none`` expects all three registers to read zero, as
+they do after a reset until a job ends. The check fails when the last job
+that ended is not the one named, or when one of its records has no window
+end.
+
+Most cases see no input stall at the check, because the ring of 64 beats
+rarely fills. The case in_stall_job_ends (``dv/tests/cases/statistics.json``)
+offers the rounds of three jobs (32, 52 and 22 beats) at once and pushes
+one job at a time, the first after 300 cycles and each later one 300
+cycles after the previous job ended. The source stalls before the first
+push, across the end of the first job, which leaves 74 beats of the later
+jobs, and between the jobs, so every boundary of the count is met under a
+stall.
 
 Every case family that reads the other statistics also runs
 ``stat_timing``. The case ring_wait_latency (``dv/tests/cases/statistics.json``)
@@ -296,7 +310,8 @@ bank_conflict_abort            Conflict record at window 0, CONFLICT status, the
 reset_mid_traffic              Reset with a load and a stream in flight, access in the     1.3
                                first cycle after reset, reset values, clean job
 swap_in_flight                 Swap request while windows decode under 85 % result         ..
-                               stalls, then a dump that shows the new table is active
+                               stalls, SWAP_DONE while the job still runs, then a dump
+                               that shows the new table is active
 large_smoke                    Large build, 4,096 variables and 1,024 checks, one window   1.10
                                that converges and one 16-iteration leg that does not
 =============================  ==========================================================  ======
@@ -345,6 +360,7 @@ layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at 
                                decision, found from a named seed. The snapshots are
                                reported
 =============================  ==========================================================  ======
+
 3.5 Requests That Meet, Resets and Swaps
 ----------------------------------------
 
@@ -549,7 +565,36 @@ observable_positions   Eleven weight-1 tables, table t with negative priors wher
                        step changes the set that one of the tables flips
 =====================  ==========================================================  ======
 
-Two large-build forms are defined in the same file and are not listed in
+The case of ``dv/tests/cases/failed_loads.json`` checks the outcome of a
+failed load that the Lynton-BPD Interface Specification, section 8.5, gives.
+Its generator is ``family_failed_load`` in ``dv/model/cases_loads.py``, and
+the model's ``ContextPair`` keeps the active and shadow contexts through
+every load and swap of the case. A decorated [[72,12,6]] table (W = 3,
+C = 1, 23 addresses) fails to load 14 times, and after each failure a SWAP
+must raise SWAP_REJECTED, leave STATUS with the shadow invalid and no swap
+pending, and a job must decode on the active table. A good load of a
+weight-1 table (one address, W = C = 1) into the same context follows, then
+a swap and a job whose records must match the model of that table alone.
+Three weight-1 tables rotate, so the good load never repeats the context's
+earlier table, and every other point first loads a good table into the
+shadow, which the failed load must invalidate. The generator fails unless
+the failed table's priors, masks and flags under the weight-1 rows would
+change the records of every job that follows a failure. The failures are
+listed in the following table.
+
+========================  =======================================================  ======
+Case                      Failed loads                                             Time
+========================  =======================================================  ======
+failed_load_then_smaller  HEADER: MAGIC changed, C above W, L_IT of zero, WORDS    40 s
+                          one above the image, LOAD_WORDS one short. PRIOR: -128
+                          in the first prior word, in step 7 and in the last
+                          byte of the last prior word. CRC: one bit flipped in a
+                          reserved header word, a segment word, a prior word, a
+                          mask of step 4, the flags word of the last step and
+                          the trailer
+========================  =======================================================  ======
+
+Three large-build forms are defined in the same files and are not listed in
 ``dv/tests/top_cases.txt``, because the large testbench simulates about
 400 cycles a second on a shared machine and each takes several minutes.
 observable_positions_large loads thirteen weight-1 tables, one for each bit
@@ -557,8 +602,13 @@ of the 4,096 sweep indices and one with every prior negative.
 load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
 the last masks and flags of steps 0 and 63, the first masks of step 32, the
 last segment word and the trailer, and fails two more with a PRIOR and a
-CRC error. ``make loads-large`` runs both outside CI. One run of each
-passed, in 219 and 608 seconds with the two at once.
+CRC error. failed_load_then_smaller_large fails the decorated table six
+times on the large build: WORDS one above the image, LOAD_WORDS one short,
+-128 in the last prior byte, and CRC errors in a segment word, the flags
+word of the last step and the trailer. ``make loads-large`` runs the three
+outside CI. One run of each of the first two passed, in 219 and 608 seconds
+with the two at once. One run of the third passed in 31 minutes of wall
+time and 9.5 minutes of CPU, on a machine loaded about threefold.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last
@@ -573,6 +623,46 @@ the flags of another step, a lost prior word, an unwritten last group of a
 step, and the last window of a swap or load step computed with the other
 table), on copies of the generated cases that were not kept. Both crossing
 checks were seen to fail on a fine range that ended before the job did.
+
+3.8 Corner Cases of the Requirements
+------------------------------------
+
+Every corner case that the requirements name is created by a case of
+``dv/tests/top_cases.txt``, and the case's generator fails when its
+instance does not show the condition. The cases are listed in the
+following table.
+
+=============================  ===============================  ==============================================
+Corner case                    Cases                            Condition checked on the generated instance
+=============================  ===============================  ==============================================
+Zero syndrome                  zero_syndrome and its layered    Every detector of the job is 0, and every
+                               variant                          record converges in one iteration with
+                                                                weight 0 and no flips
+Rows of weight 1 and 32        row_weight_1_32,                 The iteration section holds rows of weight 1
+                               row_weight_single_group and      and of weight 32, in one row group for the
+                               their layered variants,          second case. weight_limit_rows holds 192 rows
+                               weight_limit_rows                of weight 32
+Equal min1 and min2            equal_minima and its layered     The model meets rows whose two least
+                               variant                          magnitudes are equal, and the records of both
+                                                                settings change when the check node keeps
+                                                                min2 above min1 on a tie, so the tie reaches
+                                                                the records
+Zero and saturated priors      prior_zero_saturated and its     The window's columns hold priors of 0, +127
+                               layered variant,                 and -127, the model saturates Q to 8 bits,
+                               posterior_saturation             and a window converges.
+                                                                posterior_saturation saturates P at +/-2047
+Unsatisfiable window           unsatisfiable and its layered    Windows 1 and 2 have syndromes outside the
+                               variant                          column space of H and report FAILED with
+                                                                UNSAT above 0 and the dump of the best
+                                                                candidate. In one failed window the best
+                                                                comes from a leg after the first, and in one
+                                                                from a leg before the last
+Swap with a window in flight   swap_in_flight and its layered   The swap is written while the job decodes
+under result backpressure      variant,                         under 85 % sink stalls, and STATUS must show
+                               swap_at_window_boundary          the job still running once SWAP_DONE is set.
+                                                                swap_at_window_boundary writes its swaps
+                                                                while a record is held at the sink
+=============================  ===============================  ==============================================
 
 4. Model Self-Checks
 ====================
@@ -620,7 +710,8 @@ weight_limit_code_fits_the_small_build       A random code of rows of weight 32 
                                              more than 4 segments and keeps its rows
 shared_variable_groups_decode_alike          Groups that share variables and groups chosen by the
                                              compiler hold the same rows and decode 4 jobs alike
-loader_errors                                Header fields, LOAD_WORDS, prior -128, CRC and RRESP
+loader_errors                                Header fields, LOAD_WORDS, prior -128, CRC and RRESP, and
+                                             a shadow left invalid by a failed load over a good one
 framing_errors                               Lost TLAST, extra TLAST and early TUSER outcomes
 gf2check_passes_model_and_catches_faults     Model records pass, and wrong flips, unsatisfied count,
                                              weight or solution bits fail
@@ -1398,10 +1489,13 @@ and every column of weight 12              ``make lengths`` gives 131 cycles an 
                                            with no margin
 STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
                                            the cycle model only in ``make perf``
-STAT_IN_STALL exactly                      Job start and end are not seen at the ports, so it
-                                           is checked within bounds (section 2.2)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
+STAT_IN_STALL before a job starts          The RTL leaves out the stalls between the previous
+                                           job's end and the job's start, which the count of
+                                           section 2.2 includes. in_stall_job_ends and
+                                           regress_small_layered_birch fail on it and are
+                                           listed as known failures
 Next capture waits for a held record       Internal; seen only as records that stay in order
                                            under held and stalled sinks
 Load cases on the large build              Run by ``make loads-large``, not in ``make test``, because each
