@@ -259,6 +259,20 @@ cycle. Every later read of the same layer finds OPEN set and returns P,
 so it never sees a write of its own layer. A variable that no later layer
 reads keeps its sum in D until the fold sweep at the end of the leg.
 
+Every bank has one adder for each operation on P and D, shared by its 16
+entries through a select on the entry number. The adders are listed in the
+following table. COUNT keeps an incrementer and a decrementer in every
+entry, because a read and a write-back can move two entries of one bank in
+the same cycle.
+
+==========  =====  ==========================  ================  ==================
+Adder       Stage  Entry select                Result            Written to
+==========  =====  ==========================  ================  ==================
+Fold        HZ     ``emem_bank_rd_entry_hz``   sat12(P + D)      P of the entry, RX
+Update      SW1    Step of the UPDATE sweep    sat12(P + D)      P of the entry
+Write-back  WB     WB entry register           D + (R' - R)      D of the entry
+==========  =====  ==========================  ================  ==================
+
 5.2 Read at HZ
 --------------
 
@@ -299,12 +313,74 @@ conflict.
 5.3 Write-back
 --------------
 
-The OUT queue carries R of every slot in both orders, and OUT forms
-R' - R. At WB the entry adds it to D, and in layered order decrements
-COUNT. P is never written at WB. A read and a write of one entry in the
-same cycle can only belong to the same layer, because the interlock holds
-a read while an earlier layer's write is pending, so the fold and the
-add never meet.
+The OUT queue carries R of every slot in both orders, and OUT forms the
+9-bit R' - R. At WX every bank takes the R' - R of the lane that writes it
+and registers it, with the entry number, in its own WB step and entry
+registers. At WB the bank selects D of the addressed entry with the entry
+register, adds the sign-extended R' - R in its write-back adder and writes
+the 13-bit sum into that entry. In layered order the entry's COUNT is
+decremented. P is never written at WB, and no other entry's D moves.
+
+The adder's operands come only from registers (the WB entry and step
+registers and D). The write enable, which carries ``sch_valid_wb``, the
+fold and the sweep hits select the sum at the entry, in parallel with the
+add, and never gate an operand. Each entry takes its next D from the first
+of these terms that holds:
+
+1. zero, when an INIT, LEG_END or UPDATE step writes the entry;
+2. the sign-extended R' - R, when the entry folds at HZ and takes the
+   write-back;
+3. zero, when the entry folds at HZ;
+4. the adder's sum, when the entry takes the write-back;
+5. its own D.
+
+The cases in which the write-back meets another operation on one bank are
+listed in the following table. Flooding order makes no fold, so only the
+rows without one apply there.
+
+=========================================  ===================================================
+Case                                       Outcome
+=========================================  ===================================================
+Write-back and an HZ read of another       The read uses the read select and the fold adder,
+entry                                      and each entry takes only its own terms
+Write-back and an HZ read of the same      The interlock holds a read while a write of an
+entry                                      earlier layer is pending, so both belong to one
+                                           layer, OPEN is set and no fold is made. The read
+                                           returns P, and D takes the sum
+Write-back and a fold of the same entry    Only after an abort, while the interlock is off.
+                                           The fold clears D and the write starts the new
+                                           sum, so D takes R' - R (term 2) and the adder's
+                                           sum is dropped
+Write-backs to one entry in consecutive    The second selects D after the first has been
+cycles                                     written, so no bypass is needed. Two rows of one
+                                           layer can do this (section 5.8)
+Two write-backs to one bank in one cycle   Cannot be issued. Two lanes of a segment on one
+                                           bank are a bank conflict, and the write routing
+                                           ORs their lanes and entries into one write to
+                                           the bank, whose pass then aborts
+Write-back and a sweep step (INIT,         Never in one cycle. Every sweep starts after
+UPDATE, CAPTURE, LEG_END)                  ``sch_pass_done``, a cycle after the last WB, and
+                                           the EVAL pass beside LEG_END writes nothing.
+                                           Term 1 would win
+Write-back and the interlock pre-check     The pre-check reads COUNT and OPEN only, which
+                                           the write-back moves as before
+=========================================  ===================================================
+
+D is read at WB and not at WX. A read at WX would take the select off the
+WB path, but a write-back in the same cycle to the same entry would then
+have to be bypassed into the next one, and a fold or a sweep step that hits
+the entry between the two stages would have to clear the value read.
+
+The write-back path runs from the WB entry register through the select
+(four 2:1 levels on the 13 bits of D), the 13-bit add and the entry's next-D
+select into the D flip-flops of the 16 entries. The select and the add are
+those of the fold path without its saturation, and that path keeps
+1,021.8 ps of slack in the small build (section 6.3), so the write-back
+path is expected to keep at least that much at the slow corner. With one
+adder in every entry the add starts from the entry's own D, but the write
+enable and the fold gate its operands, so ``sch_valid_wb`` and the HZ read
+select of OPEN lie ahead of the add. Section 6.5 compares the two
+structures.
 
 The message store needs no check of its own. A segment of iteration i + 1
 reads the same variables as the same address in iteration i, and the
@@ -617,6 +693,29 @@ masks were 130 flip-flop arrays of 1,024 bits, from 146,855 flip-flops to
 5,731. In the large build the address copies took
 the context store from -4,769.3 ps to 953.6 ps and the edge memory from
 -162.3 ps to 387.2 ps (``make synth``).
+
+6.5 Posterior Write-Back Adder
+------------------------------
+
+The write-back of section 5.3 shares one adder among the 16 entries of a
+bank, where every entry could instead add its own R' - R with no select.
+The structure is chosen by the figures of ``make synth`` listed in the
+following table. One adder per bank is kept if it lowers the area of
+lbp_vpu in both builds and the worst slack of the posterior entries
+(section 6.3) does not fall.
+
+=====================  =====  ==============  ==================  ==================  ===================
+Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)
+=====================  =====  ==============  ==================  ==================  ===================
+One adder per entry    Small  Whole build     602,723             72,356              202.8
+One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7
+One adder per bank     Small  Whole build     Not yet measured    Not yet measured    Not yet measured
+One adder per bank     Large  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured
+=====================  =====  ==============  ==================  ==================  ===================
+
+A bank with one adder per entry, synthesized alone at the sizes of the
+small build (``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has 7,078
+cells, 560 flip-flops and 843 um2, of which the flip-flops take 206 um2.
 
 
 7. Code Table Path
