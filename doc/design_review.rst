@@ -155,3 +155,50 @@ the following table.
                                                                  and pop registers.
 7     Section titles of sections 5 and 6 are broken.  Minor      Fixed.                                          Document only
 ====  ==============================================  =========  ==============================================  ==============================================
+
+6. One-Adder Posterior Bank Review
+==================================
+
+The one write-back adder per posterior bank of the Microarchitecture,
+sections 5.1, 5.3 and 6.5, was reviewed before its RTL by a reviewer who
+read only the requirements and those sections, worked write-backs to
+consecutive banks through them cycle by cycle and recomputed the timing
+budget. The findings are listed in the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     The bank write enable is only said to carry     Serious    Every bank registers its own write enable       Unit test emem_vpu (layered disjoint banks:
+      sch_valid_wb. In cycle t a segment at WB                   (its bit of emem_bank_wr_en_wx, which carries   one-segment groups written one a cycle to
+      writes entry 3 of bank b with +5, and in cycle             sch_valid_wx) at WX with its entry and step     alternate banks, with gaps and holds);
+      t + 1 the next one writes bank c only. Bank b              registers. The enable is reset to 0 and         assertions a_sum_still, a_sum_write,
+      still holds (3, +5), so D takes 2 x 5 and                  reloaded at every WX, so a bank that no lane    a_count_no_underflow and a_wb_valid. The
+      COUNT wraps from 0 to 15. Every later layer                writes takes 0. Only the enable selects the     netlist start from X was not run for this
+      start holds on it until the watchdog aborts,               write terms and decrements COUNT. Section 5.3   change
+      and flooding corrupts D silently. An enable                now says so.
+      register without reset drives COUNT,
+      vpu_hazard_hz and sch_stall to X.
+2     The timing argument cites the posterior bank    Minor      The budget of the write-back path and its       make synth, paths from the WB entry and step
+      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers (section 6.5)
+      ends at RX. The write-back path ends at the                5.3).
+      entries, whose worst slack is 202.8 ps.
+3     The decision rule of section 6.5 cannot see     Minor      The rule takes the slack of the paths from the  make synth SYNTH_RUNS="small:lbp_vpu
+      the write-back path, because the entries'                  WB entry and step registers, with a             large:lbp_vpu" (section 6.5)
+      worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are
+      register, and the rows of section 6.3 do not               marked as measured with one adder per entry,
+      say which structure they measured.                         and section 6.5 names the text that applies
+                                                                 when the rule rejects the change.
+4     The routing ORs the entries of a conflicting    Minor      No fault: the ORed entry number is carried      Assertions a_count_no_underflow, unqualified,
+      segment, so its write can land in an entry                 from HZ to WB, so the HZ read counts the same   and a_count_drained (every COUNT is 0 at an
+      never read. COUNT underflows from 0 to 15 and              entry that the write retires, and COUNT         INIT sweep); cases bank_conflict_abort and
+      a check of no decrement at 0 fires in every                cannot underflow. D of that entry takes the     bank_conflict_abort:layered (conflict, then a
+      conflict test.                                             R' - R of the ORed lane, and the window ends    clean job against the model); unit test
+                                                                 in an error record. Section 5.3 says so, and    emem_vpu (layered abort and reset)
+                                                                 section 5.5 no longer says that a COUNT can
+                                                                 be left behind.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The reviewer did not work a reset in mid-pass through the text beyond
+finding 1. Section 5.1 now states that COUNT, OPEN, TAG, SNAP and the WB
+enable registers are reset, and that P, D and the WB entry and step
+registers are not.

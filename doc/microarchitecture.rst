@@ -259,6 +259,13 @@ cycle. Every later read of the same layer finds OPEN set and returns P,
 so it never sees a write of its own layer. A variable that no later layer
 reads keeps its sum in D until the fold sweep at the end of the leg.
 
+COUNT, OPEN, TAG and SNAP are reset to 0 and cleared again by the INIT
+sweep. P and D have no reset, because the INIT sweep writes P and clears D
+before a window reads them. A reset in mid-pass therefore leaves no read
+pending and no entry open, and P and D keep stale values until the next
+INIT. The WB registers of section 5.3 follow the same rule: the write
+enable is reset, and the entry and step registers are not.
+
 Every bank has one adder for each operation on P and D, shared by its 16
 entries through a select on the entry number. The adders are listed in the
 following table. COUNT keeps an incrementer and a decrementer in every
@@ -314,18 +321,36 @@ conflict.
 --------------
 
 The OUT queue carries R of every slot in both orders, and OUT forms the
-9-bit R' - R. At WX every bank takes the R' - R of the lane that writes it
-and registers it, with the entry number, in its own WB step and entry
-registers. At WB the bank selects D of the addressed entry with the entry
-register, adds the sign-extended R' - R in its write-back adder and writes
-the 13-bit sum into that entry. In layered order the entry's COUNT is
-decremented. P is never written at WB, and no other entry's D moves.
+9-bit R' - R. At WX every bank loads three WB registers in the same cycle,
+as listed in the following table.
+
+==============  =====  ==========================================  ===========
+Register        Bits   Loaded at WX with                           Reset
+==============  =====  ==========================================  ===========
+Write enable    1      The bank's bit of ``emem_bank_wr_en_wx``,   0
+                       which carries ``sch_valid_wx``
+Entry           4      The bank's ``emem_bank_wr_entry_wx``        None
+Step            9      R' - R of the lane named by                 None
+                       ``emem_bank_wr_lane_wx``
+==============  =====  ==========================================  ===========
+
+The write enable is reloaded in every cycle, so a bank that no lane writes
+takes 0 even while its entry and step registers still hold an earlier
+write. Only the write enable selects the write terms below and decrements
+COUNT. It is high only in a WB cycle, because WB follows WX by one cycle
+with no hold, so ``sch_valid_wb`` adds nothing to it. The entry and step
+registers are used only under the enable and need no reset.
+
+At WB a bank with its write enable set selects D of the addressed entry
+with the entry register, adds the sign-extended R' - R in its write-back
+adder and writes the 13-bit sum into that entry. In layered order the
+entry's COUNT is decremented. P is never written at WB, and no other
+entry's D moves.
 
 The adder's operands come only from registers (the WB entry and step
-registers and D). The write enable, which carries ``sch_valid_wb``, the
-fold and the sweep hits select the sum at the entry, in parallel with the
-add, and never gate an operand. Each entry takes its next D from the first
-of these terms that holds:
+registers and D). The write enable, the fold and the sweep hits select the
+sum at the entry, in parallel with the add, and never gate an operand. Each
+entry takes its next D from the first of these terms that holds:
 
 1. zero, when an INIT, LEG_END or UPDATE step writes the entry;
 2. the sign-extended R' - R, when the entry folds at HZ and takes the
@@ -355,9 +380,9 @@ Write-backs to one entry in consecutive    The second selects D after the first 
 cycles                                     written, so no bypass is needed. Two rows of one
                                            layer can do this (section 5.8)
 Two write-backs to one bank in one cycle   Cannot be issued. Two lanes of a segment on one
-                                           bank are a bank conflict, and the write routing
-                                           ORs their lanes and entries into one write to
-                                           the bank, whose pass then aborts
+                                           bank are a bank conflict, and the routing ORs
+                                           their lanes and entries into one read and one
+                                           write of the bank, whose pass then aborts
 Write-back and a sweep step (INIT,         Never in one cycle. Every sweep starts after
 UPDATE, CAPTURE, LEG_END)                  ``sch_pass_done``, a cycle after the last WB, and
                                            the EVAL pass beside LEG_END writes nothing.
@@ -373,14 +398,32 @@ the entry between the two stages would have to clear the value read.
 
 The write-back path runs from the WB entry register through the select
 (four 2:1 levels on the 13 bits of D), the 13-bit add and the entry's next-D
-select into the D flip-flops of the 16 entries. The select and the add are
-those of the fold path without its saturation, and that path keeps
-1,021.8 ps of slack in the small build (section 6.3), so the write-back
-path is expected to keep at least that much at the slow corner. With one
-adder in every entry the add starts from the entry's own D, but the write
-enable and the fold gate its operands, so ``sch_valid_wb`` and the HZ read
-select of OPEN lie ahead of the add. Section 6.5 compares the two
+select into the D flip-flops of the 16 entries. Its budget at the slow
+corner is listed in the following table. It leaves 880 to 1,310 ps of the
+2,222 ps period, and the measured slack is given in section 6.5.
+
+==================================================  ==============
+Step                                                Delay (ps)
+==================================================  ==============
+Clock to Q of the entry register                    50
+Select: the entry LSB drives 104 pins, four levels  290
+13-bit add                                          450 to 880
+Next-D select of the entry                          100
+Setup                                               25
+Total                                               915 to 1,345
+==================================================  ==============
+
+With one adder in every entry the add starts from the entry's own D, but
+the write enable and the fold gate its operands, so the enable and the HZ
+read select of OPEN lie ahead of the add. Section 6.5 compares the two
 structures.
+
+A conflicting segment names one entry of the bank, the OR of its lanes'
+entries, which the routing carries from HZ to WB. Its HZ read therefore
+counts that entry, and its write retires the same entry, so COUNT never
+underflows. D of that entry takes the R' - R of the ORed lane and the real
+entries take nothing. The pass aborts, the window is reported by an error
+record, and the next INIT rewrites P and D.
 
 The message store needs no check of its own. A segment of iteration i + 1
 reads the same variables as the same address in iteration i, and the
@@ -444,10 +487,11 @@ cycles, six cycles without holds) and only in an iteration whose early
 rows all passed. No segment of iteration i + 1 is read before the decision,
 so the snapshots of a converged iteration are never overwritten. The cap
 counts iterations from 1, as in flooding, and ``sch_run_iters`` includes a
-converged iteration. An abort ends the run as in section 2.2. The segment
-that conflicts can leave a COUNT that no write brings back, and the
-interlock is off until the pass ends, so the window's error record and the
-next window's INIT sweep follow without a hold. When the run has ended and every issued
+converged iteration. An abort ends the run as in section 2.2. The
+interlock is off until the pass ends, and every issued segment, the
+conflicting one included, is written before it ends, so every COUNT is 0
+again and the window's error record and the next window's INIT sweep follow
+without a hold. When the run has ended and every issued
 segment has been written, ``sch_pass_done`` pulses with
 ``sch_run_iters`` (iterations issued) and ``sch_run_converged``.
 
@@ -595,7 +639,9 @@ small build Yosys took 17 minutes and 1.2 GB.
 
 The figures of the small build, synthesized whole by ``make synth``, are
 listed in the following table. Slack is the worst setup slack of the
-paths that end in the unit.
+paths that end in the unit. The lbp_vpu rows of this section and the
+posterior rows of the structure table were measured with one write-back
+adder in every posterior entry (section 6.5).
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
@@ -699,19 +745,26 @@ the context store from -4,769.3 ps to 953.6 ps and the edge memory from
 
 The write-back of section 5.3 shares one adder among the 16 entries of a
 bank, where every entry could instead add its own R' - R with no select.
-The structure is chosen by the figures of ``make synth`` listed in the
-following table. One adder per bank is kept if it lowers the area of
-lbp_vpu in both builds and the worst slack of the posterior entries
-(section 6.3) does not fall.
+One adder per bank is kept if, in both builds, it lowers the area of
+lbp_vpu, the worst slack of the paths that start at the WB entry and step
+registers is at least 222 ps (a tenth of the period), and the worst slack of
+the posterior entries (section 6.3) falls by no more than 20 ps. If the rule
+rejects it, every entry keeps its own adder, whose operands the write
+enable and the fold gate, and the WB registers and their reset stay as
+section 5.3 states them.
 
-=====================  =====  ==============  ==================  ==================  ===================
-Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)
-=====================  =====  ==============  ==================  ==================  ===================
-One adder per entry    Small  Whole build     602,723             72,356              202.8
-One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7
-One adder per bank     Small  Whole build     Not yet measured    Not yet measured    Not yet measured
-One adder per bank     Large  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured
-=====================  =====  ==============  ==================  ==================  ===================
+The figures of ``make synth`` are listed in the following table. The WB
+path slack is the worst slack reported by ``report_checks`` from the WB
+entry and step registers of lbp_vpu on the netlist of that run.
+
+=====================  =====  ==============  ==================  ==================  ===================  ==================
+Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)   WB path slack (ps)
+=====================  =====  ==============  ==================  ==================  ===================  ==================
+One adder per entry    Small  Whole build     602,723             72,356              202.8                Not measured
+One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
+One adder per bank     Small  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured     Not yet measured
+One adder per bank     Large  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured     Not yet measured
+=====================  =====  ==============  ==================  ==================  ===================  ==================
 
 A bank with one adder per entry, synthesized alone at the sizes of the
 small build (``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has 7,078
