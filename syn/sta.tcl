@@ -62,5 +62,18 @@ foreach entry [lrange [lsort -real -index 0 $timed] 0 [expr { $path_count - 1 }]
 }
 step_done "worst paths"
 
+# ----------------------------------------------------------------------------
+# Posterior write-back path
+# ----------------------------------------------------------------------------
+# The worst path into the posterior entries starts at the UPDATE sweep, so
+# the path from the WB entry and step registers is reported on its own
+set wb_starts [get_cells -hierarchical -quiet {wb_entry_q* wb_step_q*}]
+if { [llength $wb_starts] > 0 } {
+  report_checks -path_delay max -from $wb_starts \
+      -fields {fanout cap slew input_pins} -digits 1 \
+      > $reports/sta_wb_path.txt
+  step_done "write-back path"
+}
+
 check_setup -verbose > $reports/sta_check_setup.txt
 step_done "setup checks"

@@ -155,6 +155,27 @@ bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
     .op_sw1_q   (op_sw1_q)
 );
 
+bind lbp_vpu_bank lbp_vpu_bank_checker #(
+    .COUNT_W(COUNT_W),
+    .STEP_W (STEP_W)
+) u_bank_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hz_entry  (hz_entry),
+    .hz_read   (hz_read),
+    .read_fold (read_fold),
+    .wb_en     (wb_en),
+    .wb_entry  (wb_entry),
+    .wb_layered(wb_layered),
+    .wb_step   (wb_step),
+    .upd_en    (upd_en),
+    .upd_entry (upd_entry),
+    .sw_en     (sw_en),
+    .sw_entry  (sw_entry),
+    .sum_all   (sum_all),
+    .count_all (count_all)
+);
+
 bind lbp_vpu lbp_vpu_checker u_checker (
     .clk                (clk),
     .rst_n              (rst_n),

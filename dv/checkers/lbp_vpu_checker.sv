@@ -226,6 +226,18 @@ module lbp_vpu_checker (
   a_count_limit : assert property (@(posedge clk) disable iff (!rst_n)
       overflow_bank == '0);
 
+  // Every issued segment is written before its pass ends, an aborted pass
+  // included, so no read is left pending when a window starts
+  function automatic bit any_pending();
+    for (int v = 0; v < LBP_VARS; v++) begin
+      if (shadow_count[v] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_count_drained : assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_INIT |-> !any_pending());
+
   // ==========================================================================
   // Sweep requests
   // ==========================================================================

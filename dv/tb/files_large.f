@@ -19,6 +19,7 @@ dv/checkers/lbp_rst_sync_checker.sv
 dv/checkers/lbp_sched_checker.sv
 dv/checkers/lbp_sol_select_checker.sv
 dv/checkers/lbp_synd_check_checker.sv
+dv/checkers/lbp_vpu_bank_checker.sv
 dv/checkers/lbp_vpu_checker.sv
 dv/checkers/lbp_vpu_sweep_checker.sv
 dv/checkers/lbp_binds.sv

@@ -116,11 +116,12 @@ module lbp_vpu (
   output wire [POSITIONS-1:0] vpu_best_rd_data;
 
   // Only a few control bits matter here, the OUT word not at all, and the
-  // small build reads only the low bits of the beat index.
+  // small build reads only the low bits of the beat index. The WB valid is
+  // carried by the bank write enables registered at WX.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
   assign unused_inputs = &{1'b0, sch_ctl_pc, sch_ctl_hz, sch_ctl_rx, sch_ctl_out, sch_ctl_wb,
-                           cmt_best_rd_index};
+                           sch_valid_wb, cmt_best_rd_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -263,7 +264,7 @@ module lbp_vpu (
       emem_bank_rd_en_pc & {PBANKS{sch_valid_pc}}) & {PBANKS{check_layered}};
   assign bank_pc_entry = sch_stall ? emem_bank_rd_entry_hz : emem_bank_rd_entry_pc;
   assign bank_pc_layer_start = check_ctl[LBP_CTL_LAYER_START];
-  assign bank_wb_en = wb_en_q & {PBANKS{sch_valid_wb}};
+  assign bank_wb_en = wb_en_q;
 
   genvar plane;
   genvar bank;
@@ -479,6 +480,8 @@ module lbp_vpu (
     end
   endgenerate
 
+  // Every bank reloads its enable at every WX, so a bank that no lane writes
+  // takes 0 and its held entry and step registers are never written again.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_en_q <= {PBANKS{1'b0}};

@@ -19,6 +19,7 @@ rtl/core/lbp_vpu_wx_bank.v
 rtl/core/lbp_vpu.v
 dv/checkers/lbp_ram_2p_checker.sv
 dv/checkers/lbp_edge_mem_checker.sv
+dv/checkers/lbp_vpu_bank_checker.sv
 dv/checkers/lbp_vpu_checker.sv
 dv/checkers/lbp_vpu_sweep_checker.sv
 dv/unit/emem_vpu/tb_emem_vpu.sv

@@ -210,6 +210,27 @@ module tb_emem_vpu;
       .msg_read_rx_q     (msg_read_rx_q)
   );
 
+  bind lbp_vpu_bank lbp_vpu_bank_checker #(
+      .COUNT_W(COUNT_W),
+      .STEP_W (STEP_W)
+  ) u_bank_checker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hz_entry  (hz_entry),
+      .hz_read   (hz_read),
+      .read_fold (read_fold),
+      .wb_en     (wb_en),
+      .wb_entry  (wb_entry),
+      .wb_layered(wb_layered),
+      .wb_step   (wb_step),
+      .upd_en    (upd_en),
+      .upd_entry (upd_entry),
+      .sw_en     (sw_en),
+      .sw_entry  (sw_entry),
+      .sum_all   (sum_all),
+      .count_all (count_all)
+  );
+  
   bind lbp_vpu lbp_vpu_checker u_checker (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -1634,6 +1655,24 @@ module tb_emem_vpu;
         for (int addr = 0; addr < 12; addr++) place_slot(addr, addr % 8, 0, 0, 5);
         place_slot(12, 5, 0, 0, 5);
       end
+      // One layer of one-segment groups written one a cycle. Even addresses
+      // read A and F (plane 5 bank 6 entry 9), odd addresses read E (plane 0
+      // bank 1 entry 5) only, so bank 0 of plane 0 sees no write in every
+      // other WB cycle and must hold D and COUNT. The gap goes before odd
+      // addresses.
+      DIR_DISJOINT: begin
+        sizes = '{1, 1, 1, 1, 1, 1 + LAYER_MARK};
+        gen_table(sizes, 0, 0);
+        for (int addr = 0; addr < 6; addr++) begin
+          if (addr % 2 == 0) begin
+            place_slot(addr, addr % 8, 0, 0, 5);
+            place_slot(addr, 2, 5, 6, 9);
+          end else begin
+            place_slot(addr, 7 - addr, 0, 1, 5);
+            tab_gap[addr] = gap;
+          end
+        end
+      end
       // Two groups of layer 1 read A, and layer 2 starts with a read of A
       // that holds while both writes land
       default: begin
@@ -1673,6 +1712,7 @@ module tb_emem_vpu;
   localparam int DIR_BOUNDARY = 1;
   localparam int DIR_HELD = 2;
   localparam int DIR_COLUMN = 3;
+  localparam int DIR_DISJOINT = 4;
 
   localparam int KNOB_STALL = 0;
   localparam int KNOB_OUT_GAP = 1;
@@ -1972,6 +2012,18 @@ module tb_emem_vpu;
     cmd(CMD_DIRECTED, DIR_HELD, 1);
     layered_run_cmd(3, 0);
     cmd(CMD_DIRECTED, DIR_BOUNDARY, 0);
+    layered_run_cmd(3, 0);
+    cmd(CMD_KNOB, KNOB_STALL, 0);
+
+    // Write-backs one a cycle to disjoint banks, back to back and with
+    // bubbles, with and without holds
+    cmd(CMD_PHASE, 0, 0, 0, "layered disjoint banks");
+    for (int gap = 0; gap <= 2; gap++) begin
+      cmd(CMD_DIRECTED, DIR_DISJOINT, gap);
+      layered_run_cmd(3, 0);
+    end
+    cmd(CMD_KNOB, KNOB_STALL, 30);
+    cmd(CMD_DIRECTED, DIR_DISJOINT, 0);
     layered_run_cmd(3, 0);
     cmd(CMD_KNOB, KNOB_STALL, 0);
 
