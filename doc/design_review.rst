@@ -170,21 +170,21 @@ budget. The findings are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 1     The bank write enable is only said to carry     Serious    Every bank registers its own write enable       Unit test emem_vpu (layered disjoint banks:
       sch_valid_wb. In cycle t a segment at WB                   (its bit of emem_bank_wr_en_wx, which carries   one-segment groups written one a cycle to
-      writes entry 3 of bank b with +5, and in cycle             sch_valid_wx) at WX with its entry and step     alternate banks, with gaps and holds);
-      t + 1 the next one writes bank c only. Bank b              registers. The enable is reset to 0 and         assertions a_sum_still, a_sum_write,
-      still holds (3, +5), so D takes 2 x 5 and                  reloaded at every WX, so a bank that no lane    a_count_no_underflow and a_wb_valid. The
-      COUNT wraps from 0 to 15. Every later layer                writes takes 0. Only the enable selects the     netlist start from X was not run for this
-      start holds on it until the watchdog aborts,               write terms and decrements COUNT. Section 5.3   change
-      and flooding corrupts D silently. An enable                now says so.
+      writes entry 3 of bank b with +5, and in cycle             sch_valid_wx) at WX with its entry and step     alternate banks, with gaps and holds). A copy
+      t + 1 the next one writes bank c only. Bank b              registers. The enable is reset to 0 and         whose enable holds once set fails that test
+      still holds (3, +5), so D takes 2 x 5 and                  reloaded at every WX, so a bank that no lane    at its first check of D. Assertions
+      COUNT wraps from 0 to 15. Every later layer                writes takes 0. Only the enable selects the     a_sum_still, a_sum_write, a_count_no_underflow
+      start holds on it until the watchdog aborts,               write terms and decrements COUNT. Section 5.3   and a_wb_valid. The netlist start from X was
+      and flooding corrupts D silently. An enable                now says so.                                    not run for this change
       register without reset drives COUNT,
       vpu_hazard_hz and sch_stall to X.
 2     The timing argument cites the posterior bank    Minor      The budget of the write-back path and its       make synth, paths from the WB entry and step
-      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers (section 6.5)
-      ends at RX. The write-back path ends at the                5.3).
-      entries, whose worst slack is 202.8 ps.
-3     The decision rule of section 6.5 cannot see     Minor      The rule takes the slack of the paths from the  make synth SYNTH_RUNS="small:lbp_vpu
-      the write-back path, because the entries'                  WB entry and step registers, with a             large:lbp_vpu" (section 6.5)
-      worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are
+      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers: 1,219.7 ps in the small lbp_vpu.
+      ends at RX. The write-back path ends at the                5.3).                                           The large build was not measured (section
+      entries, whose worst slack is 202.8 ps.                                                                    6.5)
+3     The decision rule of section 6.5 cannot see     Minor      The rule takes the slack of the paths from the  make synth SYNTH_RUNS=small:lbp_vpu on both
+      the write-back path, because the entries'                  WB entry and step registers, with a             structures (section 6.5). The large run was
+      worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are  not finished
       register, and the rows of section 6.3 do not               marked as measured with one adder per entry,
       say which structure they measured.                         and section 6.5 names the text that applies
                                                                  when the rule rejects the change.

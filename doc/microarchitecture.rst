@@ -754,21 +754,44 @@ enable and the fold gate, and the WB registers and their reset stay as
 section 5.3 states them.
 
 The figures of ``make synth`` are listed in the following table. The WB
-path slack is the worst slack reported by ``report_checks`` from the WB
-entry and step registers of lbp_vpu on the netlist of that run.
+path slack is the worst slack that ``make synth`` reports from the WB entry
+and step registers of lbp_vpu. With one adder per entry that path ends at
+the D flip-flops, and with one adder per bank at the interlock term
+(``vpu_hazard_hz``) through the pre-check's write term. The path from those
+registers into D then has 1,233.0 ps of slack in the small build, 970.0 ps
+after the clock edge, within the budget of section 5.3 (``report_checks``
+from the WB registers to D on the netlist of the same run).
 
 =====================  =====  ==============  ==================  ==================  ===================  ==================
 Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)   WB path slack (ps)
 =====================  =====  ==============  ==================  ==================  ===================  ==================
 One adder per entry    Small  Whole build     602,723             72,356              202.8                Not measured
+One adder per entry    Small  Unit lbp_vpu    598,695             71,814              229.5                1,292.0
 One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
-One adder per bank     Small  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured     Not yet measured
-One adder per bank     Large  Unit lbp_vpu    Not yet measured    Not yet measured    Not yet measured     Not yet measured
+One adder per bank     Small  Unit lbp_vpu    525,079             64,437              267.8                1,219.7
+One adder per bank     Large  Unit lbp_vpu    Not measured        Not measured        Not measured         Not measured
 =====================  =====  ==============  ==================  ==================  ===================  ==================
 
-A bank with one adder per entry, synthesized alone at the sizes of the
-small build (``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has 7,078
-cells, 560 flip-flops and 843 um2, of which the flip-flops take 206 um2.
+The small unit rows come from ``make synth SYNTH_RUNS=small:lbp_vpu`` on
+each structure, and both keep 44,346 flip-flops and 8 macros. One adder per bank
+takes 73,616 cells and 7,377 um2 (10.3%) off the small lbp_vpu, and the
+entries' worst slack rises from 229.5 ps to 267.8 ps. The large run of the
+one-adder bank (``make synth SYNTH_RUNS=large:lbp_vpu``) had not finished
+when these figures were recorded, so the rule is met in the small build only,
+and the large row stays open until that run is measured. The RTL keeps one
+adder per bank meanwhile, because every bank of the large build is the
+same module as in the small build.
+
+A single bank, synthesized alone at the sizes of the small build
+(``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has the figures listed
+in the following table. Both keep 560 flip-flops, which take 206 um2.
+
+=====================  ========  ===========
+Structure              Cells     Area (um2)
+=====================  ========  ===========
+One adder per entry    7,078     843
+One adder per bank     5,827     716
+=====================  ========  ===========
 
 
 7. Code Table Path
