@@ -769,18 +769,18 @@ One adder per entry    Small  Whole build     602,723             72,356        
 One adder per entry    Small  Unit lbp_vpu    598,695             71,814              229.5                1,292.0
 One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
 One adder per bank     Small  Unit lbp_vpu    525,079             64,437              267.8                1,219.7
-One adder per bank     Large  Unit lbp_vpu    Not measured        Not measured        Not measured         Not measured
+One adder per bank     Large  Unit lbp_vpu    2,167,881           256,222             Not measured         Not measured
 =====================  =====  ==============  ==================  ==================  ===================  ==================
 
 The small unit rows come from ``make synth SYNTH_RUNS=small:lbp_vpu`` on
 each structure, and both keep 44,346 flip-flops and 8 macros. One adder per bank
 takes 73,616 cells and 7,377 um2 (10.3%) off the small lbp_vpu, and the
-entries' worst slack rises from 229.5 ps to 267.8 ps. The large run of the
-one-adder bank (``make synth SYNTH_RUNS=large:lbp_vpu``) had not finished
-when these figures were recorded, so the rule is met in the small build only,
-and the large row stays open until that run is measured. The RTL keeps one
-adder per bank meanwhile, because every bank of the large build is the
-same module as in the small build.
+entries' worst slack rises from 229.5 ps to 267.8 ps. In the large build
+(``make synth SYNTH_RUNS=large:lbp_vpu``) it takes 311,415 cells and
+30,314 um2 (10.6%) off lbp_vpu, but the timing of that run had not finished
+when these figures were recorded, so the timing part of the rule is met in
+the small build only. The RTL keeps one adder per bank meanwhile, because
+every bank of the large build is the same module as in the small build.
 
 A single bank, synthesized alone at the sizes of the small build
 (``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has the figures listed
