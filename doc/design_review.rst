@@ -179,12 +179,13 @@ budget. The findings are listed in the following table.
       register without reset drives COUNT,
       vpu_hazard_hz and sch_stall to X.
 2     The timing argument cites the posterior bank    Minor      The budget of the write-back path and its       make synth, paths from the WB entry and step
-      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers: 1,219.7 ps in the small lbp_vpu.
-      ends at RX. The write-back path ends at the                5.3).                                           The large build was not measured (section
-      entries, whose worst slack is 202.8 ps.                                                                    6.5)
+      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers with one adder per bank: 1,219.7 ps
+      ends at RX. The write-back path ends at the                5.3).                                           (small) and 1,077.0 ps (large lbp_vpu),
+      entries, whose worst slack is 202.8 ps.                                                                    section 6.5
 3     The decision rule of section 6.5 cannot see     Minor      The rule takes the slack of the paths from the  make synth SYNTH_RUNS=small:lbp_vpu on both
-      the write-back path, because the entries'                  WB entry and step registers, with a             structures (section 6.5). The large run was
-      worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are  not finished
+      the write-back path, because the entries'                  WB entry and step registers, with a             structures and large:lbp_vpu (section 6.5).
+      worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are  The large entries fall to 19.2 ps, so one
+      register, and the rows of section 6.3 do not               marked as measured with one adder per entry,    adder per entry is kept
       register, and the rows of section 6.3 do not               marked as measured with one adder per entry,
       say which structure they measured.                         and section 6.5 names the text that applies
                                                                  when the rule rejects the change.

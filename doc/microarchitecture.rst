@@ -266,9 +266,9 @@ pending and no entry open, and P and D keep stale values until the next
 INIT. The WB registers of section 5.3 follow the same rule: the write
 enable is reset, and the entry and step registers are not.
 
-Every bank has one adder for each operation on P and D, shared by its 16
-entries through a select on the entry number. The adders are listed in the
-following table. COUNT keeps an incrementer and a decrementer in every
+Every bank has one fold adder and one update adder, shared by its 16
+entries through a select on the entry number, and every entry has its own
+write-back adder. The adders are listed in the following table. COUNT keeps an incrementer and a decrementer in every
 entry, because a read and a write-back can move two entries of one bank in
 the same cycle.
 
@@ -277,7 +277,7 @@ Adder       Stage  Entry select                Result            Written to
 ==========  =====  ==========================  ================  ==================
 Fold        HZ     ``emem_bank_rd_entry_hz``   sat12(P + D)      P of the entry, RX
 Update      SW1    Step of the UPDATE sweep    sat12(P + D)      P of the entry
-Write-back  WB     WB entry register           D + (R' - R)      D of the entry
+Write-back  WB     None (one adder per entry)  D + (R' - R)      D of the entry
 ==========  =====  ==========================  ================  ==================
 
 5.2 Read at HZ
@@ -341,22 +341,17 @@ COUNT. It is high only in a WB cycle, because WB follows WX by one cycle
 with no hold, so ``sch_valid_wb`` adds nothing to it. The entry and step
 registers are used only under the enable and need no reset.
 
-At WB a bank with its write enable set selects D of the addressed entry
-with the entry register, adds the sign-extended R' - R in its write-back
-adder and writes the 13-bit sum into that entry. In layered order the
-entry's COUNT is decremented. P is never written at WB, and no other
-entry's D moves.
-
-The adder's operands come only from registers (the WB entry and step
-registers and D). The write enable, the fold and the sweep hits select the
-sum at the entry, in parallel with the add, and never gate an operand. Each
-entry takes its next D from the first of these terms that holds:
+At WB the entry named by the entry register of a bank with its write
+enable set adds the sign-extended R' - R to its own D in its own adder. In
+layered order the entry's COUNT is decremented. P is never written at WB,
+and no other entry's D moves. Each entry takes its next D from the first of
+these terms that holds:
 
 1. zero, when an INIT, LEG_END or UPDATE step writes the entry;
 2. the sign-extended R' - R, when the entry folds at HZ and takes the
    write-back;
 3. zero, when the entry folds at HZ;
-4. the adder's sum, when the entry takes the write-back;
+4. D + (R' - R), when the entry takes the write-back;
 5. its own D.
 
 The cases in which the write-back meets another operation on one bank are
@@ -374,9 +369,8 @@ entry                                      earlier layer is pending, so both bel
                                            returns P, and D takes the sum
 Write-back and a fold of the same entry    Only after an abort, while the interlock is off.
                                            The fold clears D and the write starts the new
-                                           sum, so D takes R' - R (term 2) and the adder's
-                                           sum is dropped
-Write-backs to one entry in consecutive    The second selects D after the first has been
+                                           sum, so D takes R' - R (term 2)
+Write-backs to one entry in consecutive    The second adds to D after the first has been
 cycles                                     written, so no bypass is needed. Two rows of one
                                            layer can do this (section 5.8)
 Two write-backs to one bank in one cycle   Cannot be issued. Two lanes of a segment on one
@@ -391,32 +385,12 @@ Write-back and the interlock pre-check     The pre-check reads COUNT and OPEN on
                                            the write-back moves as before
 =========================================  ===================================================
 
-D is read at WB and not at WX. A read at WX would take the select off the
-WB path, but a write-back in the same cycle to the same entry would then
-have to be bypassed into the next one, and a fold or a sweep step that hits
-the entry between the two stages would have to clear the value read.
-
-The write-back path runs from the WB entry register through the select
-(four 2:1 levels on the 13 bits of D), the 13-bit add and the entry's next-D
-select into the D flip-flops of the 16 entries. Its budget at the slow
-corner is listed in the following table. It leaves 880 to 1,310 ps of the
-2,222 ps period, and the measured slack is given in section 6.5.
-
-==================================================  ==============
-Step                                                Delay (ps)
-==================================================  ==============
-Clock to Q of the entry register                    50
-Select: the entry LSB drives 104 pins, four levels  290
-13-bit add                                          450 to 880
-Next-D select of the entry                          100
-Setup                                               25
-Total                                               915 to 1,345
-==================================================  ==============
-
-With one adder in every entry the add starts from the entry's own D, but
-the write enable and the fold gate its operands, so the enable and the HZ
-read select of OPEN lie ahead of the add. Section 6.5 compares the two
-structures.
+The write-back path runs from the WB entry register through the entry's
+match and from the step register through its adder into D. The write
+enable and the fold gate the adder's operands, so the enable and the HZ
+read select of OPEN lie ahead of the add. One adder per bank, fed by a
+select of D on the entry register, was measured as the alternative and
+rejected (section 6.5).
 
 A conflicting segment names one entry of the bank, the OR of its lanes'
 entries, which the routing carries from HZ to WB. Its HZ read therefore
@@ -745,13 +719,11 @@ the context store from -4,769.3 ps to 953.6 ps and the edge memory from
 
 The write-back of section 5.3 shares one adder among the 16 entries of a
 bank, where every entry could instead add its own R' - R with no select.
-One adder per bank is kept if, in both builds, it lowers the area of
+One adder per bank would be kept if, in both builds, it lowered the area of
 lbp_vpu, the worst slack of the paths that start at the WB entry and step
-registers is at least 222 ps (a tenth of the period), and the worst slack of
-the posterior entries (section 6.3) falls by no more than 20 ps. If the rule
-rejects it, every entry keeps its own adder, whose operands the write
-enable and the fold gate, and the WB registers and their reset stay as
-section 5.3 states them.
+registers stayed at least 222 ps (a tenth of the period), and the worst
+slack of the posterior entries (section 6.3) fell by no more than 20 ps.
+Section 5.3 describes the structure that the rule selects.
 
 The figures of ``make synth`` are listed in the following table. The WB
 path slack is the worst slack that ``make synth`` reports from the WB entry
@@ -769,7 +741,7 @@ One adder per entry    Small  Whole build     602,723             72,356        
 One adder per entry    Small  Unit lbp_vpu    598,695             71,814              229.5                1,292.0
 One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
 One adder per bank     Small  Unit lbp_vpu    525,079             64,437              267.8                1,219.7
-One adder per bank     Large  Unit lbp_vpu    2,167,881           256,222             Not measured         Not measured
+One adder per bank     Large  Unit lbp_vpu    2,167,881           256,222             19.2                 1,077.0
 =====================  =====  ==============  ==================  ==================  ===================  ==================
 
 The small unit rows come from ``make synth SYNTH_RUNS=small:lbp_vpu`` on
@@ -777,10 +749,11 @@ each structure, and both keep 44,346 flip-flops and 8 macros. One adder per bank
 takes 73,616 cells and 7,377 um2 (10.3%) off the small lbp_vpu, and the
 entries' worst slack rises from 229.5 ps to 267.8 ps. In the large build
 (``make synth SYNTH_RUNS=large:lbp_vpu``) it takes 311,415 cells and
-30,314 um2 (10.6%) off lbp_vpu, but the timing of that run had not finished
-when these figures were recorded, so the timing part of the rule is met in
-the small build only. The RTL keeps one adder per bank meanwhile, because
-every bank of the large build is the same module as in the small build.
+30,314 um2 (10.6%) off lbp_vpu, but the entries' worst slack falls from
+205.7 ps to 19.2 ps, on a path from the UPDATE sweep's entry register, and
+the worst slack of the unit falls from 126.9 ps to -204.7 ps, on the path
+from the ``sch_valid_out`` port to the OUT queue. The rule therefore rejects
+one adder per bank, and the RTL keeps one adder per entry.
 
 A single bank, synthesized alone at the sizes of the small build
 (``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has the figures listed

@@ -167,17 +167,6 @@ module lbp_vpu_bank #(
   );
 
   // ==========================================================================
-  // WB adder
-  // ==========================================================================
-  // The operands come from registers only. The enable and the fold pick the
-  // sum at the entry, so they stay off the carry path.
-  wire [LBP_DELTA_W-1:0] wb_step_wide;
-  wire [LBP_DELTA_W-1:0] wb_sum;
-
-  assign wb_step_wide = {{(LBP_DELTA_W - STEP_W) {wb_step[STEP_W-1]}}, wb_step};
-  assign wb_sum = sum_all[wb_entry*LBP_DELTA_W+:LBP_DELTA_W] + wb_step_wide;
-
-  // ==========================================================================
   // Entries
   // ==========================================================================
   genvar entry;
@@ -203,6 +192,8 @@ module lbp_vpu_bank #(
       wire                   count_up;
       wire                   count_down;
       wire                   cap_bit;
+      wire [LBP_DELTA_W-1:0] sum_base;
+      wire [LBP_DELTA_W-1:0] sum_step;
 
       assign hit_hz = hz_read & (hz_entry == ENTRY_ID);
       assign hit_wb = wb_en & (wb_entry == ENTRY_ID);
@@ -211,6 +202,12 @@ module lbp_vpu_bank #(
       assign fold = hit_hz & read_fold;
       assign count_up = hz_count & (hz_entry == ENTRY_ID);
       assign count_down = hit_wb & wb_layered;
+
+      // A fold and a write-back meet only after an abort, where the
+      // interlock is off. The write then starts the new sum, so it is kept.
+      assign sum_base = fold ? {LBP_DELTA_W{1'b0}} : sum_q;
+      assign sum_step   = hit_wb ? {{(LBP_DELTA_W - STEP_W) {wb_step[STEP_W-1]}}, wb_step} :
+          {LBP_DELTA_W{1'b0}};
 
       // Capture takes the snapshot of the current iteration after a
       // converged layered run
@@ -226,14 +223,10 @@ module lbp_vpu_bank #(
           post_q <= read_folded;
         end
 
-        // A fold and a write-back meet only after an abort, where the
-        // interlock is off. The write then starts the new sum, so it is kept.
         if (hit_sw || hit_upd) begin
           sum_q <= {LBP_DELTA_W{1'b0}};
-        end else if (fold) begin
-          sum_q <= hit_wb ? wb_step_wide : {LBP_DELTA_W{1'b0}};
-        end else if (hit_wb) begin
-          sum_q <= wb_sum;
+        end else if (fold || hit_wb) begin
+          sum_q <= sum_base + sum_step;
         end
       end
 
