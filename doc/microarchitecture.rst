@@ -259,6 +259,27 @@ cycle. Every later read of the same layer finds OPEN set and returns P,
 so it never sees a write of its own layer. A variable that no later layer
 reads keeps its sum in D until the fold sweep at the end of the leg.
 
+COUNT, OPEN, TAG and SNAP are reset to 0 and cleared again by the INIT
+sweep. P and D have no reset, because the INIT sweep writes P and clears D
+before a window reads them. A reset in mid-pass therefore leaves no read
+pending and no entry open, and P and D keep stale values until the next
+INIT. The WB registers of section 5.3 follow the same rule: the write
+enable is reset, and the entry and step registers are not.
+
+Every bank has one fold adder and one update adder, shared by its 16
+entries through a select on the entry number, and every entry has its own
+write-back adder. The adders are listed in the following table. COUNT keeps an incrementer and a decrementer in every
+entry, because a read and a write-back can move two entries of one bank in
+the same cycle.
+
+==========  =====  ==========================  ================  ==================
+Adder       Stage  Entry select                Result            Written to
+==========  =====  ==========================  ================  ==================
+Fold        HZ     ``emem_bank_rd_entry_hz``   sat12(P + D)      P of the entry, RX
+Update      SW1    Step of the UPDATE sweep    sat12(P + D)      P of the entry
+Write-back  WB     None (one adder per entry)  D + (R' - R)      D of the entry
+==========  =====  ==========================  ================  ==================
+
 5.2 Read at HZ
 --------------
 
@@ -299,12 +320,84 @@ conflict.
 5.3 Write-back
 --------------
 
-The OUT queue carries R of every slot in both orders, and OUT forms
-R' - R. At WB the entry adds it to D, and in layered order decrements
-COUNT. P is never written at WB. A read and a write of one entry in the
-same cycle can only belong to the same layer, because the interlock holds
-a read while an earlier layer's write is pending, so the fold and the
-add never meet.
+The OUT queue carries R of every slot in both orders, and OUT forms the
+9-bit R' - R. At WX every bank loads three WB registers in the same cycle,
+as listed in the following table.
+
+==============  =====  ==========================================  ===========
+Register        Bits   Loaded at WX with                           Reset
+==============  =====  ==========================================  ===========
+Write enable    1      The bank's bit of ``emem_bank_wr_en_wx``,   0
+                       which carries ``sch_valid_wx``
+Entry           4      The bank's ``emem_bank_wr_entry_wx``        None
+Step            9      R' - R of the lane named by                 None
+                       ``emem_bank_wr_lane_wx``
+==============  =====  ==========================================  ===========
+
+The write enable is reloaded in every cycle, so a bank that no lane writes
+takes 0 even while its entry and step registers still hold an earlier
+write. Only the write enable selects the write terms below and decrements
+COUNT. It is high only in a WB cycle, because WB follows WX by one cycle
+with no hold, so ``sch_valid_wb`` adds nothing to it. The entry and step
+registers are used only under the enable and need no reset.
+
+At WB the entry named by the entry register of a bank with its write
+enable set adds the sign-extended R' - R to its own D in its own adder. In
+layered order the entry's COUNT is decremented. P is never written at WB,
+and no other entry's D moves. Each entry takes its next D from the first of
+these terms that holds:
+
+1. zero, when an INIT, LEG_END or UPDATE step writes the entry;
+2. the sign-extended R' - R, when the entry folds at HZ and takes the
+   write-back;
+3. zero, when the entry folds at HZ;
+4. D + (R' - R), when the entry takes the write-back;
+5. its own D.
+
+The cases in which the write-back meets another operation on one bank are
+listed in the following table. Flooding order makes no fold, so only the
+rows without one apply there.
+
+=========================================  ===================================================
+Case                                       Outcome
+=========================================  ===================================================
+Write-back and an HZ read of another       The read uses the read select and the fold adder,
+entry                                      and each entry takes only its own terms
+Write-back and an HZ read of the same      The interlock holds a read while a write of an
+entry                                      earlier layer is pending, so both belong to one
+                                           layer, OPEN is set and no fold is made. The read
+                                           returns P, and D takes the sum
+Write-back and a fold of the same entry    Only after an abort, while the interlock is off.
+                                           The fold clears D and the write starts the new
+                                           sum, so D takes R' - R (term 2)
+Write-backs to one entry in consecutive    The second adds to D after the first has been
+cycles                                     written, so no bypass is needed. Two rows of one
+                                           layer can do this (section 5.8)
+Two write-backs to one bank in one cycle   Cannot be issued. Two lanes of a segment on one
+                                           bank are a bank conflict, and the routing ORs
+                                           their lanes and entries into one read and one
+                                           write of the bank, whose pass then aborts
+Write-back and a sweep step (INIT,         Never in one cycle. Every sweep starts after
+UPDATE, CAPTURE, LEG_END)                  ``sch_pass_done``, a cycle after the last WB, and
+                                           the EVAL pass beside LEG_END writes nothing.
+                                           Term 1 would win
+Write-back and the interlock pre-check     The pre-check reads COUNT and OPEN only, which
+                                           the write-back moves as before
+=========================================  ===================================================
+
+The write-back path runs from the WB entry register through the entry's
+match and from the step register through its adder into D. The write
+enable and the fold gate the adder's operands, so the enable and the HZ
+read select of OPEN lie ahead of the add. One adder per bank, fed by a
+select of D on the entry register, was measured as the alternative and
+rejected (section 6.6).
+
+A conflicting segment names one entry of the bank, the OR of its lanes'
+entries, which the routing carries from HZ to WB. Its HZ read therefore
+counts that entry, and its write retires the same entry, so COUNT never
+underflows. D of that entry takes the R' - R of the ORed lane and the real
+entries take nothing. The pass aborts, the window is reported by an error
+record, and the next INIT rewrites P and D.
 
 The message store needs no check of its own. A segment of iteration i + 1
 reads the same variables as the same address in iteration i, and the
@@ -368,10 +461,11 @@ cycles, six cycles without holds) and only in an iteration whose early
 rows all passed. No segment of iteration i + 1 is read before the decision,
 so the snapshots of a converged iteration are never overwritten. The cap
 counts iterations from 1, as in flooding, and ``sch_run_iters`` includes a
-converged iteration. An abort ends the run as in section 2.2. The segment
-that conflicts can leave a COUNT that no write brings back, and the
-interlock is off until the pass ends, so the window's error record and the
-next window's INIT sweep follow without a hold. When the run has ended and every issued
+converged iteration. An abort ends the run as in section 2.2. The
+interlock is off until the pass ends, and every issued segment, the
+conflicting one included, is written before it ends, so every COUNT is 0
+again and the window's error record and the next window's INIT sweep follow
+without a hold. When the run has ended and every issued
 segment has been written, ``sch_pass_done`` pulses with
 ``sch_run_iters`` (iterations issued) and ``sch_run_converged``.
 
@@ -519,7 +613,9 @@ small build Yosys took 17 minutes and 1.2 GB.
 
 The figures of the small build, synthesized whole by ``make synth``, are
 listed in the following table. Slack is the worst setup slack of the
-paths that end in the unit.
+paths that end in the unit. The lbp_vpu rows of this section and the
+posterior rows of the structure table were measured with one write-back
+adder in every posterior entry (section 6.6).
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
@@ -666,6 +762,58 @@ A unit run places its ports around the die, and every port carries the
 delays of section 6.1. A path from or to a port is therefore a budget,
 as in synthesis. The flow's final report extracts the parasitics with
 OpenRCX from the platform's rules, and both corners are timed with them.
+
+6.6 Posterior Write-Back Adder
+------------------------------
+
+The write-back of section 5.3 shares one adder among the 16 entries of a
+bank, where every entry could instead add its own R' - R with no select.
+One adder per bank would be kept if, in both builds, it lowered the area of
+lbp_vpu, the worst slack of the paths that start at the WB entry and step
+registers stayed at least 222 ps (a tenth of the period), and the worst
+slack of the posterior entries (section 6.3) fell by no more than 20 ps.
+Section 5.3 describes the structure that the rule selects.
+
+The figures of ``make synth`` are listed in the following table. The WB
+path slack is the worst slack that ``make synth`` reports from the WB entry
+and step registers of lbp_vpu. With one adder per entry that path ends at
+the D flip-flops, and with one adder per bank at the interlock term
+(``vpu_hazard_hz``) through the pre-check's write term. The path from those
+registers into D then has 1,233.0 ps of slack in the small build, 970.0 ps
+after the clock edge, within the budget of section 5.3 (``report_checks``
+from the WB registers to D on the netlist of the same run).
+
+=====================  =====  ==============  ==================  ==================  ===================  ==================
+Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)   WB path slack (ps)
+=====================  =====  ==============  ==================  ==================  ===================  ==================
+One adder per entry    Small  Whole build     602,723             72,356              202.8                Not measured
+One adder per entry    Small  Unit lbp_vpu    598,695             71,814              229.5                1,292.0
+One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
+One adder per bank     Small  Unit lbp_vpu    525,079             64,437              267.8                1,219.7
+One adder per bank     Large  Unit lbp_vpu    2,167,881           256,222             19.2                 1,077.0
+=====================  =====  ==============  ==================  ==================  ===================  ==================
+
+The small unit rows come from ``make synth SYNTH_RUNS=small:lbp_vpu`` on
+each structure, and both keep 44,346 flip-flops and 8 macros. One adder per bank
+takes 73,616 cells and 7,377 um2 (10.3%) off the small lbp_vpu, and the
+entries' worst slack rises from 229.5 ps to 267.8 ps. In the large build
+(``make synth SYNTH_RUNS=large:lbp_vpu``) it takes 311,415 cells and
+30,314 um2 (10.6%) off lbp_vpu, but the entries' worst slack falls from
+205.7 ps to 19.2 ps, on a path from the UPDATE sweep's entry register, and
+the worst slack of the unit falls from 126.9 ps to -204.7 ps, on the path
+from the ``sch_valid_out`` port to the OUT queue. The rule therefore rejects
+one adder per bank, and the RTL keeps one adder per entry.
+
+A single bank, synthesized alone at the sizes of the small build
+(``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has the figures listed
+in the following table. Both keep 560 flip-flops, which take 206 um2.
+
+=====================  ========  ===========
+Structure              Cells     Area (um2)
+=====================  ========  ===========
+One adder per entry    7,078     843
+One adder per bank     5,827     716
+=====================  ========  ===========
 
 
 7. Code Table Path
