@@ -766,8 +766,10 @@ OpenRCX from the platform's rules, and both corners are timed with them.
 6.6 Posterior Write-Back Adder
 ------------------------------
 
-The write-back of section 5.3 shares one adder among the 16 entries of a
-bank, where every entry could instead add its own R' - R with no select.
+Every entry of a posterior bank adds its own R' - R at write-back
+(section 5.3). Only one entry of a bank is written in a cycle, so one adder
+per bank, with a select of the addressed entry's D at WB, could replace
+the 16 adders.
 One adder per bank would be kept if, in both builds, it lowered the area of
 lbp_vpu, the worst slack of the paths that start at the WB entry and step
 registers stayed at least 222 ps (a tenth of the period), and the worst
