@@ -184,13 +184,18 @@ the worst over all paths at each corner, with extracted parasitics.
 | small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
 | small lbp_loader | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
 | small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
+| small lbp_vpu_sweep_position | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
+| small lbp_vpu_rx_slot | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
+| small lbp_vpu_wx_bank | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
 
 Every run in this table was made by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. lbp_sol_select took 30
 minutes on 3 cores, lbp_loader 75 and lbp_sched 70 minutes on one core
 each of a loaded machine, at most 2.7 GB (in the detailed router). The
-runs of lbp_host and of the lbp_vpu submodules had not finished when
-this table was written. The other units have not been run.
+run of lbp_vpu_out_queue stopped in macro placement (step 2_2, floorplan
+of its register-file tiles) and has no figures. The runs of lbp_host and
+of the reduced posterior plane had not finished when this table was
+written. The other units have not been run.
 
 ## Known issues
 
