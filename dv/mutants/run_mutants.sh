@@ -10,6 +10,9 @@
 
 set -u
 cd "$(dirname "$0")/../.."
+
+# Mutant builds need no coverage data
+export LBP_COVERAGE=0
 out=build/mutants
 rm -rf "$out"
 mkdir -p "$out"

@@ -21,6 +21,11 @@ add_job() {
   printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$(printf '%03d' $count).sh"
 }
 
+# Coverage data of earlier runs is removed, so make coverage reads only this
+# run's files
+[[ $kind == all || $kind == unit ]] && rm -rf build/unit/*/coverage
+[[ $kind == all || $kind == top ]] && rm -rf build/top_*/coverage
+
 if [[ $kind == all || $kind == unit ]]; then
   # Seeds of one test run in turn because they share one build folder
   for dir in dv/unit/*/; do

@@ -6,7 +6,9 @@
 # Usage: dv/scripts/run_top.sh <case_dir> [small|large] [seed_name]
 #        dv/scripts/run_top.sh --build-only [small|large]
 # LBP_MAX_CYCLES overrides the cycle watchdog (default 2000000), and
-# LBP_BUILD_JOBS the number of build jobs (default: every core).
+# LBP_BUILD_JOBS the number of build jobs (default: every core). The build
+# carries line and user coverage unless LBP_COVERAGE=0, and each run writes
+# build/top_<build>/coverage/<case>.<seed_name>.dat.
 # The log of a case under build/ is written beside the case directory, and
 # the log of any other case under build/top_<build>/logs/.
 
@@ -38,6 +40,8 @@ file_list=dv/tb/files_$build.f
 build_dir=build/top_$build
 binary=$build_dir/obj/Vtb_top
 max_cycles=${LBP_MAX_CYCLES:-2000000}
+coverage_flags=()
+[[ ${LBP_COVERAGE:-1} != 0 ]] && coverage_flags=(--coverage-line --coverage-user)
 
 # ----------------------------------------------------------------------------
 # Build, once per change of the sources
@@ -53,6 +57,11 @@ changed() {
   [[ -n $(find rtl dv/tb dv/checkers dv/scripts/run_top.sh -newer "$1" -type f -print -quit) ]]
 }
 failed_stamp=$build_dir/build.failed
+flags_stamp=$build_dir/build.flags
+flags="${coverage_flags[*]}"
+if [[ ! -f $flags_stamp || $(cat "$flags_stamp") != "$flags" ]]; then
+  rm -f "$binary" "$failed_stamp"
+fi
 if [[ -f $failed_stamp ]] && ! changed "$failed_stamp"; then
   echo "TEST FAILED: build of the $build testbench failed before, log $build_dir/build.log"
   exit 1
@@ -60,7 +69,8 @@ fi
 if [[ ! -x $binary ]] || changed "$binary"; then
   echo "building $build testbench in $build_dir"
   rm -f "$binary" "$failed_stamp"
-  if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+  printf '%s' "$flags" > "$flags_stamp"
+  if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}" \
       --x-assign unique --x-initial unique -j "${LBP_BUILD_JOBS:-$(nproc)}" \
       --top-module tb_top -Mdir "$build_dir/obj" \
       -f "$file_list" > "$build_dir/build.log" 2>&1; then
@@ -86,9 +96,24 @@ else
 fi
 random_seed=$(($(printf '%s' "$seed_name" | cksum | cut -d' ' -f1) % 2147483646 + 1))
 
+# Coverage file, named after the case directory
+coverage_args=()
+if [[ ${#coverage_flags[@]} -gt 0 ]]; then
+  if [[ $case_dir == "$root"/build/* ]]; then
+    relative=${case_dir#"$root"/build/}
+  else
+    relative=${case_dir#"$root"/}
+  fi
+  coverage_file=$build_dir/coverage/${relative//\//_}.$seed_name.dat
+  mkdir -p "$build_dir/coverage"
+  rm -f "$coverage_file"
+  touch "${coverage_file%.dat}.run"
+  coverage_args=("+verilator+coverage+file+$coverage_file")
+fi
+
 status=0
 "$binary" "+case=$case_dir" "+seed_name=$seed_name" "+max_cycles=$max_cycles" \
-  "+verilator+seed+$random_seed" "+verilator+rand+reset+2" > "$log" 2>&1 || status=$?
+  "+verilator+seed+$random_seed" "+verilator+rand+reset+2" "${coverage_args[@]}" > "$log" 2>&1 || status=$?
 
 if [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" &&
     ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log"; then

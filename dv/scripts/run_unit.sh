@@ -5,7 +5,9 @@
 #
 # Usage: dv/scripts/run_unit.sh <test> [seed_name] [variant]
 # The variant selects dv/unit/<test>/files_<variant>.f and builds into
-# build/unit/<test>_<variant>/ (common_ram uses "macros").
+# build/unit/<test>_<variant>/ (common_ram uses "macros"). The build carries
+# line and user coverage, written to coverage/<seed_name>.dat in the build
+# folder, unless LBP_COVERAGE=0.
 
 set -euo pipefail
 
@@ -35,8 +37,19 @@ fi
 mkdir -p "$build_dir"
 log=$build_dir/$seed_name.log
 
+coverage_flags=()
+coverage_args=()
+if [[ ${LBP_COVERAGE:-1} != 0 ]]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  coverage_file=$build_dir/coverage/$seed_name.dat
+  mkdir -p "$build_dir/coverage"
+  rm -f "$coverage_file"
+  touch "${coverage_file%.dat}.run"
+  coverage_args=("+verilator+coverage+file+$coverage_file")
+fi
+
 # Build
-if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}" \
     --top-module "tb_$test_name" -Mdir "$build_dir/obj" \
     -f "$file_list" > "$build_dir/build.log" 2>&1; then
   cat "$build_dir/build.log"
@@ -45,7 +58,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal \
 fi
 
 # Run
-"$build_dir/obj/Vtb_$test_name" "+seed_name=$seed_name" > "$log" 2>&1 || true
+"$build_dir/obj/Vtb_$test_name" "+seed_name=$seed_name" "${coverage_args[@]}" > "$log" 2>&1 || true
 
 if grep -q '^TEST PASSED' "$log" &&
     ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log"; then
