@@ -6,7 +6,7 @@ SHELL  := /bin/bash
 BUILDS := small large
 PYTHON ?= python3
 
-.PHONY: all lint test elab test-unit test-model test-top accuracy \
+.PHONY: all lint test elab coverage test-unit test-model test-top accuracy \
         lengths perf perf-short perf-model mutants synth clean regress-long accuracy-rtl loads-large
 
 all: lint elab test
@@ -50,6 +50,10 @@ test-model:
 
 test-top:
 	@bash dv/scripts/run_tests.sh top
+
+# Line, branch and cover point figures over the runs of make test
+coverage: test
+	@$(PYTHON) dv/scripts/coverage.py
 
 accuracy:
 	PYTHONPATH=. $(PYTHON) -m dv.model.accuracy --instances 20000
