@@ -16,6 +16,7 @@ bind lbp_cnp lbp_cnp_array_checker #(
     .sch_valid_fn    (sch_valid_fn),
     .sch_valid_out   (sch_valid_out),
     .sch_grp_last_out(sch_grp_last_out),
+    .grp_first_cn1   (sch_grp_first_cn1),
     .slot_valid_cn1  (cnp_slot_valid_cn1),
     .q8_cn1          (vpu_q8_cn1),
     .segq_in_ready   (cnp_segq_in_ready),
@@ -237,7 +238,8 @@ bind lbp_sched lbp_sched_checker #(
     .sch_run_iters (sch_run_iters),
     .sch_run_converged(sch_run_converged),
     .sch_aborting  (pass_abort_q | fatal_now),
-    .hold_count_q  (hold_count_q)
+    .hold_count_q  (hold_count_q),
+    .flight_full   (flight_full)
   );
 
 bind lbp_synd_check lbp_synd_check_checker #(
@@ -350,7 +352,10 @@ bind lbp_host lbp_host_checker #(
     .ctx_active_valid   (ctx_active_valid),
     .ctx_geom_match     (ctx_geom_match),
     .ctx_swap_done      (ctx_swap_done),
-    .cmt_job_done       (cmt_job_done)
+    .cmt_job_done       (cmt_job_done),
+    .irq_event          (irq_event),
+    .err_event          (err_event),
+    .queue_count        (queue_count)
   );
 
 bind lbp_ingest lbp_ingest_checker #(
@@ -429,4 +434,29 @@ bind lbp_ctx_store lbp_ctx_store_checker u_checker (
     .sch_ctx_rd_tf      (sch_ctx_rd_tf),
     .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
     .cmt_obs_rd         (cmt_obs_rd)
+  );
+
+bind lbp_top lbp_top_checker #(
+    .LEG_W (LBP_LEG_W),
+    .OP_W  (LBP_SWEEP_OP_W),
+    .PRIORS(64),
+    .MSG_W (LBP_MSG_W)
+) u_top_checker (
+    .clk                (clk),
+    .rst_n              (core_rst_n),
+    .job_active         (u_host.job_running_q),
+    .swap_pending       (u_host.swap_pending_q),
+    .host_load_start    (host_load_start),
+    .ctx_swap_done      (ctx_swap_done),
+    .leg_ctx_busy       (leg_ctx_busy),
+    .cmt_ctx_busy       (cmt_ctx_busy),
+    .m_res_tvalid       (m_res_tvalid),
+    .m_res_tready       (m_res_tready),
+    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+    .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+    .ctx_prior_sw1      (ctx_prior_sw1),
+    .leg_win_done       (leg_win_done),
+    .leg_win_error      (leg_win_error),
+    .leg_win_legs       (leg_win_legs),
+    .legs_used          (u_leg_ctrl.legs_used)
   );

@@ -17,6 +17,7 @@ module lbp_cnp_array_checker #(
     input logic                   sch_valid_fn,
     input logic                   sch_valid_out,
     input logic                   sch_grp_last_out,
+    input logic                   grp_first_cn1,
     input logic [      SLOTS-1:0] slot_valid_cn1,
     input logic [SLOTS*MSG_W-1:0] q8_cn1,
     input logic                   segq_in_ready,
@@ -107,5 +108,29 @@ module lbp_cnp_array_checker #(
       sch_valid_fn && sch_valid_cn2);
   c_row_pop_after_fn : cover property (@(posedge clk) disable iff (!rst_n)
       sch_valid_fn ##1 sch_valid_out && sch_grp_last_out);
+
+  // Row weight, summed over the segments of a group at CN1. A row is
+  // counted when the next group starts, so the last row of a run is not.
+  int row_weight;
+  int seg_weight;
+
+  assign seg_weight = $countones(slot_valid_cn1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_weight <= 0;
+    end else if (sch_valid_cn1) begin
+      row_weight <= grp_first_cn1 ? seg_weight : row_weight + seg_weight;
+    end
+  end
+
+  c_row_weight_1 : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_cn1 && grp_first_cn1 && row_weight == 1);
+  c_row_weight_32 : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_cn1 && grp_first_cn1 && row_weight == 32);
+
+  // Equal minima below the largest magnitude, as FN reads them
+  c_equal_minima : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_valid_fn && row_min1 == row_min2 && row_min2 != {MAG_W{1'b1}});
 
 endmodule

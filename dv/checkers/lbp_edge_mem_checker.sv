@@ -294,4 +294,21 @@ module lbp_edge_mem_checker (
   a_flight_depth : assert property (@(posedge clk) disable iff (!rst_n) !err_flight);
   a_edges_once_per_pass : assert property (@(posedge clk) disable iff (!rst_n) !err_count);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  int route_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_held <= 0;
+    end else begin
+      route_held <= route_held + int'(route_push) - int'(route_pop);
+    end
+  end
+
+  c_route_queue_full : cover property (@(posedge clk) disable iff (!rst_n)
+      route_held == LBP_FLIGHT_DEPTH);
+  c_conflict : cover property (@(posedge clk) disable iff (!rst_n) emem_conflict && sch_valid_pc);
+
 endmodule

@@ -48,7 +48,10 @@ module lbp_host_checker #(
     input logic              ctx_active_valid,
     input logic              ctx_geom_match,
     input logic              ctx_swap_done,
-    input logic              cmt_job_done
+    input logic              cmt_job_done,
+    input logic [        4:0] irq_event,
+    input logic [       10:0] err_event,
+    input logic [        2:0] queue_count
 );
 
   logic aw_taken;
@@ -189,5 +192,31 @@ module lbp_host_checker #(
       $fell(host_swap_req) |-> $past(ctx_swap_done) || !ctx_geom_match);
   a_swap_no_load : assert property (@(posedge clk) disable iff (!rst_n)
       host_swap_req |-> !load_open);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  localparam int QUEUE_DEPTH = 4;
+
+  c_irq_job_done : cover property (@(posedge clk) disable iff (!rst_n) irq_event[0]);
+  c_irq_job_error : cover property (@(posedge clk) disable iff (!rst_n) irq_event[1]);
+  c_irq_load_done : cover property (@(posedge clk) disable iff (!rst_n) irq_event[2]);
+  c_irq_load_error : cover property (@(posedge clk) disable iff (!rst_n) irq_event[3]);
+  c_irq_swap_done : cover property (@(posedge clk) disable iff (!rst_n) irq_event[4]);
+
+  c_err_conflict : cover property (@(posedge clk) disable iff (!rst_n) err_event[0]);
+  c_err_watchdog : cover property (@(posedge clk) disable iff (!rst_n) err_event[1]);
+  c_err_framing : cover property (@(posedge clk) disable iff (!rst_n) err_event[2]);
+  c_err_queue_full : cover property (@(posedge clk) disable iff (!rst_n) err_event[3]);
+  c_err_bad_descriptor : cover property (@(posedge clk) disable iff (!rst_n) err_event[4]);
+  c_err_header : cover property (@(posedge clk) disable iff (!rst_n) err_event[5]);
+  c_err_prior : cover property (@(posedge clk) disable iff (!rst_n) err_event[6]);
+  c_err_crc : cover property (@(posedge clk) disable iff (!rst_n) err_event[7]);
+  c_err_rresp : cover property (@(posedge clk) disable iff (!rst_n) err_event[8]);
+  c_err_swap_rejected : cover property (@(posedge clk) disable iff (!rst_n) err_event[9]);
+  c_err_load_rejected : cover property (@(posedge clk) disable iff (!rst_n) err_event[10]);
+
+  c_job_queue_full : cover property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_count) == QUEUE_DEPTH);
 
 endmodule

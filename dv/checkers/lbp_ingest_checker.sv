@@ -139,4 +139,13 @@ module lbp_ingest_checker #(
       taken_q |-> ing_syndrome == taken_syndrome_q && ing_win_index == taken_index_q &&
       ing_win_last == taken_last_q && ing_win_error == taken_error_q);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_zero_syndrome : cover property (@(posedge clk) disable iff (!rst_n)
+      leg_win_take && !ing_win_error && ing_syndrome == '0);
+  c_framing_window : cover property (@(posedge clk) disable iff (!rst_n)
+      leg_win_take && ing_win_error);
+  c_ring_full : cover property (@(posedge clk) disable iff (!rst_n) s_syn_tvalid && !s_syn_tready);
+
 endmodule

@@ -56,7 +56,8 @@ module lbp_sched_checker #(
     input logic              sch_run_converged,
     input logic              sch_hold_cycle,
     input logic              sch_aborting,
-    input logic [HOLD_W-1:0] hold_count_q
+    input logic [HOLD_W-1:0] hold_count_q,
+    input logic              flight_full
 );
 
   // Control word fields, as in the shared definitions
@@ -497,5 +498,38 @@ module lbp_sched_checker #(
       !sch_hold_cycle && !sch_stall && sch_ctl_wb == '0 && sch_addr_wb == '0 &&
       sch_addr_hz == '0)
   else $error("scheduler output away from its reset value during reset");
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Pass owner: the commit section or the legs
+  logic commit_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pass <= 1'b0;
+    end else if (cmt_pass_req) begin
+      commit_pass <= 1'b1;
+    end else if (leg_pass_req) begin
+      commit_pass <= 1'b0;
+    end
+  end
+
+  c_conflict_iteration : cover property (@(posedge clk) disable iff (!rst_n)
+      pass_open && !stopped && emem_conflict && sch_valid_pc && !commit_pass);
+  c_conflict_commit : cover property (@(posedge clk) disable iff (!rst_n)
+      pass_open && !stopped && emem_conflict && sch_valid_pc && commit_pass);
+  c_abort_conflict : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && sch_pass_abort && sch_abort_code == CODE_W'(1));
+  c_abort_watchdog : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_pass_done && sch_pass_abort && sch_abort_code == CODE_W'(2));
+
+  // Interlock holds at the start of a layer and at the iteration wrap
+  c_hold_layer_boundary : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_stall && sch_ctl_hz[CTL_LAYER_START] && !sch_ctl_hz[CTL_ITER_START]);
+  c_hold_iteration_wrap : cover property (@(posedge clk) disable iff (!rst_n)
+      sch_stall && sch_ctl_hz[CTL_ITER_START]);
+
+  c_flight_limit : cover property (@(posedge clk) disable iff (!rst_n) sch_busy && flight_full);
 
 endmodule

@@ -84,4 +84,10 @@ module lbp_sol_select_checker #(
   ))
   else $error("best changed outside sel_done");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_unsatisfiable : cover property (@(posedge clk) disable iff (!rst_n) sel_done && sel_found == '0);
+  c_satisfied : cover property (@(posedge clk) disable iff (!rst_n) sel_done && sel_found != '0);
+
 endmodule

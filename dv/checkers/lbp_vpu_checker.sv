@@ -254,4 +254,26 @@ module lbp_vpu_checker (
   a_queue_depth : assert property (@(posedge clk) disable iff (!rst_n)
       queued <= LBP_FLIGHT_DEPTH);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // A read that passes HZ while its entry has a read of the same layer
+  // waiting, so two rows of one layer read the same variable
+  logic shared_read;
+
+  always_comb begin
+    shared_read = 1'b0;
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      automatic int v = bank_var(pb, emem_bank_rd_entry_hz);
+      if (hz_pass && emem_bank_rd_en_hz[pb] && shadow_count[v] != 0 &&
+          shadow_layer[v] == hz_layer) begin
+        shared_read = 1'b1;
+      end
+    end
+  end
+
+  c_shared_read_one_layer : cover property (@(posedge clk) disable iff (!rst_n) shared_read);
+  c_out_queue_full : cover property (@(posedge clk) disable iff (!rst_n)
+      queued == LBP_FLIGHT_DEPTH);
+
 endmodule

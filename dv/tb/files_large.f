@@ -21,6 +21,7 @@ dv/checkers/lbp_sol_select_checker.sv
 dv/checkers/lbp_synd_check_checker.sv
 dv/checkers/lbp_vpu_checker.sv
 dv/checkers/lbp_vpu_sweep_checker.sv
+dv/checkers/lbp_top_checker.sv
 dv/checkers/lbp_binds.sv
 dv/tb/lbp_perf_monitor.sv
 +incdir+dv/tb

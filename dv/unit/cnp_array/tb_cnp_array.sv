@@ -158,6 +158,7 @@ module tb_cnp_array;
       .sch_valid_fn    (sch_valid_fn),
       .sch_valid_out   (sch_valid_out),
       .sch_grp_last_out(sch_grp_last_out),
+      .grp_first_cn1   (sch_grp_first_cn1),
       .slot_valid_cn1  (cnp_slot_valid_cn1),
       .q8_cn1          (vpu_q8_cn1),
       .segq_in_ready   (cnp_segq_in_ready),

@@ -463,7 +463,8 @@ module tb_engine_ctrl;
       .sch_run_converged(sch_run_converged),
       .sch_hold_cycle(sch_hold_cycle),
       .sch_aborting  (pass_abort_q | fatal_now),
-      .hold_count_q  (hold_count_q)
+      .hold_count_q  (hold_count_q),
+      .flight_full   (flight_full)
   );
 
   bind lbp_synd_check lbp_synd_check_checker #(

@@ -279,7 +279,10 @@ module tb_host;
       .ctx_active_valid   (ctx_active_valid),
       .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
-      .cmt_job_done       (cmt_job_done)
+      .cmt_job_done       (cmt_job_done),
+      .irq_event          (irq_event),
+      .err_event          (err_event),
+      .queue_count        (queue_count)
   );
 
   bind lbp_fifo lbp_fifo_checker #(
