@@ -166,8 +166,9 @@ def main():
         page = fields.get("page", "").split("/")[0]
         file = fields.get("f", "")
         if page in ("v_user", "v_covergroup"):
-            name = fields.get("h", "") if page == "v_covergroup" else \
-                f"{fields.get('page', '').split('/', 1)[-1]}.{fields.get('o', '')}"
+            # Verilator names a module copy with other parameters <module>__C<n>
+            module = re.sub(r"__C\w*$", "", fields.get("page", "").split("/", 1)[-1])
+            name = fields.get("h", "") if page == "v_covergroup" else f"{module}.{fields.get('o', '')}"
             user[(file, name)] += count
         elif page in ("v_line", "v_branch") and in_scope(file):
             key = (file, int(fields["l"]), fields.get("n", ""), page, fields.get("o", ""),
