@@ -226,6 +226,8 @@ backpressure                   Random stalls of 60 % at the source and 70 % at t
                                dump on
 flooding_sequence              Zero-syndrome, light and multi-leg jobs in sequence         1.4
 multi_leg_strengths            Memory strengths, SOL_TARGET of 2 and of 0, G_MAX < G_MIN   ..
+sixteen_legs                   LEGS = 16 with CAP = 2 and SOL_TARGET = 16, so every        ..
+                               window runs all 16 legs
 cap_satisfying                 A leg that stops at its cap with a satisfying decision      1.6
 cap_one_capture                A leg with CAP = 1 whose start signs fail the syndrome      2.2
                                and whose decision after the one update differs from
@@ -1106,7 +1108,208 @@ without hints. They share the large testbench build with large_smoke. Each
 simulation takes about 75 seconds, and generating each case, most of it
 the table compile, takes one to two minutes.
 
-8. Open Items
+8. Coverage
+===========
+
+8.1 Method
+----------
+
+Code coverage is taken from Verilator's line coverage
+(``--coverage-line``) and the cover points from its user coverage
+(``--coverage-user``), both built into the testbenches that ``make test``
+runs. Every unit run writes ``coverage/<seed>.dat`` in its build folder
+under ``build/unit``, and every top-level run, the short performance run
+included, writes ``coverage/<case>.<seed>.dat`` under ``build/top_small``
+or ``build/top_large``. ``make coverage`` runs ``make test``, merges the
+files with ``verilator_coverage --write`` and reads the merged file with
+``dv/scripts/coverage.py``. Mutant runs build without coverage
+(``LBP_COVERAGE=0``).
+
+The figures cover every file under ``rtl/`` except the macro simulation
+models in ``rtl/common/macro_models``. Counts are summed over instances,
+over both builds and over every unit and top-level run. The two measures
+are defined as follows:
+
+- A line is a source line of a statement block, and it is hit when a block
+  that contains it has run in any instance.
+- A branch is one arm of a decision, and it is hit when the arm has been
+  taken. The arms are the two arms of an ``if`` (an implied ``else``
+  included), each arm of an ``if``-``else if`` chain, each ``case`` item,
+  and each arm of a conditional operator that Verilator instruments.
+
+The target is 90% of lines and 90% of branches over ``rtl/`` as a whole.
+``make coverage`` fails when either is below its target, when any cover
+point has a count of zero without a waiver, when a data file that a run
+of the test lists or a started run should have written is missing or
+cannot be parsed, when an exclusion matches no coverage point, and when a
+waived cover point has been hit. Exclusions and waivers are listed, each
+with its reason, in ``dv/coverage/exclusions.txt``, one line or one block
+of lines at a time.
+
+Instrumentation makes the builds and the runs of ``make test`` slower.
+The following table lists what was measured on the shared development
+machine (8 cores under a load average of about 20), in CPU time, with
+two build jobs.
+
+==============================  ==============  ==============
+Step                            Instrumented    Plain
+==============================  ==============  ==============
+Small top-level build           22.4 min        5.2 min
+Large top-level build           13.6 min        not measured
+Host unit test, build and run   67 s            60 s
+phenom_random_a run (small)     2.0 s           0.7 s
+==============================  ==============  ==============
+
+Most of the added build time is spent compiling the counters of the
+per-instance code of the variable planes. On 8 build jobs the compile is
+spread over eight files, so the wall-clock cost in CI is about an eighth
+of the CPU time, but this was not measured. The whole suite with coverage
+has not been timed on an idle machine.
+
+8.2 Results
+-----------
+
+The figures of the following table come from the data of 65 of the
+154 runs of ``make test``: every unit run and the top-level runs that
+had finished when the coverage run was stopped at the deadline, read with
+the script of ``make coverage``. ``make coverage`` itself has not completed
+on this tree, so the figures of the full suite are not yet recorded. Lines
+and branches are counted as hit over total, after the exclusions of
+section 8.3.
+
+=================================  ===========  ======  ===========  ======
+File                                     Lines       %     Branches       %
+=================================  ===========  ======  ===========  ======
+rtl/common/lbp_fifo.v                    37/37   100.0        18/18   100.0
+rtl/common/lbp_ram_1p.v                  18/18   100.0        10/10   100.0
+rtl/common/lbp_ram_2p.v                  24/24   100.0        16/16   100.0
+rtl/common/lbp_reg_slice.v               17/17   100.0          9/9   100.0
+rtl/common/lbp_rst_sync.v                  5/5   100.0          2/2   100.0
+rtl/core/lbp_cnp.v                       79/79   100.0        43/43   100.0
+rtl/core/lbp_commit.v                  156/156   100.0        57/57   100.0
+rtl/core/lbp_commit_obs.v                23/23   100.0          7/7   100.0
+rtl/core/lbp_crc32.v                     17/17   100.0          4/4   100.0
+rtl/core/lbp_ctx_store.v                 80/80   100.0        45/45   100.0
+rtl/core/lbp_edge_mem.v                  93/93   100.0        35/35   100.0
+rtl/core/lbp_host.v                    189/189   100.0        87/87   100.0
+rtl/core/lbp_host_axil.v                 34/34   100.0        21/21   100.0
+rtl/core/lbp_host_stats.v                96/96   100.0        29/29   100.0
+rtl/core/lbp_host_status.v               20/20   100.0          8/8   100.0
+rtl/core/lbp_ingest.v                  154/154   100.0        58/58   100.0
+rtl/core/lbp_ingest_window.v               4/4   100.0          4/4   100.0
+rtl/core/lbp_leg_ctrl.v                222/227    97.8      113/117    96.6
+rtl/core/lbp_lfsr_lanes.v                26/26   100.0        11/11   100.0
+rtl/core/lbp_loader.v                  253/253   100.0        94/94   100.0
+rtl/core/lbp_sched.v                   212/212   100.0        72/72   100.0
+rtl/core/lbp_sol_select.v                83/83   100.0        31/31   100.0
+rtl/core/lbp_synd_check.v                87/87   100.0        33/33   100.0
+rtl/core/lbp_vpu.v                       66/66   100.0        42/42   100.0
+rtl/core/lbp_vpu_bank.v                  59/59   100.0        39/39   100.0
+rtl/core/lbp_vpu_out_queue.v             17/17   100.0          9/9   100.0
+rtl/core/lbp_vpu_sweep.v                 29/29   100.0          2/2   100.0
+rtl/core/lbp_vpu_sweep_position.v        20/20   100.0          9/9   100.0
+rtl/ (macro models excluded)         2120/2125    99.8      908/912    99.6
+=================================  ===========  ======  ===========  ======
+
+Files that hold only declarations, continuous assignments and instances
+(``lbp_top``, ``lbp_vpu_plane``, ``lbp_vpu_rx_slot``, ``lbp_vpu_wx_bank``
+and ``lbp_cnp_array``) have no line or branch points and are not listed.
+
+8.3 Exclusions
+--------------
+
+The exclusions of ``dv/coverage/exclusions.txt`` fall into the groups
+of the following table.
+
+=================================  ==============================================  ===========================================
+Group                              Lines                                           Reason
+=================================  ==============================================  ===========================================
+Constant functions                 ``tile_width``, ``tile_depth``,                 Evaluated at elaboration only, to set
+                                   ``tile_footprint``, ``tile_cost`` and           parameters, so no simulation runs them
+                                   ``best_tile_kind`` of both RAM wrappers,
+                                   ``member_words`` of ``lbp_ctx_store`` and
+                                   ``position_id`` of ``lbp_vpu_sweep``
+Counter saturation                 ``sat_add`` of ``lbp_host_stats``               A 32-bit statistics counter saturates only
+                                                                                   after 2^32 counts
+=================================  ==============================================  ===========================================
+
+8.4 Cover Points
+----------------
+
+The cover points are written as cover properties in the bound checkers,
+in a group titled "Cover points" at the end of each. Points of
+``lbp_top_checker`` look across units and count in top-level runs only,
+while every other point counts in the unit runs as well. Their counts are
+listed in the following table, from the same data as section 8.2.
+
+=============================================  ===========================================================================  ============
+Point                                          Event                                                                        Count
+=============================================  ===========================================================================  ============
+lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     127
+lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            2,502
+lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           878
+lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   76,491
+lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      2,251
+lbp_top_checker.c_prior_saturated              A prior of +127 or -127 read by an init sweep step                           1,196
+lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    152
+lbp_top_checker.c_swap_in_flight_backpressure  A swap pending while a window is in flight and the result stream is stalled  4
+lbp_sched_checker.c_abort_conflict             A pass aborted with code 1 (bank conflict)                                   46
+lbp_sched_checker.c_abort_watchdog             A pass aborted with code 2 (watchdog)                                        6
+lbp_ingest_checker.c_framing_window            A window taken with a framing error (code 3)                                 1,604
+lbp_host_checker.c_err_conflict                ERR_STATUS.CONFLICT raised                                                   4
+lbp_host_checker.c_err_watchdog                ERR_STATUS.WATCHDOG raised                                                   0 (waived)
+lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    4
+lbp_host_checker.c_err_queue_full              ERR_STATUS.QUEUE_FULL raised                                                 6
+lbp_host_checker.c_err_bad_descriptor          ERR_STATUS.BAD_DESCRIPTOR raised                                             10
+lbp_host_checker.c_err_header                  ERR_STATUS.HEADER raised                                                     14
+lbp_host_checker.c_err_prior                   ERR_STATUS.PRIOR raised                                                      22
+lbp_host_checker.c_err_crc                     ERR_STATUS.CRC raised                                                        25
+lbp_host_checker.c_err_rresp                   ERR_STATUS.RRESP raised                                                      16
+lbp_host_checker.c_err_swap_rejected           ERR_STATUS.SWAP_REJECTED raised                                              16
+lbp_host_checker.c_err_load_rejected           ERR_STATUS.LOAD_REJECTED raised                                              6
+lbp_sched_checker.c_conflict_iteration         A bank conflict in a pass of the legs                                        40
+lbp_sched_checker.c_conflict_commit            A bank conflict in the pass over the commit section                          6
+lbp_edge_mem_checker.c_conflict                A conflict flagged with a segment at PC                                      198
+lbp_top_checker.c_sixteen_legs                 A window that runs 16 legs                                                   2
+lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 38
+lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     725
+lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              8,900
+lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         909
+lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               4,186
+lbp_sched_checker.c_flight_limit               The flight limit of 64 segments reached in a pass                            450
+lbp_vpu_checker.c_out_queue_full               The OUT queue holds 64 segments                                              0
+lbp_edge_mem_checker.c_route_queue_full        The route queue holds 64 segments                                            0
+lbp_cnp_array_checker.c_segq_full              The segment queue of a lane full                                             24,976
+lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   107,843
+lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            1,379
+lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           286
+lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          8
+lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          56
+lbp_host_checker.c_irq_load_error              IRQ cause LOAD_ERROR                                                         77
+lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          52
+lbp_top_checker.c_load_during_decode           A load started while a job decodes                                           15
+lbp_top_checker.c_swap_window_boundary         A swap taken between windows of a running job                                6
+lbp_ctx_store_checker.c_swap_waited            A swap that waited for the readers and was then taken                        82
+lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 164,000
+lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       106,424
+lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        2,225
+lbp_loader_checker.c_page_split                A burst shortened at a 4 KB boundary                                         203
+lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 586,697
+lbp_loader_checker.c_rresp_error               A read beat with an error response                                           34
+=============================================  ===========================================================================  ============
+
+Two points have not been reached. The OUT queue of ``lbp_vpu`` and the
+route queue of ``lbp_edge_mem`` are 64 segments deep, as deep as the
+flight limit, so they fill only when every segment in flight waits for
+OUT. The flight limit is reached, but never in that state, and whether a
+legal table can reach it has not been analysed, so ``make coverage``
+fails on both. The ERR_STATUS.WATCHDOG point is waived, because no legal
+table raises the watchdog error (section 9) and the host unit test ends
+no job with code 2 in its runs, although its statistics test is written
+to end one job with each of the codes 1 to 3. The watchdog abort itself
+is counted in the scheduler unit test (``c_abort_watchdog``).
+
+9. Open Items
 =============
 
 The following table lists what is not yet checked and why.
@@ -1117,6 +1320,12 @@ Item                                       Reason
 Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
                                            so no top-level case can raise it. The scheduler's
                                            unit test forces a 129-cycle hazard
+OUT and route queues full                  Not reached by any run and not analysed
+                                           (section 8.4)
+Host unit test error codes                 Its jobs meant to end with codes 2 and 3 raise no
+                                           job error in the coverage data (section 8.4)
+Leg controller clamps of LEGS and          Never taken, because the host interface clamps
+SOL_TARGET, evaluation pass abort          both. No evaluation pass aborts in any run
 Random codes with every row of weight 32   The model gives 131 cycles an iteration for them
                                            at large size, over the target, because most of
                                            their rows need 5 segments (section 6.4). The

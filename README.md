@@ -70,6 +70,7 @@ with NumPy, SciPy and galois.
 make lint          # Verilator -Wall and slang on both builds
 make elab          # Yosys elaboration checks on both builds
 make test          # unit, model and top-level tests, both orders, both builds
+make coverage      # line, branch and cover point figures over make test
 make mutants       # the deliberate one-line test bugs of dv/mutants/mutants.csv
 make perf          # throughput and latency at the large build's maximum size
 make perf-short    # the short form of make perf that make test runs
@@ -154,9 +155,19 @@ Lynton-BPD Microarchitecture, section 6.
   `make perf` runs meet it.
 - Timing is measured before placement only. Placement and routing have
   not been run, and the reset nets are not timed until they are buffered.
-- Coverage, formal and place-and-route flows are not set up.
+- Formal and place-and-route flows are not set up.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test does.
+- `make coverage` fails on two cover points that no run reaches: the OUT
+  queue and the route queue holding 64 segments. The flight limit of 64
+  segments is reached, but never with every segment waiting for OUT, and
+  whether a legal table can do so has not been analysed.
+- The cover point of ERR_STATUS.WATCHDOG is waived, because no legal table
+  raises the watchdog error and the host unit test ends no job with code 2
+  in its runs, although it is written to end jobs with codes 1 to 3.
+- The clamps of LEGS and SOL_TARGET in the leg controller repeat those of
+  the host interface and are never taken, and the abort of an evaluation
+  pass is never reached. They stay uncovered rather than excluded.
 - STAT_IN_STALL is checked only within bounds at the top level, because
   the start and end of a job are not seen at the ports, and STAT_HOLDS is
   compared with the cycle model only in `make perf`.
