@@ -1169,8 +1169,8 @@ has not been timed on an idle machine.
 8.2 Results
 -----------
 
-The figures of the following table come from the data of 65 of the
-154 runs of ``make test``: every unit run and the top-level runs that
+The figures of the following table come from the data of 124 of the
+157 runs of ``make test``: every unit run and the top-level runs that
 had finished when the coverage run was stopped at the deadline, read with
 the script of ``make coverage``. ``make coverage`` itself has not completed
 on this tree, so the figures of the full suite are not yet recorded. Lines
@@ -1245,56 +1245,56 @@ listed in the following table, from the same data as section 8.2.
 =============================================  ===========================================================================  ============
 Point                                          Event                                                                        Count
 =============================================  ===========================================================================  ============
-lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     127
-lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            2,502
-lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           878
-lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   76,491
-lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      2,251
-lbp_top_checker.c_prior_saturated              A prior of +127 or -127 read by an init sweep step                           1,196
-lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    152
+lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     171
+lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            4,030
+lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           10,458
+lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   154,926
+lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      5,567
+lbp_top_checker.c_prior_saturated              A prior of +127 or -127 read by an init sweep step                           1,212
+lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    205
 lbp_top_checker.c_swap_in_flight_backpressure  A swap pending while a window is in flight and the result stream is stalled  4
-lbp_sched_checker.c_abort_conflict             A pass aborted with code 1 (bank conflict)                                   46
+lbp_sched_checker.c_abort_conflict             A pass aborted with code 1 (bank conflict)                                   47
 lbp_sched_checker.c_abort_watchdog             A pass aborted with code 2 (watchdog)                                        6
-lbp_ingest_checker.c_framing_window            A window taken with a framing error (code 3)                                 1,604
-lbp_host_checker.c_err_conflict                ERR_STATUS.CONFLICT raised                                                   4
+lbp_ingest_checker.c_framing_window            A window taken with a framing error (code 3)                                 1,605
+lbp_host_checker.c_err_conflict                ERR_STATUS.CONFLICT raised                                                   5
 lbp_host_checker.c_err_watchdog                ERR_STATUS.WATCHDOG raised                                                   0 (waived)
-lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    4
-lbp_host_checker.c_err_queue_full              ERR_STATUS.QUEUE_FULL raised                                                 6
-lbp_host_checker.c_err_bad_descriptor          ERR_STATUS.BAD_DESCRIPTOR raised                                             10
-lbp_host_checker.c_err_header                  ERR_STATUS.HEADER raised                                                     14
+lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    5
+lbp_host_checker.c_err_queue_full              ERR_STATUS.QUEUE_FULL raised                                                 8
+lbp_host_checker.c_err_bad_descriptor          ERR_STATUS.BAD_DESCRIPTOR raised                                             13
+lbp_host_checker.c_err_header                  ERR_STATUS.HEADER raised                                                     39
 lbp_host_checker.c_err_prior                   ERR_STATUS.PRIOR raised                                                      22
-lbp_host_checker.c_err_crc                     ERR_STATUS.CRC raised                                                        25
+lbp_host_checker.c_err_crc                     ERR_STATUS.CRC raised                                                        76
 lbp_host_checker.c_err_rresp                   ERR_STATUS.RRESP raised                                                      16
-lbp_host_checker.c_err_swap_rejected           ERR_STATUS.SWAP_REJECTED raised                                              16
-lbp_host_checker.c_err_load_rejected           ERR_STATUS.LOAD_REJECTED raised                                              6
+lbp_host_checker.c_err_swap_rejected           ERR_STATUS.SWAP_REJECTED raised                                              20
+lbp_host_checker.c_err_load_rejected           ERR_STATUS.LOAD_REJECTED raised                                              8
 lbp_sched_checker.c_conflict_iteration         A bank conflict in a pass of the legs                                        40
-lbp_sched_checker.c_conflict_commit            A bank conflict in the pass over the commit section                          6
-lbp_edge_mem_checker.c_conflict                A conflict flagged with a segment at PC                                      198
+lbp_sched_checker.c_conflict_commit            A bank conflict in the pass over the commit section                          7
+lbp_edge_mem_checker.c_conflict                A conflict flagged with a segment at PC                                      199
 lbp_top_checker.c_sixteen_legs                 A window that runs 16 legs                                                   2
-lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 38
-lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     725
-lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              8,900
-lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         909
-lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               4,186
+lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 117
+lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     1,045
+lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              46,799
+lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         4,367
+lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               16,507
 lbp_sched_checker.c_flight_limit               The flight limit of 64 segments reached in a pass                            450
 lbp_vpu_checker.c_out_queue_full               The OUT queue holds 64 segments                                              0
 lbp_edge_mem_checker.c_route_queue_full        The route queue holds 64 segments                                            0
 lbp_cnp_array_checker.c_segq_full              The segment queue of a lane full                                             24,976
-lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   107,843
-lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            1,379
-lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           286
-lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          8
-lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          56
-lbp_host_checker.c_irq_load_error              IRQ cause LOAD_ERROR                                                         77
-lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          52
+lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   108,431
+lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            2,588
+lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           383
+lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          10
+lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          170
+lbp_host_checker.c_irq_load_error              IRQ cause LOAD_ERROR                                                         153
+lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          115
 lbp_top_checker.c_load_during_decode           A load started while a job decodes                                           15
-lbp_top_checker.c_swap_window_boundary         A swap taken between windows of a running job                                6
-lbp_ctx_store_checker.c_swap_waited            A swap that waited for the readers and was then taken                        82
-lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 164,000
-lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       106,424
-lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        2,225
+lbp_top_checker.c_swap_window_boundary         A swap taken between windows of a running job                                7
+lbp_ctx_store_checker.c_swap_waited            A swap that waited for the readers and was then taken                        83
+lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 288,168
+lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       197,344
+lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        3,286
 lbp_loader_checker.c_page_split                A burst shortened at a 4 KB boundary                                         203
-lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 586,697
+lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 818,334
 lbp_loader_checker.c_rresp_error               A read beat with an error response                                           34
 =============================================  ===========================================================================  ============
 
