@@ -6,7 +6,7 @@ SHELL  := /bin/bash
 BUILDS := small large
 PYTHON ?= python3
 
-.PHONY: all lint test elab test-unit test-model test-top accuracy \
+.PHONY: all lint test elab coverage test-unit test-model test-top accuracy \
         lengths perf perf-short perf-model mutants formal synth pnr gls clean regress-long \
         accuracy-rtl loads-large
 
@@ -51,6 +51,10 @@ test-model:
 
 test-top:
 	@bash dv/scripts/run_tests.sh top
+
+# Line, branch and cover point figures over the runs of make test
+coverage: test
+	@$(PYTHON) dv/scripts/coverage.py
 
 accuracy:
 	PYTHONPATH=. $(PYTHON) -m dv.model.accuracy --instances 20000

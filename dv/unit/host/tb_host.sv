@@ -281,7 +281,10 @@ module tb_host;
       .ctx_swap_done      (ctx_swap_done),
       .cmt_job_done       (cmt_job_done),
       .queue_push         (queue_in_valid),
-      .queue_push_desc    (queue_in_data)
+      .queue_push_desc    (queue_in_data),
+      .irq_event          (irq_event),
+      .err_event          (err_event),
+      .queue_count        (queue_count)
   );
 
   bind lbp_fifo lbp_fifo_checker #(
