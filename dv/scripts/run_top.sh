@@ -41,7 +41,7 @@ build_dir=build/top_$build
 binary=$build_dir/obj/Vtb_top
 max_cycles=${LBP_MAX_CYCLES:-2000000}
 coverage_flags=()
-[[ ${LBP_COVERAGE:-1} != 0 ]] && coverage_flags=(--coverage-line --coverage-user)
+[[ ${LBP_COVERAGE:-1} != 0 ]] && coverage_flags=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
 
 # ----------------------------------------------------------------------------
 # Build, once per change of the sources
@@ -54,7 +54,7 @@ mkdir -p "$build_dir"
 exec 9> "$build_dir/.lock"
 flock 9
 changed() {
-  [[ -n $(find rtl dv/tb dv/checkers dv/scripts/run_top.sh -newer "$1" -type f -print -quit) ]]
+  [[ -n $(find rtl dv/tb dv/checkers dv/coverage dv/scripts/run_top.sh -newer "$1" -type f -print -quit) ]]
 }
 failed_stamp=$build_dir/build.failed
 flags_stamp=$build_dir/build.flags

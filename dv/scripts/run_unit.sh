@@ -40,7 +40,7 @@ log=$build_dir/$seed_name.log
 coverage_flags=()
 coverage_args=()
 if [[ ${LBP_COVERAGE:-1} != 0 ]]; then
-  coverage_flags=(--coverage-line --coverage-user)
+  coverage_flags=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
   coverage_file=$build_dir/coverage/$seed_name.dat
   mkdir -p "$build_dir/coverage"
   rm -f "$coverage_file"
