@@ -52,12 +52,14 @@ if [[ $kind == all || $kind == model ]]; then
 fi
 
 if [[ $kind == all || $kind == top ]]; then
-  # Top-level builds are shared, so build them once before the runs
+  # Top-level builds are shared. They start here, beside the unit tests,
+  # and the build lock of run_top.sh holds every case until its build ends.
   builds=$(grep -v '^#' dv/tests/top_cases.txt | awk 'NF {print ($2 ? $2 : "small")}' | sort -u)
   for b in $builds; do
-    bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
-      || echo "top-level build $b failed, log $out/build_top_$b.log"
+    (bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
+      || echo "top-level build $b failed, log $out/build_top_$b.log") &
   done
+  sleep 1
   # The short performance runs of the Verification Plan, section 7, one job a code
   for code in random qc w32 hgp; do
     add_job "top/perf_short_$code" \
@@ -87,6 +89,7 @@ run_job() {
 export -f run_job
 : > "$out/status.txt"
 ls "$out"/jobs/*.sh | xargs -P "${LBP_JOBS:-$(nproc)}" -I{} bash -c 'run_job {}'
+wait
 
 known=$(grep -v '^#' dv/tests/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
 passed=0; failed=0; known_failed=0; total=0
