@@ -220,6 +220,14 @@ statistics as ``ing_win_age`` with the window, so the window latency
 counts the time the beat waited in the ring. After an error the job ends, and
 the ingest discards rounds up to the next job's first beat.
 
+The host counts ``ing_in_stall`` in every cycle after reset, across job
+starts and idle time, and restarts the count when it latches the
+statistics. The latch comes four cycles after the port accepts the last
+beat of the job's last record (two cycles up to ``cmt_job_done`` in the
+commit unit and two in the host), so the stall term is delayed by four
+cycles before it is counted. A job's input stall count therefore closes
+exactly with that acceptance.
+
 The leg controller and the commit unit raise ``leg_ctx_busy`` and
 ``cmt_ctx_busy`` in every cycle in which they, or a pass or sweep they
 started, may read the active context, from the cycle of the first read

@@ -1491,11 +1491,6 @@ STAT_HOLDS in top-level cases              Not fixed by the specification. It is
                                            the cycle model only in ``make perf``
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
-STAT_IN_STALL before a job starts          The RTL leaves out the stalls between the previous
-                                           job's end and the job's start, which the count of
-                                           section 2.2 includes. in_stall_job_ends and
-                                           regress_small_layered_birch fail on it and are
-                                           listed as known failures
 Next capture waits for a held record       Internal; seen only as records that stay in order
                                            under held and stalled sinks
 Load cases on the large build              Run by ``make loads-large``, not in ``make test``, because each

@@ -369,6 +369,7 @@ bind lbp_host lbp_host_checker #(
     .ctx_geom_match     (ctx_geom_match),
     .ctx_swap_done      (ctx_swap_done),
     .cmt_job_done       (cmt_job_done),
+    .stat_latch         (job_end2_q),
     .queue_push         (queue_in_valid),
     .queue_push_desc    (queue_in_data)
   );

@@ -49,6 +49,7 @@ module lbp_host_checker #(
     input logic              ctx_geom_match,
     input logic              ctx_swap_done,
     input logic              cmt_job_done,
+    input logic              stat_latch,
     input logic              queue_push,
     input logic [      64:0] queue_push_desc
 );
@@ -150,6 +151,11 @@ module lbp_host_checker #(
       host_job_start |-> $past(ctx_active_valid));
   a_start_windows : assert property (@(posedge clk) disable iff (!rst_n)
       host_job_start |-> host_job_windows != 16'd0);
+
+  // The statistics delay the input stall term by the four cycles from the
+  // last record beat to the latch, two of them from here
+  a_stat_latch_offset : assert property (@(posedge clk) disable iff (!rst_n)
+      stat_latch |-> $past(cmt_job_done, 2));
 
   // Every queued descriptor starts one job, in push order
   logic [64:0] job_model[$];

@@ -138,7 +138,6 @@ module lbp_host_stats (
   reg  [31:0] acc_fail_q;
   reg  [31:0] acc_latency_q;
   reg  [31:0] acc_holds_q;
-  reg  [31:0] acc_in_stall_q;
   reg  [31:0] acc_out_stall_q;
   wire        win_count;
 
@@ -153,7 +152,6 @@ module lbp_host_stats (
       acc_fail_q      <= 32'd0;
       acc_latency_q   <= 32'd0;
       acc_holds_q     <= 32'd0;
-      acc_in_stall_q  <= 32'd0;
       acc_out_stall_q <= 32'd0;
     end else if (stat_clear) begin
       acc_windows_q   <= 32'd0;
@@ -163,7 +161,6 @@ module lbp_host_stats (
       acc_fail_q      <= 32'd0;
       acc_latency_q   <= 32'd0;
       acc_holds_q     <= 32'd0;
-      acc_in_stall_q  <= 32'd0;
       acc_out_stall_q <= 32'd0;
     end else begin
       if (win_count) begin
@@ -179,8 +176,39 @@ module lbp_host_stats (
       end
       if (stat_count) begin
         acc_holds_q     <= sat_add(acc_holds_q, {11'd0, sch_hold_cycle});
-        acc_in_stall_q  <= sat_add(acc_in_stall_q, {11'd0, ing_in_stall});
         acc_out_stall_q <= sat_add(acc_out_stall_q, {11'd0, cmt_out_stall});
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Input stalls
+  // --------------------------------------------------------------------------
+  // The input stall count of a job closes in the cycle in which the port
+  // accepts the last beat of its last record. The latch comes four cycles
+  // after that acceptance (two in the commit unit up to cmt_job_done, two in
+  // the host), so the stall term is delayed by the same four cycles and runs
+  // on across job starts and idle time.
+  localparam integer IN_STALL_DELAY = 4;
+
+  reg  [IN_STALL_DELAY-1:0] in_stall_pipe_q;
+  reg  [              31:0] acc_in_stall_q;
+  wire                      in_stall_late;
+  wire [              31:0] in_stall_total;
+
+  assign in_stall_late  = in_stall_pipe_q[IN_STALL_DELAY-1];
+  assign in_stall_total = sat_add(acc_in_stall_q, {11'd0, in_stall_late});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_stall_pipe_q <= {IN_STALL_DELAY{1'b0}};
+      acc_in_stall_q  <= 32'd0;
+    end else begin
+      in_stall_pipe_q <= {in_stall_pipe_q[IN_STALL_DELAY-2:0], ing_in_stall};
+      if (stat_latch) begin
+        acc_in_stall_q <= 32'd0;
+      end else begin
+        acc_in_stall_q <= in_stall_total;
       end
     end
   end
@@ -220,7 +248,7 @@ module lbp_host_stats (
       reg_fail_q      <= acc_fail_q;
       reg_latency_q   <= acc_latency_q;
       reg_holds_q     <= acc_holds_q;
-      reg_in_stall_q  <= acc_in_stall_q;
+      reg_in_stall_q  <= in_stall_total;
       reg_out_stall_q <= acc_out_stall_q;
     end
   end

@@ -280,6 +280,7 @@ module tb_host;
       .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
       .cmt_job_done       (cmt_job_done),
+      .stat_latch         (job_end2_q),
       .queue_push         (queue_in_valid),
       .queue_push_desc    (queue_in_data)
   );
@@ -600,13 +601,14 @@ module tb_host;
         eng_reported  = 0;
         eng_complete_cycle.delete();
         eng_complete_at.delete();
-        // The stall inputs driven in the cycle of host_job_start count
+        // The stall inputs driven in the cycle of host_job_start count. Input
+        // stalls are filled in when the job ends, because they run on
+        // across jobs.
         eng_stats = '{id: host_job_id, default: 0};
         eng_stats.holds = eng_hold;
-        eng_stats.in_stall = eng_in_stall;
         eng_stats.out_stall = eng_out_stall;
       end else if (!eng_busy) begin
-        // Stall inputs outside a job are not counted
+        // Hold and output stall inputs outside a job are not counted
         eng_hold      <= $urandom_range(99) < 30;
         eng_in_stall  <= $urandom_range(99) < 30;
         eng_out_stall <= $urandom_range(99) < 30;
@@ -622,7 +624,6 @@ module tb_host;
         end
         if ($urandom_range(99) < 15) begin
           eng_in_stall <= 1'b1;
-          eng_stats.in_stall++;
         end
         if ($urandom_range(99) < 10) begin
           eng_out_stall <= 1'b1;
@@ -696,6 +697,32 @@ module tb_host;
           ended_jobs.push_back(eng_stats);
           jobs_ended++;
         end
+      end
+    end
+  end
+
+  // Input stalls count in every cycle since reset. A job's count closes two
+  // cycles before cmt_job_done, the cycle in which the port accepted its
+  // last record beat in the engine.
+  longint unsigned in_stall_seen;
+  longint unsigned in_stall_history[$];
+  longint unsigned in_stall_closed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_stall_seen   = 0;
+      in_stall_closed = 0;
+      in_stall_history.delete();
+    end else begin
+      in_stall_seen += eng_in_stall;
+      in_stall_history.push_back(in_stall_seen);
+      if (in_stall_history.size() > 3) void'(in_stall_history.pop_front());
+      if (eng_job_done) begin
+        longint unsigned closing;
+        closing = (in_stall_history.size() == 3) ? in_stall_history[0] : 0;
+        if (ended_jobs.size() == 0) fail("an ended job for cmt_job_done", "none");
+        else ended_jobs[$].in_stall = int'(closing - in_stall_closed);
+        in_stall_closed = closing;
       end
     end
   end
