@@ -475,10 +475,7 @@ seeds), and two more seeds keep a failure of the long regression. The 35
 top-level cases of sections 3.4 and 3.6 took 1 minute 54 seconds on 8
 parallel jobs (4 minutes 35 seconds of CPU), generation included and both
 testbenches already built, when run through ``dv/scripts/run_case.sh``.
-The two large-build seeds are the longest, at 55 and 30 seconds. One run
-of ``make test`` with these cases took 10 minutes 4 seconds on 8 cores
-shared with other work, with 83 tests passed and the 5 known failures of
-``dv/tests/known_failing.txt``.
+The two large-build seeds are the longest, at 55 and 30 seconds.
 
 ``make regress-long`` runs 200 seeds of 24 windows (``REGRESS_SEEDS``)
 through ``dv/scripts/run_regress.sh``, alternating the orders, and prints
