@@ -192,18 +192,22 @@ the worst over all paths at each corner, with extracted parasitics.
 | small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
 | small lbp_loader | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
 | small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
+| small lbp_host | 11,752 | 1,768 | 0 | 3,286 | 46.0% | 374.4 / 65.5 | 660.5 / 28.2 | 0 | 11,168 of 11,168 |
 | small lbp_vpu_sweep_position | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
 | small lbp_vpu_rx_slot | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
 | small lbp_vpu_wx_bank | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
 
-Every run in this table was made by `make pnr` (`PNR_RUNS` naming the
-run), and each meets every sign-off condition. lbp_sol_select took 30
-minutes on 3 cores, lbp_loader 75 and lbp_sched 70 minutes on one core
+Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
+run), and each meets every sign-off condition. For lbp_loader, lbp_sched
+and lbp_host the script was edited while the flow ran, so it stopped
+after the flow without its summary, and the figures were read from the
+same reports by `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3
+cores, lbp_loader 75, lbp_sched 70 and lbp_host 112 minutes on one core
 each of a loaded machine, at most 2.7 GB (in the detailed router). The
 run of lbp_vpu_out_queue stopped in macro placement (step 2_2, floorplan
-of its register-file tiles) and has no figures. The runs of lbp_host and
-of the reduced posterior plane had not finished when this table was
-written. The other units have not been run.
+of its register-file tiles) and has no figures. The run of the reduced
+posterior plane had not finished when this table was written. The other
+units have not been run.
 
 ## Known issues
 
@@ -215,11 +219,11 @@ written. The other units have not been run.
   few rows. Closing it needs a change of the microarchitecture
   (Verification Plan, section 6.4). Weight-32 rows over 4,096 columns take
   123 cycles in the RTL (`make perf`).
-- Placement and routing have reached sign-off for six runs only
-  (lbp_sol_select, lbp_loader, lbp_sched and three lbp_vpu submodules).
-  The run of the OUT queue stopped in macro placement, the runs of
-  lbp_host and of the reduced posterior plane had not finished, and the
-  other units have not been run (see Layout).
+- Placement and routing have reached sign-off for seven runs only
+  (lbp_sol_select, lbp_loader, lbp_sched, lbp_host and three lbp_vpu
+  submodules). The run of the OUT queue stopped in macro placement, the
+  run of the reduced posterior plane had not finished, and the other units
+  have not been run (see Layout).
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
