@@ -1524,18 +1524,16 @@ testbench and unit testbench files are turned off by
 they hold the cover points. The two top-level builds start beside the
 unit tests. In one run of ``bash .ci/run`` on the 8-core development
 machine, shared with a layout run on 3 cores, lint and elab took 7
-minutes, the two instrumented top-level builds 20 minutes, and
-``make test`` 43 minutes in all. The figures of section 10.2 come from
-that run.
+minutes, the two instrumented top-level builds 20 minutes, ``make test``
+38 minutes in all, ``make coverage`` 5 seconds and ``make formal`` 37
+seconds. The figures of section 10.2 come from that run.
 
 10.2 Results
 ------------
 
-The figures of the following table were read by the script of
-``make coverage`` from the data of 159 of the 163 runs of one
-``make test`` of ``bash .ci/run``: every run but the four large-build
-phenomenological cases, which had not finished when the figures were
-taken. Lines and branches are counted as hit over total, after the
+The figures of the following table come from ``make coverage`` in one run
+of ``bash .ci/run``, which merged the data of all 163 runs of its
+``make test``. Lines and branches are counted as hit over total, after the
 exclusions of section 10.3.
 
 =================================  ===========  ======  ===========  ======
@@ -1608,9 +1606,9 @@ Point                                          Event                            
 =============================================  ===========================================================================  ============
 lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     367
 lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            9,166
-lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           13,498
-lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   408,793
-lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      13,793
+lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           15,208
+lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   427,327
+lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      13,931
 lbp_top_checker.c_prior_saturated              A prior of +127 or -127 read by an init sweep step                           5,790
 lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    406
 lbp_top_checker.c_swap_in_flight_backpressure  A swap pending while a window is in flight and the result stream is stalled  4
@@ -1632,30 +1630,30 @@ lbp_sched_checker.c_conflict_iteration         A bank conflict in a pass of the 
 lbp_sched_checker.c_conflict_commit            A bank conflict in the pass over the commit section                          7
 lbp_edge_mem_checker.c_conflict                A conflict flagged with a segment at PC                                      207
 lbp_top_checker.c_sixteen_legs                 A window that runs 16 legs                                                   2
-lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 191
-lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     2,619
+lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 203
+lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     2,631
 lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              129,845
-lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         9,789
-lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               27,284
+lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         9,979
+lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               30,119
 lbp_sched_checker.c_flight_limit               The flight limit of 64 segments reached in a pass                            450
 lbp_vpu_checker.c_out_queue_full               The OUT queue holds 64 segments                                              0 (waived)
 lbp_edge_mem_checker.c_route_queue_full        The route queue holds 64 segments                                            0 (waived)
 lbp_cnp_array_checker.c_segq_full              The segment queue of a lane full                                             24,976
 lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   115,937
 lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            2,588
-lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           950
+lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           954
 lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          20
-lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          613
+lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          617
 lbp_host_checker.c_irq_load_error              IRQ cause LOAD_ERROR                                                         284
-lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          550
+lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          554
 lbp_top_checker.c_load_during_decode           A load started while a job decodes                                           128
 lbp_top_checker.c_swap_window_boundary         A swap taken between windows of a running job                                72
 lbp_ctx_store_checker.c_swap_waited            A swap that waited for the readers and was then taken                        138
-lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 897,720
-lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       778,896
-lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        6,416
+lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 945,336
+lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       794,192
+lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        6,616
 lbp_loader_checker.c_page_split                A burst shortened at a 4 KB boundary                                         203
-lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 1,441,895
+lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 1,503,279
 lbp_loader_checker.c_rresp_error               A read beat with an error response                                           145
 =============================================  ===========================================================================  ============
 
