@@ -253,6 +253,11 @@ units have not been run.
   statistics counters. The clamps of LEGS and SOL_TARGET in the leg
   controller repeat those of the host interface and are never taken, and
   the abort of an evaluation pass is never reached. They stay uncovered.
+- `bash .ci/run` takes longer than the requirements' aim of half an hour.
+  One run on 8 cores, shared with a layout run, spent 7 minutes in lint
+  and elab and 38 minutes in `make test`, 20 of them building the two
+  top-level testbenches with coverage counters (Verification Plan,
+  section 10.1).
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test does.
 - STAT_HOLDS is compared with the cycle model only in `make perf`.
