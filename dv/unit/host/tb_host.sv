@@ -576,6 +576,7 @@ module tb_host;
       eng_win_done      <= 1'b0;
       eng_job_done      <= 1'b0;
       eng_job_error     <= 1'b0;
+      eng_job_code      <= '0;
       eng_hold          <= 1'b0;
       eng_in_stall      <= 1'b0;
       eng_out_stall     <= 1'b0;
@@ -585,7 +586,6 @@ module tb_host;
       eng_win_complete <= 1'b0;
       eng_win_done     <= 1'b0;
       eng_job_done     <= 1'b0;
-      eng_job_error    <= 1'b0;
       eng_hold         <= 1'b0;
       eng_in_stall     <= 1'b0;
       eng_out_stall    <= 1'b0;
@@ -687,15 +687,15 @@ module tb_host;
           finish = 1'b1;
         end
 
+        // As in the commit unit, the error flag and code change only with
+        // cmt_job_done and hold until the next job end
         if (finish) begin
           is_error = int'(eng_reported) == eng_error_window ||
               (eng_error_window >= 0 && eng_reported == eng_windows);
-          eng_job_done <= 1'b1;
-          eng_busy     <= 1'b0;
-          if (is_error) begin
-            eng_job_error  <= 1'b1;
-            eng_job_code   <= eng_error_code;
-          end
+          eng_job_done  <= 1'b1;
+          eng_busy      <= 1'b0;
+          eng_job_error <= is_error;
+          eng_job_code  <= is_error ? eng_error_code : 4'd0;
           eng_stats.error = is_error;
           ended_jobs.push_back(eng_stats);
           jobs_ended++;
@@ -1304,28 +1304,59 @@ module tb_host;
     expect_reg(REG_STAT_OUT_STALL, expected.out_stall);
   endtask
 
+  // ERR_STATUS bit of a job error code
+  function automatic int job_error_bit(input logic [3:0] code);
+    case (code)
+      4'd1: return ERR_CONFLICT;
+      4'd2: return ERR_WATCHDOG;
+      4'd3: return ERR_FRAMING;
+      default: return -1;
+    endcase
+  endfunction
+
+  // A job of the given windows, ended by an error record in error_window
+  // with the given code, or normally when code is 0. Only JOB_ERROR is
+  // enabled, so irq follows the error cause alone.
   task automatic run_job(input logic [15:0] id, input int windows, input int error_window,
                          input logic [3:0] code);
     int ended_before;
     job_stats_t expected;
+    bit error;
+    error = code != 4'd0;
     ended_before = jobs_ended;
-    eng_error_window <= error_window;
-    eng_error_code <= code;
+    // Blocking writes, because the engine is idle here and Verilator 5.052
+    // keeps the first of two nonblocking writes to one variable in a time
+    // step of a suspended process (the reset at the end of the last job)
+    eng_error_window = error ? error_window : -1;
+    eng_error_code = code;
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_JOB_ERROR);
     stage_job(id, 16'(windows), $urandom, 1'b0);
     axil_write(REG_CTRL, CTRL_PUSH);
     wait_until_jobs_ended(ended_before + 1);
     expected = ended_jobs[$];
+    if (expected.error != error) begin
+      fail($sformatf("engine ends job %h with error %0d", id, error), $sformatf("%0d", expected.error));
+    end
+    if (error && expected.windows != error_window + 1) begin
+      fail($sformatf("%0d records, the last an error record", error_window + 1),
+           $sformatf("%0d", expected.windows));
+    end
     check_stats(expected);
-    expect_reg(REG_IRQ_STATUS, expected.error ? ((32'h1 << IRQ_JOB_ERROR) | (32'h1 << IRQ_JOB_DONE)) :
-                                (32'h1 << IRQ_JOB_DONE));
-    if (expected.error) begin
-      expect_reg(REG_ERR_STATUS, 32'h1 << (code - 1));
-      expect_reg(REG_ERR_FIRST, {28'd0, code});
+    if (irq !== error) fail($sformatf("irq %0d", error), $sformatf("%b", irq));
+    if (error) begin
+      expect_reg(REG_IRQ_STATUS, (32'h1 << IRQ_JOB_ERROR) | (32'h1 << IRQ_JOB_DONE));
+      expect_reg(REG_ERR_STATUS, 32'h1 << job_error_bit(code));
+      expect_reg(REG_ERR_FIRST, 32'(job_error_bit(code) + 1));
     end else begin
+      expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_JOB_DONE);
       expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(REG_ERR_FIRST, 32'h0);
     end
     clear_errors();
-    eng_error_window <= -1;
+    @(posedge clk);
+    if (irq !== 1'b0) fail("irq low after the clear", "high");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    eng_error_window = -1;
   endtask
 
   task automatic test_statistics();
@@ -1345,6 +1376,10 @@ module tb_host;
       stimulus = $sformatf("job ending with error code %0d", code);
       run_job(16'(16'h5000 + code), windows, $urandom_range(windows - 1), 4'(code));
     end
+
+    // The engine still holds the last job's error flag while this one runs
+    stimulus = "job after an error job";
+    run_job(16'h5004, 3, -1, 4'd0);
     // Statistics read while a job ends: every read is the old or the new value
     stimulus = "statistics read while a job ends";
     begin
