@@ -163,6 +163,48 @@ no single gate or port drives the enable pins of every queue macro:
   before its pop, so its read is always enabled, and a read without a pop
   is ignored.
 
+2.5 OUT and Route Queues
+------------------------
+
+Two queues hold every ITER segment until OUT pops it. The OUT queue of
+``lbp_vpu`` takes R of the segment at CN1, and the route queue of
+``lbp_edge_mem`` takes its write routing at HZ. Both are 64 entries deep,
+the depth of the flight limit, and both pop on ``sch_valid_out``. A table
+within the row-group limit of the Interface Specification, section 5.4
+(at most 32 addresses a group), never fills either of them. Their
+occupancy bounds are listed in the following table.
+
+===========  ====================  =====  ===========================
+Queue        Segment held          Depth  Bound with groups of <= 32
+===========  ====================  =====  ===========================
+OUT          End of CN1 to OUT     64     32 + 2 = 34
+Route        End of HZ to OUT      64     32 + 4 = 36
+===========  ====================  =====  ===========================
+
+The bound follows from the order of CN2, FN and OUT, not from the flight
+limit. From RX to CN2 a segment moves one stage a cycle with no hold, so
+at most one segment enters the OUT queue in a cycle. The scheduler pops
+one segment in every cycle in which a segment of a group past FN still
+waits. FN comes one cycle after CN2 of the group's last segment, and the
+first pop of the group one cycle after FN. The count can therefore grow
+only in a cycle without a pop, and in such a cycle every waiting segment
+belongs to a group that has not yet reached FN. Those segments are either
+one whole group whose last segment passed CN2 in the cycle before (at
+most 32) and the first segment of the next group at CN2, or at most 32
+segments of the open group. That is at most 33, and one more segment
+enters before the closed group starts to leave, so the OUT queue holds
+at most 34. The route queue also holds the segments at RX and CN1, one
+each at most, so it holds at most 36.
+
+In an ITER pass every segment in flight is in the route queue, at DEC, PC
+or HZ, or at WX or WB, so a table within the group limit keeps at most
+36 + 3 + 2 = 41 segments in flight and never reaches the flight limit of
+64. The throttle
+acts, and the queues can fill, only with a group longer than 32 addresses.
+Such a table breaks the rules of section 5.4 of the specification, and
+the 64-entry depth still keeps the queues from overflowing. Both bounds
+are reached when two groups of 32 addresses issue back to back.
+
 3. Sweeps
 =========
 

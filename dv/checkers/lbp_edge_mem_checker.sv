@@ -327,20 +327,77 @@ module lbp_edge_mem_checker (
   a_edges_once_per_pass : assert property (@(posedge clk) disable iff (!rst_n) !err_count);
 
   // ==========================================================================
-  // Cover points
+  // Route queue occupancy
   // ==========================================================================
-  int route_held;
+  // Bound of the Lynton-BPD Microarchitecture, section 2.5, while every row
+  // group read since the queue was last empty has at most LBP_MAX_ROW_SEGS
+  // segments and OUT has popped by the rule of lbp_sched. A group is counted
+  // at HZ up to its GRP_LAST, or until the queue is empty, which a group cut
+  // short by a fatal stop reaches without a GRP_LAST at HZ. The unit
+  // testbench of lbp_edge_mem pops with gaps, so the rule is checked here
+  // and the bound applies only while it holds.
+  localparam int ROUTE_BOUND = LBP_MAX_ROW_SEGS + 4;
+  localparam int FN_DELAY = 4;
+
+  logic pop_expected;
+  int   route_held;
+  int   group_run;
+  int   group_next;
+  int   closing [FN_DELAY];
+  int   ready_model;
+  logic long_group;
+  logic pops_off;
+
+  assign group_next = (route_held == 0 ? 0 : group_run) + 1;
+
+  // A group reaches FN four cycles after its last segment passes HZ, and
+  // OUT pops in every cycle in which a segment of a group past FN waits
+  assign pop_expected = ready_model != 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      route_held <= 0;
+      route_held  <= 0;
+      group_run   <= 0;
+      ready_model <= 0;
+      long_group  <= 1'b0;
+      pops_off    <= 1'b0;
+      for (int stage = 0; stage < FN_DELAY; stage++) closing[stage] <= 0;
     end else begin
       route_held <= route_held + int'(route_push) - int'(route_pop);
+      if (route_push) begin
+        group_run <= sch_ctl_hz[LBP_CTL_GRP_LAST] ? 0 : group_next;
+      end
+      closing[0] <= route_push && sch_ctl_hz[LBP_CTL_GRP_LAST] ? group_next : 0;
+      for (int stage = 1; stage < FN_DELAY; stage++) closing[stage] <= closing[stage-1];
+      if (route_held == 0) begin
+        ready_model <= closing[FN_DELAY-1];
+      end else begin
+        ready_model <= ready_model + closing[FN_DELAY-1] - int'(route_pop && pop_expected);
+      end
+
+      if (route_push && group_next > LBP_MAX_ROW_SEGS) begin
+        long_group <= 1'b1;
+      end else if (route_held == 0) begin
+        long_group <= 1'b0;
+      end
+      if (route_pop != pop_expected) begin
+        pops_off <= 1'b1;
+      end else if (route_held == 0) begin
+        pops_off <= 1'b0;
+      end
     end
   end
 
-  c_route_queue_full : cover property (@(posedge clk) disable iff (!rst_n)
-      route_held == LBP_FLIGHT_DEPTH);
+  a_route_depth : assert property (@(posedge clk) disable iff (!rst_n)
+      route_held <= LBP_FLIGHT_DEPTH);
+  a_route_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      !long_group && !pops_off |-> route_held <= ROUTE_BOUND);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_route_queue_max : cover property (@(posedge clk) disable iff (!rst_n)
+      !long_group && !pops_off && route_held == ROUTE_BOUND);
   c_conflict : cover property (@(posedge clk) disable iff (!rst_n) emem_conflict && sch_valid_pc);
 
 endmodule

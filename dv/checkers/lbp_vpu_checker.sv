@@ -266,6 +266,70 @@ module lbp_vpu_checker (
   a_queue_depth : assert property (@(posedge clk) disable iff (!rst_n)
       queued <= LBP_FLIGHT_DEPTH);
 
+  // Occupancy bound of the Lynton-BPD Microarchitecture, section 2.5. It
+  // holds while every row group read since the queue was last empty has at
+  // most LBP_MAX_ROW_SEGS segments and OUT has popped by the rule of
+  // lbp_sched. A group is counted at HZ up to its GRP_LAST, or until nothing
+  // waits between HZ and OUT, which a group cut short by a fatal stop reaches
+  // without a GRP_LAST at HZ. The unit testbench of lbp_vpu pops with gaps,
+  // so the rule is checked here and the bound applies only while it holds.
+  localparam int OUT_BOUND = LBP_MAX_ROW_SEGS + 2;
+  localparam int FN_DELAY = 4;
+
+  logic hz_read;
+  logic pop_expected;
+  int   hz_waiting;
+  int   group_run;
+  int   group_next;
+  int   closing [FN_DELAY];
+  int   ready_model;
+  logic long_group;
+  logic pops_off;
+
+  assign hz_read = sch_valid_hz && !sch_stall && sch_ctl_hz[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign group_next = (hz_waiting == 0 ? 0 : group_run) + 1;
+
+  // A group reaches FN four cycles after its last segment passes HZ, and
+  // OUT pops in every cycle in which a segment of a group past FN waits
+  assign pop_expected = ready_model != 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hz_waiting  <= 0;
+      group_run   <= 0;
+      ready_model <= 0;
+      long_group  <= 1'b0;
+      pops_off    <= 1'b0;
+      for (int stage = 0; stage < FN_DELAY; stage++) closing[stage] <= 0;
+    end else begin
+      hz_waiting <= hz_waiting + int'(hz_read) - int'(sch_valid_out);
+      if (hz_read) begin
+        group_run <= sch_ctl_hz[LBP_CTL_GRP_LAST] ? 0 : group_next;
+      end
+      closing[0] <= hz_read && sch_ctl_hz[LBP_CTL_GRP_LAST] ? group_next : 0;
+      for (int stage = 1; stage < FN_DELAY; stage++) closing[stage] <= closing[stage-1];
+      if (hz_waiting == 0) begin
+        ready_model <= closing[FN_DELAY-1];
+      end else begin
+        ready_model <= ready_model + closing[FN_DELAY-1] - int'(sch_valid_out && pop_expected);
+      end
+
+      if (hz_read && group_next > LBP_MAX_ROW_SEGS) begin
+        long_group <= 1'b1;
+      end else if (hz_waiting == 0) begin
+        long_group <= 1'b0;
+      end
+      if (sch_valid_out != pop_expected) begin
+        pops_off <= 1'b1;
+      end else if (hz_waiting == 0) begin
+        pops_off <= 1'b0;
+      end
+    end
+  end
+
+  a_queue_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      !long_group && !pops_off |-> queued <= OUT_BOUND);
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -285,7 +349,7 @@ module lbp_vpu_checker (
   end
 
   c_shared_read_one_layer : cover property (@(posedge clk) disable iff (!rst_n) shared_read);
-  c_out_queue_full : cover property (@(posedge clk) disable iff (!rst_n)
-      queued == LBP_FLIGHT_DEPTH);
+  c_out_queue_max : cover property (@(posedge clk) disable iff (!rst_n)
+      !long_group && !pops_off && queued == OUT_BOUND);
 
 endmodule

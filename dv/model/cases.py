@@ -1297,6 +1297,40 @@ def family_shared_variable_group(case, definition):
     require(any(record.weight for outcome in outcomes for record in outcome.records), "no window carries an error")
 
 
+def queue_depth_layout():
+    """Two rows of weight 32, each on one plane, then rows of weight 2 that join their columns.
+
+    Each long row needs 32 segments, so the first two groups are as long as a group may be and
+    issue back to back, which fills the OUT and route queues to their bound.
+    """
+    h = np.zeros((34, 64), dtype=np.uint8)
+    h[0, :32] = 1
+    h[1, 32:] = 1
+    for j in range(32):
+        h[2 + j, [j, 32 + j]] = 1
+    groups = [[0], [1]] + [list(range(2 + 8 * k, 10 + 8 * k)) for k in range(4)]
+    columns = np.arange(64)
+    return h, {"groups": groups, "plane_hint": columns // 32, "bank_hint": columns % 8}
+
+
+def family_queue_depth(case, definition):
+    h, layout = queue_depth_layout()
+    code = codes.explicit_code(h, "queue_depth")
+    window = noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False)
+    compiled = compile_for(case, window, definition["seeds"]["compile"], **layout)
+    require(compiled.group_segments[:2] == [compiler.MAX_GROUP_SEGMENTS] * 2,
+            "the first two groups are not of %d segments" % compiler.MAX_GROUP_SEGMENTS)
+    context = standard_start(case, "main", compiled.words)
+    require(not context.iteration.conflict, "the table breaks the bank rule")
+    case.comment("iteration groups of %s segments" % compiled.group_segments)
+    rng = codes.rng_for(definition["seeds"]["noise"])
+    samples = [sample(code, window, definition["windows"], definition["error_rate"], 0, rng)
+               for _ in range(definition.get("jobs", 2))]
+    outcomes = one_run(case, definition, code, window, compiled, context, samples,
+                       make_settings(definition.get("settings")), definition.get("dump", False))
+    require(any(record.weight for outcome in outcomes for record in outcome.records), "no window carries an error")
+
+
 # ============================================================================
 # Tables of the cases, for the compile-length report
 # ============================================================================
@@ -1321,6 +1355,11 @@ def case_tables(name, definition):
     if family == "mixed_segments":
         _, window, layout = mixed_layout(definition, BUILDS[definition.get("build", "small")].lanes)
         return [(name, window, seeds["compile"], layout)]
+    if family == "queue_depth":
+        h, layout = queue_depth_layout()
+        code = codes.explicit_code(h, "queue_depth")
+        return [(name, noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False),
+                 seeds["compile"], layout)]
     if family == "dense_observables":
         code = dense_code(definition, definition["window"])
     else:
@@ -1366,6 +1405,7 @@ FAMILIES = {
     "dense_observables": family_dense_observables,
     "weight_limit_rows": family_weight_limit_rows,
     "shared_variable_group": family_shared_variable_group,
+    "queue_depth": family_queue_depth,
 }
 
 from dv.model import cases_errors  # noqa: E402  (families of errors, resets and the regression)
