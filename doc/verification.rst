@@ -1616,7 +1616,7 @@ lbp_sched_checker.c_abort_conflict             A pass aborted with code 1 (bank 
 lbp_sched_checker.c_abort_watchdog             A pass aborted with code 2 (watchdog)                                        6
 lbp_ingest_checker.c_framing_window            A window taken with a framing error (code 3)                                 1,614
 lbp_host_checker.c_err_conflict                ERR_STATUS.CONFLICT raised                                                   6
-lbp_host_checker.c_err_watchdog                ERR_STATUS.WATCHDOG raised                                                   0 (waived)
+lbp_host_checker.c_err_watchdog                ERR_STATUS.WATCHDOG raised                                                   3
 lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    14
 lbp_host_checker.c_err_queue_full              ERR_STATUS.QUEUE_FULL raised                                                 8
 lbp_host_checker.c_err_bad_descriptor          ERR_STATUS.BAD_DESCRIPTOR raised                                             13
@@ -1636,8 +1636,8 @@ lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first gr
 lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         9,979
 lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               30,119
 lbp_sched_checker.c_flight_limit               The flight limit of 64 segments reached in a pass                            450
-lbp_vpu_checker.c_out_queue_full               The OUT queue holds 64 segments                                              0 (waived)
-lbp_edge_mem_checker.c_route_queue_full        The route queue holds 64 segments                                            0 (waived)
+lbp_vpu_checker.c_out_queue_max                The OUT queue holds 34 segments, its bound                                   3,015
+lbp_edge_mem_checker.c_route_queue_max         The route queue holds 36 segments, its bound                                 2,822
 lbp_cnp_array_checker.c_segq_full              The segment queue of a lane full                                             24,976
 lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   115,937
 lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            2,588
@@ -1657,18 +1657,63 @@ lbp_loader_checker.c_four_outstanding          Four read bursts outstanding     
 lbp_loader_checker.c_rresp_error               A read beat with an error response                                           145
 =============================================  ===========================================================================  ============
 
-Two points have not been reached. The OUT queue of ``lbp_vpu`` and the
-route queue of ``lbp_edge_mem`` are 64 segments deep, as deep as the
-flight limit, so they fill only when every segment in flight waits for
-OUT. The flight limit is reached, but never in that state, and whether a
-legal table can reach it has not been analysed. Both are waived in
-``dv/coverage/exclusions.txt`` with that reason, so ``make coverage``
-reports them and does not fail on them. The ERR_STATUS.WATCHDOG point is
-waived, because no legal
-table raises the watchdog error (section 9) and the host unit test ends
-no job with code 2 in its runs, although its statistics test is written
-to end one job with each of the codes 1 to 3. The watchdog abort itself
-is counted in the scheduler unit test (``c_abort_watchdog``).
+Every point has been reached, and no point is waived. The counts of
+c_err_watchdog, c_out_queue_max and c_route_queue_max come from the runs
+named below (the three host unit runs, and the two queue_depth runs with
+the five emem_vpu unit runs), not from the run of section 10.2.
+
+The OUT queue of ``lbp_vpu`` and the route queue of ``lbp_edge_mem`` are 64
+segments deep, but a table within the row-group limit of the Interface
+Specification, section 5.4, fills them to at most 34 and 36 segments
+(Lynton-BPD Microarchitecture, section 2.5). Their points therefore count
+the bound, which is the reachable maximum, and not the depth. The case
+queue_depth reaches both bounds in flooding order and in its layered
+variant, with two row groups of 32 addresses that issue back to back (the
+OUT bound in 1,505 and 1,462 cycles, the route bound in 1,419 and 1,376).
+The emem_vpu unit test also reaches both, with a group of 32 segments
+followed by groups of 1 and 2.
+
+Every run of ``make test`` asserts the bounds (a_queue_bound in
+``lbp_vpu_checker``, a_route_bound in ``lbp_edge_mem_checker``) while every
+row group read since the queue was last empty has at most 32 segments and
+OUT has popped by the scheduler's rule. That rule pops one segment in every
+cycle in which a segment waits whose group's last segment passed HZ five or
+more cycles before. The checkers follow the rule themselves, because the
+unit testbench of the two units pops with random gaps, and the two points
+count only while it holds.
+
+``make formal`` proves both bounds by k-induction at depth 3 (task
+lbp_queue_bound_prove) on ``lbp_sched``, whose pop and group logic set
+them, with both queue counts rebuilt in the harness. The OUT queue count
+takes its push from a copy of the CN1 push register of ``lbp_vpu``, and the
+route queue count takes every ITER read at HZ, as the lbp_edge_mem task
+proves for the queue itself (a_push_is_iter_read). The proof assumes that
+every row group counted at CN2 has at most 32 segments, which every table
+within the limit meets, because the group bits reach CN2 as they were at
+DEC or with the end mark of a fatal stop added. The harness also states,
+and the proof checks, the invariants that the induction needs: the flight
+count equals the segments in the stages, the segments waiting for OUT equal
+the ready count, the group at FN, the open group and the segment at CN2,
+and every segment in flight belongs to the running pass. Task
+lbp_queue_bound_reach reaches both bounds at step 42 of one flooding pass
+over two groups of 32 addresses, so the bounds are exact. The two tasks
+took 3 seconds each on the shared machine under a load average of about 19
+(``FORMAL_JOBS=1 bash dv/formal/run_formal.sh lbp_queue_bound``). With a
+group longer than 32 addresses, which breaks the specification's rule, the
+queues can hold up to 64 segments, and only their depth is asserted then
+(section 11).
+
+The host unit test ends one job with each of the codes 1 to 3 from its
+stand-in engine, which, like the commit unit, holds the job's error flag
+and code from one job end to the next. For each job it checks the
+ERR_STATUS bit, ERR_FIRST, JOB_DONE and JOB_ERROR in IRQ_STATUS and the
+irq pin, with JOB_ERROR alone enabled, against values written from the
+specification, and a following job without an error must raise none of
+them while the previous job's flag is still held. ERR_STATUS.WATCHDOG is
+raised once in each of its three runs. No legal table raises the watchdog
+error at the top level (Interface Specification, section 7.3), and the
+watchdog abort itself is counted in the scheduler unit test
+(``c_abort_watchdog``).
 
 11. Open Items
 ==============
@@ -1680,11 +1725,14 @@ Item                                       Reason
 =========================================  ====================================================
 Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
                                            so no top-level case can raise it. The scheduler's
-                                           unit test forces a 129-cycle hazard
-OUT and route queues full                  Not reached by any run and not analysed
+                                           unit test forces a 129-cycle hazard, and the host
+                                           unit test ends a job with code 2 from its stand-in
+                                           engine
+OUT and route queues above their bound     Only a row group longer than 32 addresses, which
+                                           breaks the specification's rule, takes them past
+                                           34 and 36 segments. No case loads such a table,
+                                           and only the 64-entry depth is asserted for it
                                            (section 10.4)
-Host unit test error codes                 Its jobs meant to end with codes 2 and 3 raise no
-                                           job error in the coverage data (section 10.4)
 Leg controller clamps of LEGS and          Never taken, because the host interface clamps
 SOL_TARGET, evaluation pass abort          both. No evaluation pass aborts in any run
 Random codes with every row of weight 32   Over 2,048 columns the cycle model of
