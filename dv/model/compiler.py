@@ -10,6 +10,7 @@ from dataclasses import dataclass
 
 import numpy as np
 import scipy.sparse as sparse
+from scipy.optimize import linear_sum_assignment
 
 from dv.model import codes, noise
 from dv.model.lbp_model import (BUILDS, DESC_FIRST, DESC_LAST, DESC_LAYER, TABLE_MAGIC,
@@ -1180,6 +1181,217 @@ def pack_group(group, row_columns, plane, bank, segments, lanes):
     return slots
 
 
+def colour_bounded(edges, low, high, segments, lanes, banks, order, tight_first=True):
+    """Edge colouring in which edge i should take a colour in [low[i], high[i]].
+
+    The lane-bank multigraph is padded to a regular graph of degree segments,
+    and the colours are taken in the given order, each a perfect matching of
+    least cost. Padding costs nothing, so the empty slots gather in the
+    colours taken first. An edge inside its bounds costs more the further
+    its bound lies from the colour (the nearer, with tight_first False), and
+    an edge outside them costs more than any matching of edges inside.
+    Returns the colours and the count of edges left outside their bounds.
+    """
+    real = {}
+    lane_degree = np.zeros(lanes, dtype=np.int64)
+    bank_degree = np.zeros(banks, dtype=np.int64)
+    for index, (lane, bank) in enumerate(edges):
+        real.setdefault((lane, bank), []).append(index)
+        lane_degree[lane] += 1
+        bank_degree[bank] += 1
+    padding = np.zeros((lanes, banks), dtype=np.int64)
+    lane_gaps = [lane for lane in range(lanes) for _ in range(segments - lane_degree[lane])]
+    bank_gaps = [bank for bank in range(banks) for _ in range(segments - bank_degree[bank])]
+    for lane, bank in zip(lane_gaps, bank_gaps):
+        padding[lane, bank] += 1
+    descending = order[0] > order[-1]
+    outside_cost = 16 * lanes * (segments + 1)
+    colours = [None] * len(edges)
+    outside = 0
+    for colour in order:
+        cost = np.where(padding > 0, 0, 64 * outside_cost)
+        pick = {}
+        for key, members in real.items():
+            for index in members:
+                if low[index] <= colour <= high[index]:
+                    room = high[index] - colour if descending else colour - low[index]
+                    value = 16 + (room if tight_first else segments - room)
+                else:
+                    value = outside_cost
+                if value < cost[key]:
+                    cost[key] = value
+                    pick[key] = index
+        chosen_lanes, chosen_banks = linear_sum_assignment(cost)
+        for lane, bank in zip(chosen_lanes.tolist(), chosen_banks.tolist()):
+            index = pick.get((lane, bank))
+            if index is None:
+                if not padding[lane, bank]:
+                    raise AssertionError("padded graph has no perfect matching")
+                padding[lane, bank] -= 1
+                continue
+            real[(lane, bank)].remove(index)
+            colours[index] = colour
+            outside += not low[index] <= colour <= high[index]
+    if None in colours:
+        raise AssertionError("an edge was left without a colour")
+    return colours, outside
+
+
+def plane_edges(group, row_columns, plane, bank, p):
+    """Lane-bank edges of one plane of a group, with their columns."""
+    edges, columns = [], []
+    for lane, row in enumerate(group):
+        for column in row_columns[row]:
+            if plane[column] == p:
+                edges.append((lane, int(bank[column])))
+                columns.append(int(column))
+    return edges, columns
+
+
+def fit_wrap_plane(last, first, lengths, lanes, banks, gap, start_last, tight_first, rounds=4):
+    """Colours of one plane of the last and first groups; see fit_wrap.
+
+    last and first are (edges, columns) pairs. The side named by start_last
+    is coloured first with the shared variables pushed away from the wrap,
+    and then each side in turn within the bounds that the other leaves.
+    """
+    (last_edges, last_columns), (first_edges, first_columns) = last, first
+    last_length, first_length = lengths
+    descending, ascending = list(range(last_length - 1, -1, -1)), list(range(first_length))
+    shared = set(last_columns) & set(first_columns)
+
+    def colour_last(early):
+        high = [max(0, min(last_length - 1, early[column] + gap)) if column in shared else last_length - 1
+                for column in last_columns]
+        return colour_bounded(last_edges, [0] * len(last_edges), high, last_length, lanes, banks, descending,
+                              tight_first)[0]
+
+    def colour_first(late):
+        low = [min(first_length - 1, max(0, late[column] - gap)) if column in shared else 0
+               for column in first_columns]
+        return colour_bounded(first_edges, low, [first_length - 1] * len(first_edges), first_length, lanes, banks,
+                              ascending, tight_first)[0]
+
+    def reads(columns, colours, pick):
+        result = {}
+        for column, colour in zip(columns, colours):
+            result[column] = pick(result.get(column, colour), colour)
+        return result
+
+    if start_last:
+        last_colours = colour_last({column: -gap for column in shared})
+        first_colours = colour_first(reads(last_columns, last_colours, max))
+    else:
+        first_colours = colour_first({column: first_length - 1 + gap for column in shared})
+        last_colours = colour_last(reads(first_columns, first_colours, min))
+    misplaced = 0
+    for _ in range(rounds):
+        late = reads(last_columns, last_colours, max)
+        early = reads(first_columns, first_colours, min)
+        misplaced = sum(1 for column in shared if late[column] - early[column] > gap)
+        if not misplaced:
+            break
+        last_colours = colour_last(early)
+        first_colours = colour_first(reads(last_columns, last_colours, max))
+    late = reads(last_columns, last_colours, max)
+    early = reads(first_columns, first_colours, min)
+    misplaced = sum(1 for column in shared if late[column] - early[column] > gap)
+    return last_colours, first_colours, misplaced
+
+
+def fit_wrap(result, row_columns, lanes, banks, gap):
+    """Slots of the last and first iteration groups with every shared variable read early in the last.
+
+    A variable of both groups read in segment j of the last group and in
+    segment i of the first should have j - i <= gap, because the first
+    group then waits gap + 7 cycles at the wrap. Each plane is coloured
+    from either side and with either preference of colour_bounded until one
+    way leaves no variable out of place. Returns both slot arrays, or None
+    when a plane cannot be coloured so.
+    """
+    count = result["iteration_groups"]
+    plane, bank = result["plane"], result["bank"]
+    last_slots = np.full_like(result["packed"][count - 1], -1)
+    first_slots = np.full_like(result["packed"][0], -1)
+    lengths = (last_slots.shape[0], first_slots.shape[0])
+    for p in range(PLANES):
+        last = plane_edges(result["groups"][count - 1], row_columns, plane, bank, p)
+        first = plane_edges(result["groups"][0], row_columns, plane, bank, p)
+        for start_last, tight_first in ((True, True), (False, True), (True, False), (False, False)):
+            last_colours, first_colours, misplaced = fit_wrap_plane(last, first, lengths, lanes, banks, gap,
+                                                                    start_last, tight_first)
+            if not misplaced:
+                break
+        if misplaced:
+            return None
+        for (lane, _), column, colour in zip(last[0], last[1], last_colours):
+            last_slots[colour, lane, p] = column
+        for (lane, _), column, colour in zip(first[0], first[1], first_colours):
+            first_slots[colour, lane, p] = column
+    return last_slots, first_slots
+
+
+def shorten_wrap(result, row_columns, build, reorder, pairs=3):
+    """Repack the groups on both sides of the iteration wrap so that the first group waits less.
+
+    With reorder, a one-layer table may also take as its last and first
+    groups the pairs that share the fewest variables. Each pair is repacked
+    for the smallest gap that fits, and the order and slots are kept only
+    when the cycle model finds a faster iteration.
+    """
+    count = result["iteration_groups"]
+    if count < 2 or build.lanes != build.banks:
+        return
+    timing = result["timing"]
+    best = ((timing["steady_period"], timing["steady_holds"]), None)
+    candidates = [(count - 1, 0)]
+    if reorder and len(result["layer_last"]) == 1:
+        packed = result["packed"]
+        variables = [set(np.unique(packed[g][packed[g] >= 0]).tolist()) for g in range(count)]
+        overlap = sorted((len(variables[a] & variables[b]), a, b)
+                         for a in range(count) for b in range(count) if a != b)
+        candidates += [(a, b) for _, a, b in overlap[:pairs] if (a, b) != (count - 1, 0)]
+    original = (list(result["groups"]), list(result["packed"]), list(result["limit"]),
+                list(result["iteration_segments"]))
+    for last, first in candidates:
+        order = [first] + [g for g in range(count) if g not in (first, last)] + [last]
+        result["groups"] = [original[0][g] for g in order] + original[0][count:]
+        result["packed"] = [original[1][g] for g in order] + original[1][count:]
+        result["limit"] = [original[2][g] for g in order] + original[2][count:]
+        result["iteration_segments"] = [original[3][g] for g in order]
+
+        # Smallest gap that fits, searched from 0; a gap of the longer length less one always fits
+        longest = max(result["packed"][0].shape[0], result["packed"][count - 1].shape[0])
+        gap, fitted = 0, None
+        slots = fit_wrap(result, row_columns, build.lanes, build.banks, gap)
+        while slots is None and gap < longest - 1:
+            gap += 1
+            slots = fit_wrap(result, row_columns, build.lanes, build.banks, gap)
+        while slots is not None:
+            fitted = slots
+            gap -= 1
+            slots = fit_wrap(result, row_columns, build.lanes, build.banks, gap) if gap > -longest else None
+        if fitted is None:
+            continue
+
+        saved = result["packed"][count - 1], result["packed"][0]
+        result["packed"][count - 1], result["packed"][0] = fitted
+        trial = simulate_layered(*address_reads(result), 3)
+        if (trial["steady_period"], trial["steady_holds"]) < best[0]:
+            best = ((trial["steady_period"], trial["steady_holds"]),
+                    (list(result["groups"]), list(result["packed"]), list(result["limit"]),
+                     list(result["iteration_segments"]), trial))
+        result["packed"][count - 1], result["packed"][0] = saved
+    if best[1] is None:
+        result["groups"], result["packed"], result["limit"], result["iteration_segments"] = original
+        return
+    (result["groups"], result["packed"], result["limit"], result["iteration_segments"],
+     result["timing"]) = best[1]
+    for g in (0, count - 1):
+        if not bank_rule_holds(result["packed"][g], result["bank"]):
+            raise AssertionError("wrap repacking broke the bank rule")
+
+
 def bank_rule_holds(slots, bank):
     for t in range(slots.shape[0]):
         for p in range(PLANES):
@@ -1238,6 +1450,8 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
                                           result["iteration_groups"])
         reads, group_last, layer_last = address_reads(result)
         result["timing"] = simulate_layered(reads, group_last, layer_last, 3)
+        if result["timing"]["steady_holds"] and not inject_conflict:
+            shorten_wrap(result, row_columns, build, order_groups and groups is None)
         if result["timing"]["steady_holds"] and not inject_conflict:
             order_segments(result)
         score = (result["timing"]["steady_period"], result["l_it"] + result["l_cm"])

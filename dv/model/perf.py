@@ -51,6 +51,8 @@ CODES = [
              1, 1, False, 0.09, ("layered",)),
     PerfCode("hgp", "hgpb_768", "perf_hgp_code", "perf_hgp_table", "perf_hgp_errors", 4, 2, True, 0.06,
              ("layered",)),
+    PerfCode("w32c12", "sparse_768x2048_w32", "perf_w32c12_code", "perf_w32c12_table", "perf_w32c12_errors",
+             1, 1, False, 0.09, ("layered",)),
 ]
 
 ORDERS = {"layered": lbp.ORDER_LAYERED, "flooding": lbp.ORDER_FLOODING}
