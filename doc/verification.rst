@@ -869,7 +869,27 @@ both it goes where the shortfall is least. Twelve passes, each from another
 first group and each also tried with every layer's shortest group last and
 with every layer sorted longest first, are run through the cycle model of
 section 6.3, with every group reading all its variables at each of its
-addresses. The plan with the fewest holds, then the most layers, is kept.
+addresses. The plans whose iteration meets the 128-cycle target come
+first, then the one with the most layers, then the one with the fewest
+holds. The best order is also cut evenly into more layers where the
+target allows, so a table whose holds fit the target is cut into as many
+layers as it can take.
+
+Where the table holds, the compiler first shortens the iteration wrap by
+repacking the last and the first group of the iteration (``shorten_wrap``).
+A group of n segments writes a variable n + 6 cycles after it reads it, and
+without holds the segments of the groups fill OUT one a cycle, so a
+variable read in segment j of the last group and in segment i of the first
+makes the first group wait 7 + j - i cycles. The segment in which a
+variable is read is its colour in the edge colouring of its plane, so the
+compiler colours both groups again with the shared variables early in the
+last group and late in the first. Each colour is a perfect matching of
+lanes to banks of least cost, taken in turn after the lane-bank graph is
+padded to a regular one, so the bank rule is kept. The compiler keeps the
+smallest bound on j - i that every plane meets. A one-layer table also
+tries the three pairs of groups that share the fewest variables as the last
+and first groups. The new order and slots are kept only when the cycle
+model shows a faster iteration.
 
 Where a layer boundary still holds, the compiler reorders the slots of each
 plane across the addresses of the groups next to it. Slots whose variables
@@ -909,17 +929,20 @@ of n iterations, and ``Compiled.timing`` those of a run of three.
 Because write-back drains in read order at one segment a cycle, a group's
 writes are late by as many cycles as the longest group issued since the
 last hold is longer than it. The hold at the wrap of a one-layer iteration
-is therefore about 6 cycles plus the longest group.
+is therefore up to 6 cycles plus the longest group, less what the
+repacking of section 6.2 saves.
 
 6.4 Results
 -----------
 
 The figures of this section were printed by ``make lengths``, which runs
-the following commands and takes about 2 minutes for the small build and
-13 minutes for the large build. Each exits non-zero when a table breaks the
-specification's limit of 256 iteration addresses or 512 addresses in
-total. The period column is the steady iteration period of the compiler's
-cycle model in layered order, a model figure.
+the following commands. On a machine shared with about 20 other jobs on 8
+cores, the run took 16 minutes for the small build and 61 minutes for the
+large build, of which 5 and 18 minutes were CPU time. Each command exits
+non-zero when a table breaks the specification's limit of 256 iteration
+addresses or 512 addresses in total. The period column is the steady
+iteration period of the compiler's cycle model in layered order, a model
+figure.
 
 .. code-block:: sh
 
@@ -935,94 +958,135 @@ table. The Lengthened column counts the groups that the search lengthened.
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
 Build  Code and seed                        Edges   Groups  L_IT  Bound  Lengthened  Layers  Period
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
-Small  sparse_192x512_w32/weight_limit_0    6,144   24      121   96     1           1       132
-Small  sparse_192x512_w32/weight_limit_1    6,144   24      122   96     1           1       133
-Small  sparse_192x512_w32/weight_limit_2    6,144   24      122   96     2           1       134
-Large  sparse_768x2048_w32/weight_limit_0   24,576  24      120   96     0           1       131
-Large  sparse_768x2048_w32/weight_limit_1   24,576  24      120   96     0           1       131
-Large  sparse_768x2048_w32/weight_limit_2   24,576  24      120   96     0           1       131
-Large  limits_1024x4096/limits_0            24,576  32      115   96     1           1       126
-Large  limits_1024x4096/limits_1            24,576  32      113   96     0           1       124
-Large  limits_1024x4096/limits_2            24,576  32      113   96     1           1       124
+Small  sparse_192x512_w32/weight_limit_0    6,144   24      121   96     1           1       127
+Small  sparse_192x512_w32/weight_limit_1    6,144   24      122   96     1           1       129
+Small  sparse_192x512_w32/weight_limit_2    6,144   24      122   96     2           1       129
+Large  sparse_768x2048_w32/weight_limit_0   24,576  24      120   96     0           1       127
+Large  sparse_768x2048_w32/weight_limit_1   24,576  24      120   96     0           1       127
+Large  sparse_768x2048_w32/weight_limit_2   24,576  24      120   96     0           1       127
+Large  limits_1024x4096/limits_0            24,576  32      115   96     1           1       122
+Large  limits_1024x4096/limits_1            24,576  32      113   96     0           1       120
+Large  limits_1024x4096/limits_2            24,576  32      113   96     1           1       120
 =====  ===================================  ======  ======  ====  =====  ==========  ======  ======
 
 Every table fits the limit of 256 iteration addresses. Rows of weight 32
 are the hardest to place, because a row fits 4 segments only when each of
 its planes holds exactly 4 of its variables, which few random rows allow.
 In the ``sparse`` codes nearly every row keeps 5 variables in one plane
-(750 to 760 of 768), so nearly every group is 5 segments long and the
-model's period is 131 cycles, over the target of 128. The ``limits``
-codes keep 98 to 117 of their 1,024 rows above ceil(weight / 8), and their
-periods are 124 to 126 cycles.
+(750 to 760 of 768 in the large build), so every large group is 5 segments
+long and L_IT is 120. The repacking at the wrap (section 6.2) cuts the
+wrap hold from 11 to 7 cycles, so the model's period is 127 cycles, one
+below the target of 128. The ``limits`` codes keep 98 to 117 of their
+1,024 rows above ceil(weight / 8), and their periods are 120 to 122
+cycles. Before the repacking these periods were 131 and 124 to 126 cycles.
+The small build has no period target, and its ``sparse`` tables take 127
+to 129 cycles.
 
-The large ``sparse`` codes stay over the target for a reason of the plane
-rule, not of the search for banks. With one layer the wrap holds 6 cycles
-plus the longest group, 11 cycles for groups of 5 segments, so 24 groups of
-5 take 120 + 11 = 131 cycles. The period meets 128 cycles only with L_IT of
-at most 117, which needs 3 groups of 4 segments, or 96 rows with exactly 4
-variables in every plane. Over 2,048 columns every variable sits in 12
-rows, and moving it to another plane changes the counts of 11 other rows,
-most of them already at 5 in some plane, so the refinement balances only 8
-to 18 rows. The same rows over 4,096 columns (the w32 code of section 7)
-put every variable in 6 rows. There 7 of the 24 groups are 4 segments
-long, L_IT is 113 and the RTL period is 123 cycles (section 7.3).
+The large ``sparse`` codes have no group of 4 segments because of the
+plane rule. A random placement gives a row of weight 32 exactly 4
+variables in every plane with a probability of about 2^-15, against about
+2^-4.2 for at most 5 in every plane. Over 2,048 columns every variable
+sits in 12 rows, so moving it to another plane changes the counts of 11
+other rows, most of them already at 5 in some plane, and the refinement
+balances only 8 to 18 rows exactly, never the 32 rows of a group. The period
+therefore rests on the wrap, where the first group waits 7 + j - i cycles
+for a variable read in segment j of the last group and segment i of the
+first. With groups of 5 segments, the repacking reaches j <= i for every
+shared variable but not j < i, so the wrap holds 7 cycles and 24 groups of
+5 take 120 + 7 = 127 cycles. The same rows over 4,096 columns (the w32 code
+of section 7) put every variable in 6 rows. There 7 of the 24 groups are 4
+segments long, L_IT is 113, and the period is 119 cycles.
 
 The tables that the top-level cases load are listed in the following table,
 one row for each distinct table, named by the first case that loads it. All
 fit.
 
-=============================  =====  ======  ====  =====  ====  ======  ======
-Table                          Rows   Edges   L_IT  Bound  L_CM  Layers  Period
-=============================  =====  ======  ====  =====  ====  ======  ======
-backpressure                   216    1,692   38    27     5     1       45
-bank_conflict_abort            216    1,692   38    27     5     1       45
-cap_one_capture                216    1,692   36    27     5     1       43
-cap_satisfying                 216    1,692   38    27     5     1       44
-dense_observables              216    1,692   37    27     5     1       44
-equal_minima                   216    1,692   37    27     5     1       43
-flooding_sequence              216    1,692   37    27     5     1       44
-fold_job                       144    1,116   24    18     5     1       30
-framing_lost_tlast             256    1,920   41    30     16    4       50
-loader_errors                  216    1,692   36    27     5     1       42
-mixed_segments                 48     835     15    14     0     1       25
-multi_leg_strengths            216    1,692   39    27     5     1       46
-phenom_random_a                216    1,692   38    27     5     1       44
-phenom_random_b                216    1,692   36    27     5     1       43
-phenom_random_hgp              120    816     15    13     3     1       22
-phenom_random_sparse           256    1,984   44    31     8     1       51
-prior_zero_saturated           36     216     6     4      0     1       14
-reset_mid_traffic              216    1,692   36    27     5     1       43
-reset_mid_traffic, spare       216    1,692   37    27     5     1       43
-row_weight_1_32                22     160     6     3      0     1       16
-row_weight_single_group        8      39      4     1      0     1       11
-posterior_saturation           17     63      12    1      0     1       23
-shared_variable_group          144    1,116   36    18     5     2       36
-single_error_commit            216    1,692   38    27     5     1       45
-swap_in_flight                 216    1,692   37    27     5     1       43
-swap_in_flight, second         216    1,692   37    27     5     1       43
-unsatisfiable                  36     216     6     4      0     1       14
-weight_limit_rows              192    6,144   121   96     0     1       133
-zero_syndrome                  216    1,692   36    27     5     1       42
-large_phenom_random (large)    1,024  24,576  115   96     8     1       126
-large_phenom_qc (large)        1,024  24,320  124   95     8     1       134
-large_smoke (large)            1,024  24,576  118   96     0     1       128
-=============================  =====  ======  ====  =====  ====  ======  ======
+======================================  =====  ======  ====  =====  ====  ======  ======
+Table                                   Rows   Edges   L_IT  Bound  L_CM  Layers  Period
+======================================  =====  ======  ====  =====  ====  ======  ======
+backpressure                            216    1,692   38    27     5     11      119
+bank_conflict_abort                     216    1,692   38    27     5     11      116
+cap_one_capture                         216    1,692   38    27     5     11      116
+cap_satisfying                          216    1,692   38    27     5     11      115
+dense_observables                       216    1,692   37    27     5     11      118
+equal_minima                            216    1,692   39    27     5     11      119
+queue_full_race                         108    828     18    13     5     14      118
+ring_full_before_push                   216    1,692   37    27     5     11      118
+stat_read_at_job_end                    108    828     17    13     5     14      115
+ctrl_requests_meet                      144    1,116   25    18     5     13      119
+conflict_commit_section                 216    1,692   39    27     5     11      120
+w1c_meets_load_done                     72     540     12    9      5     9       77
+w1c_meets_crc_error                     72     540     12    9      5     9       77
+reset_in_load_burst                     216    1,692   39    27     5     11      117
+reset_in_decode                         216    1,692   38    27     5     11      115
+reset_in_result_stall                   216    1,692   39    27     5     11      118
+reset_in_syndrome_beats                 216    1,692   38    27     5     11      118
+swap_at_window_boundary                 216    1,692   37    27     5     11      118
+framing_one_beat_first_lost_tlast       144    1,116   25    18     5     13      120
+failed_load_then_smaller                108    828     18    13     5     14      111
+flooding_sequence                       216    1,692   38    27     5     11      119
+fold_job                                144    1,116   25    18     5     14      122
+framing_lost_tlast                      256    1,920   43    30     16    11      118
+layered_boundary_read                   144    1,116   40    18     5     20      142
+layered_boundary_wrap                   144    1,116   40    18     5     10      103
+layered_flip_after_satisfying           216    1,692   38    27     5     11      115
+layered_one_group                       216    1,692   38    27     5     11      115
+layered_shared_rows                     144    1,116   36    18     5     9       92
+layered_single_layer                    216    1,692   37    27     5     1       44
+loader_errors                           216    1,692   39    27     5     11      121
+swap_last_window                        108    828     18    13     5     14      110
+loads_while_decoding                    108    828     18    13     5     14      113
+mixed_segments                          48     835     15    14     0     1       24
+multi_leg_strengths                     216    1,692   39    27     5     11      118
+phenom_random_a                         216    1,692   38    27     5     11      119
+phenom_random_b                         216    1,692   38    27     5     11      119
+phenom_random_hgp                       120    816     15    13     3     15      106
+phenom_random_sparse                    256    1,984   44    31     8     10      118
+prior_zero_saturated                    36     216     6     4      0     5       42
+reset_mid_traffic                       216    1,692   39    27     5     11      121
+reset_mid_traffic, spare                216    1,692   37    27     5     11      119
+row_weight_1_32                         22     160     6     3      0     3       30
+row_weight_single_group                 8      39      4     1      0     1       11
+posterior_saturation                    17     63      12    1      0     3       42
+shared_variable_group                   144    1,116   36    18     5     2       36
+single_error_commit                     216    1,692   38    27     5     11      118
+ring_wait_latency                       108    828     20    13     5     14      120
+swap_in_flight                          216    1,692   37    27     5     11      118
+swap_in_flight, second                  216    1,692   37    27     5     11      118
+unsatisfiable                           36     216     6     4      0     5       42
+weight_limit_rows                       192    6,144   121   96     0     1       128
+zero_syndrome                           216    1,692   37    27     5     11      115
+failed_load_then_smaller_large (large)  108    828     6     4      2     4       36
+large_phenom_random (large)             1,024  24,576  115   96     8     1       122
+large_phenom_qc (large)                 1,024  24,320  124   95     8     1       131
+large_smoke (large)                     1,024  24,576  118   96     0     1       124
+======================================  =====  ======  ====  =====  ====  ======  ======
 
 The windows of the [[72,12,6]] code have rows of weight 7 and 8, which would
-take one segment each. From 32 to 38 of their 216 rows keep two variables
+take one segment each. From 25 to 39 of their 216 rows keep two variables
 in one plane, and several groups are lengthened for the bank rule, so these
-tables take 36 to 39 addresses. Their groups mix rounds, so they form one layer
-with a hold of about 7 cycles at the wrap. shared_variable_group needs 2
-segments in every group, because each group holds variables shared by two
-of its rows, and its fixed groups are cut into two layers without a hold.
+tables take 37 to 39 addresses. Their iteration is far below the target,
+so the default policy of section 6.2 cuts them into 11 layers, and the
+holds at the boundaries bring their periods to 115 to 121 cycles. The
+other small windows of several rounds are cut alike into 9 to 15 layers.
+layered_single_layer keeps one layer by its options and takes 44 cycles,
+and layered_boundary_read and layered_boundary_wrap are cut by their own
+options (section 3.4). shared_variable_group needs 2 segments in every
+group, because each group holds variables shared by two of its rows, and
+its fixed groups are cut into two layers without a hold.
 posterior_saturation needs 12 addresses for one variable held by 12 rows.
+
 The large-build windows are compiled without hints, and grouping their rows
 by round would share about 30 % of their edges inside groups, so their
 groups mix rounds and form one layer. The rows of large_smoke all have
 weight 24 and need exactly 3 variables in every plane to fit 3 segments.
 Of its 1,024 rows, 698 keep 4 in some plane, so most of its groups are 4
-segments long and the model's period is 128 cycles, at the target with no
-margin. This is the regular (6,24) code of review finding 1.7.
+segments long, and with the repacked wrap the model's period is 124
+cycles. This is the regular (6,24) code of review finding 1.7.
+large_phenom_qc holds the balanced two-block code of section 7.2 compiled
+without its layout. Of its 1,024 rows, 864 need 4 segments instead of 3,
+so L_IT is 124 and the model's period is 131 cycles, over the target. The
+qc code of section 7, compiled with its layout, takes 96 cycles.
 
 7. Performance
 ==============
@@ -1068,7 +1132,8 @@ the commit section and the observable sweep, and the record beats.
 7.2 Codes and Runs
 ------------------
 
-Four codes fill the large build. They are listed in the following table.
+Five codes fill the edges of the large build. They are listed in the
+following table.
 
 ==========  ==========================================================  ======  =======  ======
 Code        Window                                                      Checks  Columns  Edges
@@ -1087,6 +1152,9 @@ hgp         Balanced hypergraph product (``hgpb_768``) of a 16 x 16     1,024   
             and a 16 x 32 code, 256 checks of weight 22 and 768
             columns a round, k = 90, window of W = 4 and C = 2 rounds
             with measurement errors, p = q = 0.06
+w32c12      Random checks (``sparse_768x2048_w32``), every row of       768     2,048    24,576
+            weight 32, every column of weight 12, one round without
+            measurement errors, p = 0.09
 ==========  ==========================================================  ======  =======  ======
 
 A window of a two-block code has two data columns and one measurement
@@ -1109,13 +1177,14 @@ every check has three variables in each plane. A group holds, in one
 round, the 32 checks whose column of h1 lies in {2j, 2j + 1} and whose row
 of h2 lies in {2i, 2i + 1}, with i = j + s modulo 8 for the group's shift
 s. Its rows share no variable, and every bank of a plane carries three of
-its edges. The random and w32 codes are compiled without hints, with the
-plane refinement budget raised to 8 steps an edge.
+its edges. The random, w32 and w32c12 codes are compiled without hints,
+with the plane refinement budget raised to 8 steps an edge. The w32c12
+code is the large ``sparse`` code of section 6.4 with its own seeds.
 
 Every code is run in the layered order (DEC_MODE.ORDER = 0) and in the
 flooding order (ORDER = 1) by the full form. The short form runs the
-random and qc codes in both orders, and the w32 and hgp codes in the
-layered order only. A layered run passes when its records match
+random and qc codes in both orders, and the w32, hgp and w32c12 codes in
+the layered order only. A layered run passes when its records match
 the model, the monitor reports the layered order, STAT_HOLDS equals the
 holds that the compiler's cycle model gives for the job, the worst period
 is within its target and the latency within its bound. A flooding run has
@@ -1123,32 +1192,41 @@ no target but must complete with its records matched and both figures
 present. A run that fails, a missing figure or an unparsed log fails the
 command.
 
+Both forms check STAT_HOLDS in the same way. After the job, the case
+reads it and compares it exactly with the sum, over the job's windows, of
+the holds of a run of the window's iterations in the cycle model of
+section 6.3, so the short form compares the holds of its legs of two
+iterations. The check was seen to fail: with its expected value lowered
+by one, the layered short case of the random code stops with a read
+mismatch of STAT_HOLDS.
+
 The commands are listed in the following table. ``make test`` runs the
 short form as one job a code (top/perf_short_random, top/perf_short_qc,
 top/perf_short_w32 and top/perf_short_hgp), started before the other
 tests because the w32 table takes longest to compile, and the others run
-outside it.
+outside it. The w32c12 code runs in ``make perf``, ``make perf-short`` and
+``make perf-model`` but not yet in ``make test``.
 ``PERF_CODES`` picks the codes of each (for example ``PERF_CODES=w32,hgp``).
-The times of the random and qc codes were taken on a shared machine, and
-those of the w32 and hgp codes on the same machine under a load of about
-25 jobs on 8 cores.
+The times of the random and qc codes were taken on a shared machine, those
+of the w32 and hgp codes on the same machine under a load of about 25 jobs
+on 8 cores, and those of the w32c12 code under a load of about 20 jobs.
 
-=====================  ====================================================  ===============  ===============
-Command                Runs                                                  random and qc    w32 and hgp
-=====================  ====================================================  ===============  ===============
-``make perf``          Full form: CAP[0] = 16, all four codes, both orders   5 to 8 min       28 and 14 min
-``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min
-                       orders, w32 and hgp in the layered order
-``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min
-=====================  ====================================================  ===============  ===============
+=====================  ====================================================  ===============  ===============  ======
+Command                Runs                                                  random and qc    w32 and hgp      w32c12
+=====================  ====================================================  ===============  ===============  ======
+``make perf``          Full form: CAP[0] = 16, all five codes, both orders   5 to 8 min       28 and 14 min    17 min
+``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min     12 min
+                       orders, w32, hgp and w32c12 in the layered order
+``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min     4 min
+=====================  ====================================================  ===============  ===============  ======
 
 Most of a run is the table compile, the load and the model, so the short
 form saves only the simulated iterations. It runs in ``make test`` because
 the full form adds about eight minutes of large-build simulation to one
 CI job for the random and qc codes alone. The w32 table takes the longest
-compile of the four (about 21 minutes under the load above), and its
-flooding run and that of the hgp code are left to the full form because
-they have no target. The short form checks one period against 128 cycles
+compile (about 21 minutes under the load above), and its flooding run and
+those of the hgp and w32c12 codes are left to the full form because they
+have no target. The short form checks one period against 128 cycles
 and the latency against 608 cycles. Of the full budget, 2,400 - 16 x 128 = 352
 cycles are left for the steps outside the iterations, and the short bound
 keeps them and allows 128 cycles for each of its two iterations
@@ -1164,28 +1242,34 @@ within one layer, each followed by the wrap (``hold_model_problems`` in
 -----------
 
 The figures of the full form of ``make perf`` are listed in the following
-table. The random and qc rows come from one run of those two codes, and the
-w32 and hgp rows from runs with ``PERF_CODES=w32`` and ``PERF_CODES=hgp``
-on the same RTL. RTL figures come from simulation of the large build, and
-the model figures from the compiler's cycle model of section 6.3 (also
-printed by ``make perf-model``). Every layered row meets both targets, and
-STAT_HOLDS matched the model's holds in every layered run.
+table. The random and w32 rows come from one run with
+``PERF_CODES=random,w32`` and the w32c12 rows from a run with
+``PERF_CODES=w32c12``, both with the repacked wrap of section 6.2. The qc
+and hgp rows come from earlier runs on the same RTL. Their tables have no
+hold, so the repacking leaves them as they were. RTL figures come from
+simulation of the large build, and the model figures from the compiler's
+cycle model of section 6.3 (also printed by ``make perf-model``). Every
+layered row meets both targets, and STAT_HOLDS matched the model's holds in
+every layered run.
 
 ======  ========  ======  ====  ======  ======  ======  =====  =======
 Code    Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
 ======  ========  ======  ====  ======  ======  ======  =====  =======
-random  layered   RTL     113   1       124     124     11     2,269
+random  layered   RTL     113   1       120     120     7      2,209
 qc      layered   RTL     96    32      96      96      0      1,814
-w32     layered   RTL     113   1       123     123     10     2,258
+w32     layered   RTL     113   1       119     119     6      2,198
 hgp     layered   RTL     96    32      96      96      0      1,814
-random  layered   model   113   1       124     124     11     2,269
+w32c12  layered   RTL     120   1       127     127     7      2,333
+random  layered   model   113   1       120     120     7      2,209
 qc      layered   model   96    32      96      96      0      1,814
-w32     layered   model   113   1       123     123     10     2,258
+w32     layered   model   113   1       119     119     6      2,198
 hgp     layered   model   96    32      96      96      0      1,814
+w32c12  layered   model   120   1       127     127     7      2,333
 random  flooding  RTL     113   1       151     151     0      2,674
 qc      flooding  RTL     96    32      132     132     0      2,354
 w32     flooding  RTL     113   1       151     151     0      2,678
 hgp     flooding  RTL     96    32      132     132     0      2,354
+w32c12  flooding  RTL     120   1       158     158     0      2,798
 ======  ========  ======  ====  ======  ======  ======  =====  =======
 
 The model's latency is the flooding RTL latency with its 15 periods
@@ -1196,13 +1280,32 @@ counts the hold cycles of one period.
 
 A flooding iteration of these tables takes 36 to 38 cycles more than its
 length, for the drain of the pipeline and the update sweep of 16 cycles
-that follow every flooding iteration. In the random table every group
-shares variables with every other group, so the compiler keeps one layer
-and the model holds 11 cycles at the wrap, which is 6 cycles plus its
-longest group of 5 segments. The w32 table is alike, with 7 of its 24
-groups 4 segments long and the others 5, and it holds 10 cycles at the wrap.
-The qc and hgp tables are cut into 32 one-group layers whose neighbours
-do not wait on each other's writes, and the model shows no hold.
+that follow every flooding iteration. In the random, w32 and w32c12 tables
+every group shares variables with every other group, so the compiler keeps
+one layer and the tables hold only at the wrap. Before the repacking of
+section 6.2 the wrap held 11 cycles in the random table, 10 in the w32
+table and 11 in the large ``sparse`` tables of section 6.4, about 6 cycles
+plus the longest group of 5 segments. The
+repacking brings it to 7 cycles in the random and w32c12 tables and to 6
+in the w32 table, where 7 of the 24 groups are 4 segments long. The w32c12 table has 24 groups of 5 segments, so its period
+of 127 cycles is one below the target (section 6.4). The qc and hgp tables
+are cut into 32 one-group layers whose neighbours do not wait on each
+other's writes, and the model shows no hold.
+
+The short form of ``make perf-short`` was run once a code with the commands
+of ``make test`` (``--out build/perf_<code>``) on the same compiler, and
+every run passed with STAT_HOLDS matched. Its layered figures are listed in
+the following table, one period and the latency against 608 cycles.
+
+======  ======  =====  =======
+Code    Period  Holds  Latency
+======  ======  =====  =======
+random  120     7      529
+qc      96      0      470
+w32     119     6      532
+hgp     96      0      470
+w32c12  127     7      555
+======  ======  =====  =======
 
 7.4 Review Findings
 -------------------
@@ -1213,19 +1316,21 @@ listed in the following table.
 ======  ==================================================  ==========================================
 Review  What was measured                                   Status
 ======  ==================================================  ==========================================
-1.7     Holds of random codes at the weight limits whose    RTL: the random code holds 11 cycles a
-        groups all share variables, against the 128-cycle   period at the wrap and takes 124 cycles,
-        iteration                                           and the w32 code, every row of weight 32,
-                                                            holds 10 and takes 123. Model: the regular
-                                                            (6,24) code of large_smoke takes 128
-                                                            cycles, with no margin, and the weight-32
-                                                            codes over 2,048 columns 131 (section
-                                                            6.4), so the finding stands for those
-                                                            codes
+1.7     Holds of random codes at the weight limits whose    RTL, with the repacked wrap: the random
+        groups all share variables, against the 128-cycle   code holds 7 cycles a period and takes
+        iteration                                           120, the w32 code holds 6 and takes 119,
+                                                            and the w32c12 code, every row of weight
+                                                            32 and every column of weight 12, holds 7
+                                                            and takes 127, one below the target.
+                                                            Model: large_smoke takes 124. The table of
+                                                            large_phenom_qc, compiled without its
+                                                            layout, takes 131 (section 6.4), so the
+                                                            finding stands for it
 2.1     An iteration of 32 groups of 3 segments with        RTL: the qc and hgp tables have 32
         dependent neighbours, cut into layers               layers, no hold and 96 cycles a period
-1.10    Window latency with every step of the path          RTL, layered order: 2,269, 1,814,
-        counted, the evaluation pass included               2,258 and 1,814 cycles against 2,400
+1.10    Window latency with every step of the path          RTL, layered order: 2,209, 1,814,
+        counted, the evaluation pass included               2,198, 1,814 and 2,333 cycles against
+                                                            2,400
 ======  ==================================================  ==========================================
 
 7.5 Large-Build Cases
