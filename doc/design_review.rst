@@ -51,7 +51,7 @@ The findings of the first review are listed in the following table.
                                                                                                                  CN1 1,026 ps and CN2 1,219 ps (small build),
                                                                                                                  RX 874 ps (large lbp_vpu), CN1 606 ps and CN2
                                                                                                                  1,147 ps (large lbp_cnp_array)
-10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf: 2,269 and 1,814 cycles with every
+10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf: 2,209 and 1,814 cycles with every
       pass.                                                      runs beside the leg-end sweep.                  step counted
 ====  ==============================================  =========  ==============================================  ==============================================
 

@@ -199,9 +199,10 @@ two jobs, and the accuracy cases of section 5.1 after every batch of four
 jobs. The framing cases of sections 3.3 and 3.5 also read both groups for
 the broken job, whose windows before the fault have a latency and whose
 error record has none, while the sink holds the first record of the job
-behind it. STAT_HOLDS is not checked by the top-level cases, because the
-Lynton-BPD Interface Specification does not fix it. ``make perf`` compares
-it with the compiler's cycle model (section 7.2).
+behind it. STAT_HOLDS is not checked by the other top-level cases, because the
+Lynton-BPD Interface Specification does not fix it. Both forms of
+``make perf``, the short one of ``make test`` included, compare it with the
+compiler's cycle model (section 7.2).
 
 3. Top-Level Cases
 ==================
@@ -1840,18 +1841,11 @@ OUT and route queues above their bound     Only a row group longer than 32 addre
                                            (section 10.4)
 Leg controller clamps of LEGS and          Never taken, because the host interface clamps
 SOL_TARGET, evaluation pass abort          both. No evaluation pass aborts in any run
-Random codes with every row of weight 32   Over 2,048 columns the cycle model of
-and every column of weight 12              ``make lengths`` gives 131 cycles an iteration, over
-                                           the target, because nearly every row needs 5
-                                           segments (section 6.4). Closing it needs a change of
-                                           the microarchitecture. For example, 3 cycles fewer
-                                           from the read at HZ to the posterior write that a
-                                           later read waits for would bring the wrap hold of
-                                           groups of 5 from 11 to 8 cycles and the period to
-                                           120 + 8 = 128. The regular (6,24) code takes 128,
-                                           with no margin
-STAT_HOLDS in top-level cases              Not fixed by the specification. It is compared with
-                                           the cycle model only in ``make perf``
+Random codes with every row of weight 32   Met with one cycle of margin: the ``w32c12`` code
+and every column of weight 12              takes 127 cycles in RTL (``make perf``), because its
+                                           groups stay 5 segments long under the plane rule
+                                           and only the repacked wrap hold is shorter
+                                           (section 6.4)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

@@ -103,18 +103,21 @@ against them, each with the make target that measured it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 124 and 124 cycles on a random code at the limits (one layer), 123 and 123 on a random code with every row of weight 32 (one layer), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met for these codes (see the known issues) | `make perf` |
-| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,269 cycles (random), 2,258 (weight 32), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
+| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met | `make perf` |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
 | Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 179.0 ps (large build, whole), 126.9 ps (large build, unit by unit) and 202.8 ps (small build, whole): met | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
-on the large build at 4,096 variables, 1,024 checks (768 for the
-weight-32 code) and about 24,500 edges. For information, the same codes in
-flooding order take 151, 151, 132 and 132 cycles an iteration and 2,674,
-2,678, 2,354 and 2,354 cycles of latency. The random and two-block figures
-come from an earlier `make perf` run on the same tables, and the
-weight-32 and hypergraph-product figures from `make perf PERF_CODES=w32,hgp`. The definitions, the
+on the large build at 4,096 variables and 1,024 checks (768 checks for
+the two weight-32 codes, over 2,048 columns for `w32c12`) and about 24,500
+edges. For information, the same codes in
+flooding order take 151, 151, 158, 132 and 132 cycles an iteration and
+2,674, 2,678, 2,798, 2,354 and 2,354 cycles of latency. The random,
+weight-32 and `w32c12` figures come from `make perf PERF_CODES=random,w32,w32c12`
+after the compiler's repacking of the iteration wrap, and the two-block and
+hypergraph-product figures from an earlier `make perf` run whose tables have
+no holds and are unchanged by it. The definitions, the
 codes and the short form that `make test` runs (two iterations, with its
 own bounds) are in the Verification Plan, section 7.
 
@@ -211,14 +214,6 @@ units have not been run.
 
 ## Known issues
 
-- Random codes whose rows all have weight 32 and whose columns all have
-  weight 12 (768 checks over 2,048 columns) take 131 cycles an iteration
-  in the compiler's cycle model (`make perf-model`), over the 128-cycle
-  target. Slot i reads only plane i, so such a row fits 4 segments only
-  with exactly 4 variables in every plane, and the compiler balances too
-  few rows. Closing it needs a change of the microarchitecture
-  (Verification Plan, section 6.4). Weight-32 rows over 4,096 columns take
-  123 cycles in the RTL (`make perf`).
 - Placement and routing have reached sign-off for seven runs only
   (lbp_sol_select, lbp_loader, lbp_sched, lbp_host and three lbp_vpu
   submodules). The run of the OUT queue stopped in macro placement, the
@@ -239,14 +234,6 @@ units have not been run.
   pre-check wiring of lbp_vpu. The syndrome checker, leg controller,
   selector and the ring's data have no proof (Verification Plan, section
   8.3).
-- Three cover points have no count and are waived in
-  `dv/coverage/exclusions.txt`: ERR_STATUS.WATCHDOG, because no legal
-  table raises the watchdog error, and the OUT and route queues holding 64
-  segments, which would need every segment in flight to wait at OUT.
-  Whether a legal table can fill them has not been analysed.
-- The host unit test is written to end jobs with error codes 1 to 3, but
-  the coverage data shows only one job error in its runs, so its error
-  jobs are not checked to end in error.
 - Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
@@ -259,8 +246,12 @@ units have not been run.
   top-level testbenches with coverage counters (Verification Plan,
   section 10.1).
 - No legal table can raise the watchdog error, so no top-level case covers
-  it. The scheduler's unit test does.
-- STAT_HOLDS is compared with the cycle model only in `make perf`.
+  it. The scheduler's unit test raises it, and the host unit test checks
+  the report of code 2 from a stand-in engine.
+- The table of the large-build case large_phenom_qc, compiled without its
+  layout hints, takes 131 cycles an iteration in the compiler's cycle
+  model. The case checks records, not the period, and the windowed
+  two-block code of `make perf` takes 96 cycles in RTL.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
 - The large-build variant of the engine control unit test builds in about
