@@ -1,27 +1,28 @@
 # ============================================================================
-# lbp_sched.sby : scheduler read and write order, bounded
+# lbp_sched.sby : scheduler read and write order
 # ============================================================================
 
 [tasks]
-reads
-order
-count
+prove
+cover
 
 [options]
-mode bmc
-depth 16
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 22
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-reads: read_slang -I . -D CHECK_READS lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
-order: read_slang -I . -D CHECK_ORDER lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
-count: read_slang -I . -D CHECK_COUNT lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
+prove: read_slang -I . lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
+cover: read_slang -I . -D SMALL_SECTIONS lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
 prep -top lbp_sched_formal
 
 [files]
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sched.v
+lbp_sched_reference.svh
 lbp_sched_formal.sv

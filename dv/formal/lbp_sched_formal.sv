@@ -17,7 +17,8 @@ module lbp_sched_formal (
     emem_conflict,
     vpu_hazard_hz,
     chk_iter_fail,
-    chk_iter_id
+    chk_iter_id,
+    track_pick
 );
 
   `include "lbp_build.vh"
@@ -29,11 +30,25 @@ module lbp_sched_formal (
   localparam int CODE_W = LBP_ERR_CODE_W;
   localparam int CAP_W = LBP_CAP_W;
   localparam int ID_W = LBP_ITER_ID_W;
+  localparam int COUNT_W = LBP_FLIGHT_W + 1;
+  localparam int PTR_W = LBP_FLIGHT_W;
+  localparam int FLIGHT = LBP_FLIGHT_DEPTH;
+  localparam int TOTAL_W = 16;
   localparam logic [CTL_W-1:0] END_MARK = (1 << LBP_CTL_GRP_LAST) | (1 << LBP_CTL_PASS_LAST);
-  localparam int SECT_MAX = 3;
-  localparam int CAP_MAX = 2;
+  localparam logic [CTL_W-1:0] KEEP = ~END_MARK;
   localparam int HAZARD_MAX = 3;
-  localparam int MODEL_DEPTH = 16;
+
+  // Section lengths and caps. The proof takes every length of the
+  // specification, and the cover task small ones that fit its depth.
+`ifdef SMALL_SECTIONS
+  localparam int IT_MAX = 3;
+  localparam int SEG_MAX = 6;
+  localparam int CAP_MAX = 2;
+`else
+  localparam int IT_MAX = LBP_ITER_ADDRS;
+  localparam int SEG_MAX = LBP_SEG_ADDRS;
+  localparam int CAP_MAX = (1 << CAP_W) - 1;
+`endif
 
   input logic clk;
   input logic rst_n;
@@ -50,6 +65,7 @@ module lbp_sched_formal (
   input logic [LBP_PLANES-1:0] vpu_hazard_hz;
   input logic chk_iter_fail;
   input logic [ID_W-1:0] chk_iter_id;
+  input logic track_pick;
 
   logic sch_ctx_rd_tf;
   logic [ADDR_W-1:0] sch_addr_tf;
@@ -108,7 +124,7 @@ module lbp_sched_formal (
       .sch_stall          (sch_stall),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec      (sch_ctl_dec),
+      .sch_ctl_dec        (sch_ctl_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -140,6 +156,9 @@ module lbp_sched_formal (
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
+  // ==========================================================================
+  // Neighbours
+  // ==========================================================================
   // Reset in the first cycle only
   logic started = 1'b0;
 
@@ -147,8 +166,7 @@ module lbp_sched_formal (
 
   always @(*) assume (rst_n == started);
 
-  // Requests: one at a time to an idle scheduler, with small sections and
-  // caps so that several iterations fit the depth of the check
+  // Requests: one at a time to an idle scheduler, sections fixed
   logic [SECT_W-1:0] l_it_fixed;
   logic [SECT_W-1:0] l_cm_fixed;
   logic flooding_fixed;
@@ -160,8 +178,8 @@ module lbp_sched_formal (
   end
 
   always @(*) begin
-    assume (ctx_l_it >= 1 && ctx_l_it <= SECT_MAX && ctx_l_cm <= SECT_MAX);
-    assume (leg_pass_cap >= 1 && leg_pass_cap <= CAP_MAX);
+    assume (ctx_l_it >= 1 && ctx_l_it <= IT_MAX && 10'(ctx_l_it) + 10'(ctx_l_cm) <= SEG_MAX);
+    assume (leg_pass_cap <= CAP_MAX);
     if (started) assume (ctx_l_it == l_it_fixed && ctx_l_cm == l_cm_fixed);
     if (started && sch_busy) assume (host_cfg_flooding == flooding_fixed);
     if (leg_pass_req || cmt_pass_req) assume (!sch_busy);
@@ -177,76 +195,126 @@ module lbp_sched_formal (
 
   always @(*) if (hazard_run == HAZARD_MAX) assume (vpu_hazard_hz == '0);
 
-  // Read order at HZ: ITER segments that pass, in a reference queue
-  logic hz_read;
-  logic [ADDR_W+CTL_W-1:0] model_seg[MODEL_DEPTH];
-  logic [3:0] model_head = '0;
-  logic [4:0] model_count = '0;
-  logic [ADDR_W-1:0] popped_addr_wx;
-  logic [ADDR_W-1:0] popped_addr_wb;
-  logic [CTL_W-1:0] popped_ctl_wx;
-  logic [CTL_W-1:0] popped_ctl_wb;
-  logic [ADDR_W+CTL_W-1:0] head_seg;
+  `include "lbp_sched_reference.svh"
 
-  assign hz_read  = sch_valid_hz && !sch_stall && sch_ctl_hz[1:0] == LBP_MODE_ITER;
-  assign head_seg = model_seg[model_head];
+  // One tracked segment, picked freely at its read at HZ. ahead counts the
+  // segments read before it that have not left OUT.
+  localparam logic [1:0] TRACK_NONE = 2'd0;
+  localparam logic [1:0] TRACK_IN = 2'd1;
+  localparam logic [1:0] TRACK_WX = 2'd2;
+  localparam logic [1:0] TRACK_WB = 2'd3;
+
+  logic [1:0] track_state = TRACK_NONE;
+  logic [COUNT_W-1:0] track_ahead;
+  logic [ADDR_W-1:0] track_addr;
+  logic [CTL_W-1:0] track_ctl;
+  logic track_pop;
+
+  assign track_pop = track_state == TRACK_IN && sch_valid_out && track_ahead == '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_head  <= '0;
-      model_count <= '0;
+      track_state <= TRACK_NONE;
     end else begin
-      if (hz_read) model_seg[4'(model_head + model_count[3:0])] <= {sch_addr_hz, sch_ctl_hz};
-      if (sch_valid_out) model_head <= model_head + 4'd1;
-      model_count <= model_count + 5'(hz_read) - 5'(sch_valid_out);
+      case (track_state)
+        TRACK_NONE: begin
+          if (hz_read && track_pick) begin
+            track_state <= TRACK_IN;
+            track_ahead <= segs_out - COUNT_W'(sch_valid_out);
+            track_addr  <= sch_addr_hz;
+            track_ctl   <= sch_ctl_hz;
+          end
+        end
+        TRACK_IN: begin
+          if (track_pop) track_state <= TRACK_WX;
+          else if (sch_valid_out) track_ahead <= track_ahead - 1'b1;
+        end
+        TRACK_WX: track_state <= TRACK_WB;
+        default: track_state <= TRACK_NONE;
+      endcase
     end
-    popped_addr_wx <= head_seg[CTL_W+:ADDR_W];
-    popped_addr_wb <= popped_addr_wx;
-    popped_ctl_wx  <= head_seg[CTL_W-1:0];
-    popped_ctl_wb  <= popped_ctl_wx;
   end
 
-  // Expected read address of an ITER pass: 0 .. L_IT - 1, then wrap
-  logic [ADDR_W-1:0] hz_expected = '0;
-  logic [7:0] issued = '0;
-  logic [7:0] written = '0;
-  logic iter_pass = 1'b0;
+  function automatic logic same_ctl(input logic [CTL_W-1:0] seen, input logic [CTL_W-1:0] read);
+    // The marks of a fatal stop may be added after HZ
+    return (seen & KEEP) == (read & KEEP) && (read & ~seen) == '0;
+  endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n || sch_pass_start) begin
-      hz_expected <= '0;
-      issued      <= '0;
-      written     <= '0;
-    end else begin
-      if (hz_read) hz_expected <= (hz_expected == ADDR_W'(l_it_fixed - 1)) ? '0 : hz_expected + 1'b1;
-      issued  <= issued + 8'(hz_read);
-      written <= written + 8'(sch_valid_wb);
-    end
-    if (sch_pass_start) iter_pass <= dut.pass_mode_q == LBP_MODE_ITER;
-  end
-
-  // Properties: order, groups, one read and one write per edge. Each task
-  // of the proof checks one group, which keeps the solver fast.
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // ITER reads at HZ walk 0 .. L_IT - 1 and wrap, segments leave OUT and
+  // reach WB in read order with their own control word and address, no
+  // more than the flight limit sit between HZ and WB, and an ITER pass
+  // writes every segment it reads
   always @(posedge clk) begin
     if (rst_n) begin
-`ifdef CHECK_READS
-      p_model_room : assert (model_count <= MODEL_DEPTH);
       if (hz_read) p_read_walk : assert (sch_addr_hz == hz_expected);
-`endif
-`ifdef CHECK_ORDER
-      if (sch_valid_out) begin
-        p_out_has_read : assert (model_count != 0);
-        p_out_order : assert ((sch_ctl_out & ~END_MARK) == (head_seg[CTL_W-1:0] & ~END_MARK) &&
-                              (head_seg[CTL_W-1:0] & ~sch_ctl_out) == '0);
+      if (sch_valid_out) p_out_has_read : assert (segs_out != '0);
+      if (track_pop) p_out_order : assert (same_ctl(sch_ctl_out, track_ctl));
+      if (track_state == TRACK_WB) begin
+        p_wb_order : assert (sch_valid_wb && sch_addr_wb == track_addr &&
+                             same_ctl(sch_ctl_wb, track_ctl));
       end
-      if (sch_valid_wb) begin
-        p_wb_order : assert (sch_addr_wb == popped_addr_wb &&
-                             (sch_ctl_wb & ~END_MARK) == (popped_ctl_wb & ~END_MARK));
-      end
-`endif
-`ifdef CHECK_COUNT
+      p_flight_room : assert (8'(segs_out) + 8'(sch_valid_wx) + 8'(sch_valid_wb) <= FLIGHT);
       if (sch_pass_done && iter_pass) p_written_once : assert (issued == written);
-`endif
+    end
+  end
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Iteration ends written in this pass
+  logic [1:0] ends_written = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n || sch_pass_start) ends_written <= '0;
+    else if (sch_valid_wb && sch_ctl_wb[LBP_CTL_ITER_END] && ends_written != 2'd3) begin
+      ends_written <= ends_written + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_wrap_read : cover (hz_read && sch_addr_hz == '0 && issued != '0 && l_it_fixed == 3);
+      c_two_iterations : cover (sch_pass_done && iter_pass && ends_written == 2'd2 &&
+                                l_it_fixed == 3);
+      c_track_wb : cover (track_state == TRACK_WB && track_addr == 2 && issued > 3);
+      c_track_abort : cover (track_state == TRACK_WB && dut.pass_abort_q);
+    end
+  end
+
+  // ==========================================================================
+  // Invariants of the tracked segment
+  // ==========================================================================
+  logic [PTR_W-1:0] track_slot;
+  logic [COUNT_W-1:0] track_stage;
+  logic [9:0] track_expected;
+
+  assign track_expected = (10'(dut.out_addr_q) + 10'(track_ahead)) % 10'(l_it_fixed);
+  assign track_slot = dut.queue_rd_q + track_ahead[PTR_W-1:0];
+  assign track_stage = track_ahead - queue_held;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (track_state != TRACK_NONE) p_track_pass : assert (iter_active);
+      if (track_state == TRACK_IN) begin
+        p_track_ahead : assert (track_ahead < segs_out);
+        p_track_addr : assert (track_expected == 10'(track_addr));
+        if (track_ahead < queue_held) begin
+          p_track_queue : assert (same_ctl(dut.queue_ctl[track_slot], track_ctl));
+        end else if (track_stage < COUNT_W'(sch_valid_cn2)) begin
+          p_track_cn2 : assert (same_ctl(sch_ctl_cn2, track_ctl));
+        end else if (track_stage < COUNT_W'(sch_valid_cn2) + COUNT_W'(sch_valid_cn1)) begin
+          p_track_cn1 : assert (same_ctl(sch_ctl_cn1, track_ctl));
+        end else begin
+          p_track_rx : assert (sch_valid_rx && same_ctl(sch_ctl_rx, track_ctl));
+        end
+      end
+      if (track_state == TRACK_WX) begin
+        p_track_wx : assert (sch_valid_wx && sch_addr_wx == track_addr &&
+                             same_ctl(sch_ctl_wx, track_ctl));
+      end
     end
   end
 
