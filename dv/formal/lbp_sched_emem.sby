@@ -1,32 +1,36 @@
 # ============================================================================
-# lbp_sched_emem.sby : message store order, holds and pass length
+# lbp_sched_emem.sby : message store order, hold and pass length
 # ============================================================================
 
 [tasks]
-rdwr
+store
 hold
-cover_rdwr
-cover_hold
+pass
+cover_store
+cover_progress
 
 [options]
-rdwr: mode prove
-rdwr: depth 2
+store: mode prove
+store: depth 2
 hold: mode prove
 hold: depth 10
-cover_rdwr: mode cover
-cover_rdwr: depth 15
-cover_rdwr: vcd off
-cover_hold: mode cover
-cover_hold: depth 18
+pass: mode prove
+pass: depth 2
+cover_store: mode cover
+cover_store: depth 15
+cover_store: vcd off
+cover_progress: mode cover
+cover_progress: depth 18
 
 [engines]
-smtbmc bitwuzla
+smtbmc --nopresat bitwuzla
 
 [script]
-rdwr: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+cover_store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
 hold: read_slang -I . -D CHECK_HOLD -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-cover_rdwr: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-cover_hold: read_slang -I . -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+pass: read_slang -I . -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+cover_progress: read_slang -I . -D CHECK_HOLD -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
 prep -top lbp_sched_emem_formal
 
 [files]

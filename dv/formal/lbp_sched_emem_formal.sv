@@ -319,20 +319,20 @@ module lbp_sched_emem_formal (
 `endif
 
   // ==========================================================================
-  // Hold and pass lengths
+  // Hold length
   // ==========================================================================
   logic [7:0] hold_cycles = '0;
-  logic [TOTAL_W-1:0] pass_cycles = '0;
 
-  always @(posedge clk) begin
-    hold_cycles <= sch_stall ? hold_cycles + 1'b1 : '0;
-    if (!rst_n || sch_pass_start) pass_cycles <= '0;
-    else if (sch_busy) pass_cycles <= pass_cycles + 1'b1;
-  end
+  always @(posedge clk) hold_cycles <= sch_stall ? hold_cycles + 1'b1 : '0;
 
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // Outside a pass cut short by a stop, no store lane reads an address of a
+  // segment with an edge while a read of that address has not been written
+  // back. The write of the same cycle counts as landed, because the store
+  // passes it to the read. After a stop the interlock is off by design, and
+  // a segment without an edge has no message to protect.
 `ifndef NO_EDGE_MEM
   for (genvar lane = 0; lane < LBP_LANES; lane++) begin : g_lane
     logic read;
@@ -351,6 +351,25 @@ module lbp_sched_emem_formal (
                                      read_pending == COUNT_W'(landing));
       end
     end
+  end
+`endif
+
+  // A hold at HZ lasts at most HOLD_LIMIT cycles. This is the bound of the
+  // Lynton-BPD Microarchitecture, section 5.7, for the formal size: the
+  // awaited group reaches FN 3 cycles after the hold starts, at most two
+  // older segments leave OUT first (L_IT - 1, because the read before the
+  // awaited one at the same address has been written), and
+  // 3 + 1 + 2 + 2 + 1 = 9.
+`ifdef CHECK_HOLD
+  always @(posedge clk) begin
+    if (rst_n && sch_stall) p_hold_bound : assert (hold_cycles < 8'(HOLD_LIMIT));
+  end
+`endif
+
+  // The pass length proof takes the hold bound, proved on its own, as given
+`ifdef CHECK_PASS
+  always @(posedge clk) begin
+    if (rst_n && sch_stall) assume (hold_cycles < 8'(HOLD_LIMIT));
   end
 `endif
 
@@ -383,7 +402,7 @@ module lbp_sched_emem_formal (
     end
   end
 
-  // Reads among the last `flight` at address addr
+  // Reads of address addr among the youngest flight reads in flight
   function automatic logic [COUNT_W-1:0] reads_at(input int addr, input logic [COUNT_W-1:0] flight);
     logic [9:0] offset;
     logic [9:0] span;
@@ -472,7 +491,9 @@ module lbp_sched_emem_formal (
     if (place <= rx_end) return sch_ctl_rx;
     if (place <= cn1_end) return sch_ctl_cn1;
     if (place <= stage_segs) return sch_ctl_cn2;
-    if (place <= stage_segs + queue_held) return dut.queue_ctl[PTR_W'(dut.queue_wr_q - PTR_W'(place - stage_segs))];
+    if (place <= stage_segs + queue_held) begin
+      return dut.queue_ctl[PTR_W'(dut.queue_wr_q - PTR_W'(place - stage_segs))];
+    end
     if (place == stage_segs + queue_held + 1'b1 && sch_valid_wx) return sch_ctl_wx;
     return sch_ctl_wb;
   endfunction
@@ -486,14 +507,21 @@ module lbp_sched_emem_formal (
   assign interlock_on = iter_active && !dut.pass_flood_q && !dut.pass_abort_q;
 
   always @(posedge clk) begin
-    if (rst_n && interlock_on) begin
+    if (rst_n && iter_active) begin
       // Last address of the section
       if (sch_valid_dec && dut.addr_dec_q == end_addr) begin
         p_end_dec : assert (dut.ctl_dec_q[LBP_CTL_PASS_LAST]);
       end
       if (sch_valid_pc && sch_addr_pc == end_addr) p_end_pc : assert (sch_ctl_pc[LBP_CTL_GRP_LAST]);
       if (sch_valid_hz && sch_addr_hz == end_addr) p_end_hz : assert (sch_ctl_hz[LBP_CTL_GRP_LAST]);
-      if (layered_flight != '0 && youngest_addr == end_addr) p_end_youngest : assert (youngest_closes);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && interlock_on) begin
+      if (layered_flight != '0 && youngest_addr == end_addr) begin
+        p_end_youngest : assert (youngest_closes);
+      end
 
       // The read before a LAYER_START
       if (dut.layer_next_q) begin
@@ -505,7 +533,9 @@ module lbp_sched_emem_formal (
           p_start_close_dec : assert (sch_valid_pc ? sch_ctl_pc[LBP_CTL_GRP_LAST] : pc_pred_closes);
         end
       end
-      if (sch_valid_pc && sch_ctl_pc[LBP_CTL_LAYER_START]) p_start_close_pc : assert (pc_pred_closes);
+      if (sch_valid_pc && sch_ctl_pc[LBP_CTL_LAYER_START]) begin
+        p_start_close_pc : assert (pc_pred_closes);
+      end
       if (sch_valid_hz && hz_layer_start) p_start_close_hz : assert (hz_pred_closes);
       if (layer_segs < layered_flight) begin
         p_layer_closed : assert (ctl_at(layer_segs + 1'b1)[LBP_CTL_GRP_LAST]);
@@ -530,7 +560,8 @@ module lbp_sched_emem_formal (
   for (genvar lane = 0; lane < LBP_LANES; lane++) begin : g_copy
     always @(posedge clk) begin
       if (rst_n) begin
-        p_read_copy : assert (u_edge_mem.g_store[lane].rd_addr_hz_q == sch_addr_hz[LBP_ITER_ADDR_W-1:0]);
+        p_read_copy : assert (u_edge_mem.g_store[lane].rd_addr_hz_q ==
+                              sch_addr_hz[LBP_ITER_ADDR_W-1:0]);
         p_write_copy : assert (u_edge_mem.g_store[lane].wr_addr_wb_q ==
                                sch_addr_wb[LBP_ITER_ADDR_W-1:0]);
       end
@@ -538,9 +569,239 @@ module lbp_sched_emem_formal (
   end
 `endif
 
-`ifdef CHECK_HOLD
+`ifdef CHECK_PASS
+  // ==========================================================================
+  // Pass length
+  // ==========================================================================
+  // Every cycle of a pass issues at TF, holds at HZ, waits for the decision
+  // of a layered run, or drains after the last issue. At the formal size no
+  // more than 13 segments are in flight, so the flight limit never
+  // throttles TF. The bound is the sum of
+  //   issue  at most CAP x L_IT, and one more in    7
+  //          the cycle of a stop
+  //   holds  at most one per issued segment, each   7 x 9 = 63
+  //          within the hold bound
+  //   waits  at most 6 cycles per decided iteration 2 x 6 = 12
+  //          end
+  //   drain  3 (front) + 8 (RX to the pass end)     22
+  //          + 11 older segments
+  localparam int FLIGHT_LIMIT = 12;
+  localparam int WAIT_LIMIT = 6;
+  localparam int ISSUE_LIMIT = CAP_MAX * IT_MAX + 1;
+  localparam int DRAIN_LIMIT = 3 + 8 + (FLIGHT_LIMIT - 1);
+  localparam int PASS_LIMIT = ISSUE_LIMIT * (1 + HOLD_LIMIT) + CAP_MAX * WAIT_LIMIT + DRAIN_LIMIT;
+
+  logic [7:0] pass_cycles = '0;
+  logic [7:0] issue_cycles = '0;
+  logic [7:0] stall_cycles = '0;
+  logic [7:0] wait_cycles = '0;
+  logic [7:0] drain_cycles = '0;
+  logic [7:0] holds = '0;
+  logic [7:0] hz_passes = '0;
+  logic [7:0] iter_ends = '0;
+  logic [7:0] wait_now = '0;
+  logic waiting;
+  logic draining;
+  logic [7:0] front_segs;
+
+  assign waiting = dut.iss_active_q && !sch_ctx_rd_tf && !sch_stall;
+  assign draining = !dut.iss_active_q && !sch_stall;
+  assign front_segs = 8'(sch_valid_dec) + 8'(sch_valid_pc) + 8'(sch_valid_hz);
+
   always @(posedge clk) begin
-    if (rst_n && sch_stall) p_hold_bound : assert (hold_cycles < 8'(HOLD_LIMIT));
+    if (!rst_n || !sch_busy) begin
+      pass_cycles  <= '0;
+      issue_cycles <= '0;
+      stall_cycles <= '0;
+      wait_cycles  <= '0;
+      drain_cycles <= '0;
+      holds        <= '0;
+      hz_passes    <= '0;
+      iter_ends    <= '0;
+      wait_now     <= '0;
+    end else begin
+      pass_cycles  <= pass_cycles + 1'b1;
+      issue_cycles <= issue_cycles + 8'(sch_ctx_rd_tf);
+      stall_cycles <= stall_cycles + 8'(sch_stall);
+      wait_cycles  <= wait_cycles + 8'(waiting);
+      drain_cycles <= drain_cycles + 8'(draining);
+      holds        <= holds + 8'(sch_stall && hold_cycles == '0);
+      hz_passes    <= hz_passes + 8'(sch_valid_hz && !sch_stall);
+      iter_ends    <= iter_ends + 8'(sch_ctx_rd_tf && dut.pass_run_q && dut.issue_last &&
+                                     !dut.fatal_now);
+      wait_now     <= sch_ctx_rd_tf ? '0 : wait_now + 8'(waiting);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sch_busy) p_pass_bound : assert (pass_cycles < 8'(PASS_LIMIT));
+  end
+
+  // Invariants of the pass length
+  function automatic logic [7:0] section_times(input logic [CAP_W-1:0] count);
+    return (count == '0) ? '0 : (count == CAP_W'(1)) ? 8'(l_it_fixed) : 8'(2 * l_it_fixed);
+  endfunction
+
+  logic [ADDR_W-1:0] pass_base;
+  logic [7:0] pass_len;
+  logic [7:0] older_segs;
+  logic [7:0] end_distance;
+  logic [7:0] drain_left;
+
+  assign pass_base = (dut.pass_mode_q == LBP_MODE_OUTPUT) ? ADDR_W'(l_it_fixed) : '0;
+  assign pass_len = (dut.pass_mode_q == LBP_MODE_OUTPUT) ? 8'(l_cm_fixed) : 8'(l_it_fixed);
+  assign older_segs = (front_segs != '0) ? front_segs - 1'b1 + 8'(segs_out) : 8'(segs_out) - 1'b1;
+
+  // Distance of ITER_END from the decision while a layered run waits
+  always @(*) begin
+    if (sch_valid_dec) end_distance = 8'd6;
+    else if (sch_valid_pc) end_distance = 8'd5;
+    else if (sch_valid_hz) end_distance = 8'd4;
+    else if (sch_valid_rx) end_distance = 8'd3;
+    else if (dut.end_rx1_q) end_distance = 8'd2;
+    else if (dut.end_rx2_q) end_distance = 8'd1;
+    else end_distance = 8'd0;
+  end
+
+  // Once issue has stopped, the youngest segment closes its group, or the
+  // marks of a stop are on their way
+  logic youngest_closed;
+
+  always @(*) begin
+    if (sch_valid_dec) youngest_closed = dut.ctl_dec_q[LBP_CTL_PASS_LAST];
+    else if (sch_valid_pc) youngest_closed = sch_ctl_pc[LBP_CTL_GRP_LAST];
+    else if (sch_valid_hz) youngest_closed = sch_ctl_hz[LBP_CTL_GRP_LAST];
+    else if (sch_valid_rx) youngest_closed = sch_ctl_rx[LBP_CTL_GRP_LAST];
+    else if (sch_valid_cn1) youngest_closed = sch_ctl_cn1[LBP_CTL_GRP_LAST];
+    else if (sch_valid_cn2) youngest_closed = sch_ctl_cn2[LBP_CTL_GRP_LAST];
+    else youngest_closed = dut.group_segs_q == '0;
+  end
+
+  // Cycles left to the pass end once issue has stopped, from the youngest
+  // segment
+  always @(*) begin
+    if (dut.pass_mode_q != LBP_MODE_ITER) begin
+      if (sch_valid_dec) drain_left = 8'd7;
+      else if (sch_valid_pc) drain_left = 8'd6;
+      else if (sch_valid_hz) drain_left = 8'd5;
+      else if (sch_valid_rx) drain_left = 8'd4;
+      else if (dut.bit_retire_rx1_q) drain_left = 8'd3;
+      else if (dut.bit_retire_rx2_q) drain_left = 8'd2;
+      else drain_left = 8'd1;
+    end else if (front_segs != '0) begin
+      drain_left = (sch_valid_dec ? 8'd3 : sch_valid_pc ? 8'd2 : 8'd1) + 8'd8 + older_segs;
+    end else if (stage_segs != '0) begin
+      drain_left = (sch_valid_rx ? 8'd8 : sch_valid_cn1 ? 8'd7 : 8'd6) + older_segs;
+    end else if (queue_held != '0) begin
+      drain_left = (dut.valid_fn_q ? 8'd5 : dut.group_segs_q == '0 ? 8'd4 : 8'd6) + older_segs;
+    end else if (sch_valid_wx) begin
+      drain_left = 8'd3;
+    end else if (sch_valid_wb) begin
+      drain_left = 8'd2;
+    end else begin
+      drain_left = 8'd1;
+    end
+  end
+
+  // Groups of the OUT queue: the open group holds no GRP_LAST, address
+  // L_IT - 1 closes a group, and at most L_IT + 1 segments wait
+  function automatic logic [ADDR_W-1:0] place_addr(input logic [COUNT_W-1:0] place);
+    return ADDR_W'((10'(hz_expected) + 10'(64) * sect_len - 10'(place)) % sect_len);
+  endfunction
+
+  for (genvar place = 1; place <= IT_MAX + 3; place++) begin : g_place
+    logic [CTL_W-1:0] place_ctl;
+    logic in_open_group;
+
+    assign place_ctl = ctl_at(COUNT_W'(place));
+    assign in_open_group = place > stage_segs && place <= stage_segs + dut.group_segs_q;
+
+    always @(posedge clk) begin
+      if (rst_n && iter_active && place <= stage_segs + queue_held) begin
+        if (place_addr(COUNT_W'(place)) == end_addr) begin
+          p_end_closes : assert (place_ctl[LBP_CTL_GRP_LAST]);
+        end
+        if (in_open_group) p_group_open : assert (!place_ctl[LBP_CTL_GRP_LAST]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      p_abort_stop : assert (!dut.pass_abort_q || (!dut.iss_active_q && !dut.decide_q));
+      if (dut.mark_now_q) p_mark_abort : assert (dut.pass_abort_q);
+      if (dut.decide_q) begin
+        p_decide : assert (dut.pass_run_q && dut.iss_active_q && dut.iss_addr_q == '0);
+        p_decide_end : assert (sch_valid_dec ? dut.ctl_dec_q[LBP_CTL_ITER_END] :
+                               sch_valid_pc ? sch_ctl_pc[LBP_CTL_ITER_END] :
+                               sch_valid_hz ? sch_ctl_hz[LBP_CTL_ITER_END] :
+                               sch_valid_rx ? sch_ctl_rx[LBP_CTL_ITER_END] :
+                               dut.end_rx1_q || dut.end_rx2_q);
+      end
+      if (iter_active) begin
+        p_group_size : assert (dut.group_segs_q < COUNT_W'(l_it_fixed) &&
+                               (!dut.valid_fn_q || (dut.group_segs_q == '0 &&
+                               dut.fn_segs_q <= COUNT_W'(l_it_fixed))) &&
+                               ready_sum <= 8'(l_it_fixed) + 1'b1);
+      end
+      if (!sch_busy) p_pass_no_hold : assert (hold_cycles == '0);
+      if (dut.pass_start_q) begin
+        p_pass_idle : assert (hold_cycles == '0 && pass_cycles == '0 && issue_cycles == '0 &&
+                              stall_cycles == '0 && wait_cycles == '0 && drain_cycles == '0 &&
+                              holds == '0 && hz_passes == '0 && iter_ends == '0 && wait_now == '0 &&
+                              dut.run_iters_q == CAP_W'(1));
+      end
+      p_hold_range : assert (hold_cycles <= HOLD_LIMIT && (hold_cycles == '0 || sch_valid_hz));
+      p_flight_small : assert (dut.flight_count_q <= FLIGHT_LIMIT);
+      if (sch_busy) begin
+        p_pass_sum : assert (pass_cycles == issue_cycles + stall_cycles + wait_cycles +
+                             drain_cycles);
+        p_pass_stall : assert ((hold_cycles == '0 ||
+                                (holds != '0 && stall_cycles >= hold_cycles)) &&
+                               stall_cycles <= 8'(HOLD_LIMIT) * (holds - 8'(hold_cycles != '0)) +
+                               hold_cycles);
+        p_pass_holds : assert (holds <= hz_passes + 8'(hold_cycles != '0) &&
+                               hz_passes <= issue_cycles && issue_cycles <= ISSUE_LIMIT &&
+                               hz_passes + front_segs == issue_cycles);
+        p_pass_run : assert (dut.run_iters_q >= CAP_W'(1) && dut.run_iters_q <= dut.run_cap_q &&
+                             dut.run_cap_q <= CAP_W'(CAP_MAX));
+        if (dut.pass_run_q) begin
+          if (dut.decide_q) begin
+            p_issue_run_wait : assert (issue_cycles == section_times(dut.run_iters_q));
+          end else if (dut.iss_active_q && !dut.pass_start_q) begin
+            p_issue_run : assert (ADDR_W'(issue_cycles) ==
+                                  ADDR_W'(section_times(dut.run_iters_q - 1'b1)) + dut.iss_addr_q);
+          end
+          p_issue_run_max : assert (issue_cycles <= section_times(dut.run_iters_q) +
+                                    8'(dut.pass_abort_q));
+          p_iter_ends : assert (dut.decide_q ? iter_ends == 8'(dut.run_iters_q) :
+                                dut.iss_active_q ? iter_ends + 1'b1 == 8'(dut.run_iters_q) :
+                                iter_ends <= 8'(dut.run_iters_q));
+        end else begin
+          if (dut.iss_active_q) begin
+            p_issue_once : assert (ADDR_W'(issue_cycles) == dut.iss_addr_q - pass_base &&
+                                   issue_cycles < pass_len);
+          end
+          p_issue_once_max : assert (issue_cycles <= pass_len && pass_len != '0 &&
+                                     dut.iss_end_q == pass_base + ADDR_W'(pass_len) - 1'b1);
+          p_no_run_wait : assert (!dut.decide_q && iter_ends == '0 && wait_cycles == '0);
+        end
+        if (dut.decide_q && dut.iss_active_q) begin
+          p_wait_now : assert (wait_now + end_distance <= WAIT_LIMIT &&
+                               wait_cycles + WAIT_LIMIT - wait_now <= WAIT_LIMIT * iter_ends);
+        end else begin
+          p_wait_total : assert (wait_cycles <= WAIT_LIMIT * iter_ends);
+        end
+        if (dut.iss_active_q) begin
+          p_drain_none : assert (drain_cycles == '0);
+        end else begin
+          p_drain : assert (drain_cycles + drain_left <= DRAIN_LIMIT);
+          if (dut.pass_mode_q == LBP_MODE_ITER) begin
+            p_drain_closed : assert (youngest_closed || dut.mark_now_q);
+          end
+        end
+      end
+    end
   end
 `endif
 
@@ -551,7 +812,12 @@ module lbp_sched_emem_formal (
     if (rst_n) begin
 `ifdef NO_EDGE_MEM
       c_hold_longest : cover (sch_stall && hold_cycles == 8'(HOLD_LIMIT - 1));
-`else
+`endif
+`ifdef CHECK_PASS
+      c_pass_drain_held : cover (sch_busy && !dut.iss_active_q && dut.pass_run_q && holds != '0 &&
+                                 sch_valid_wb);
+`endif
+`ifndef NO_EDGE_MEM
       c_read_after_hold : cover (u_edge_mem.msg_lane_rd_en[0] && sch_hold_cycle &&
                                  store_pending[sch_addr_hz[1:0]] == '0 && sch_addr_hz == '0);
 `endif

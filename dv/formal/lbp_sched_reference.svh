@@ -23,7 +23,9 @@
       issued      <= '0;
       written     <= '0;
     end else begin
-      if (hz_read) hz_expected <= (hz_expected == ADDR_W'(l_it_fixed - 1)) ? '0 : hz_expected + 1'b1;
+      if (hz_read) begin
+        hz_expected <= (hz_expected == ADDR_W'(l_it_fixed - 1)) ? '0 : hz_expected + 1'b1;
+      end
       issued  <= issued + TOTAL_W'(hz_read);
       written <= written + TOTAL_W'(sch_valid_wb);
     end
@@ -124,7 +126,8 @@
         // A pass that is not a layered run reads each address once
         if (!dut.pass_run_q) begin
           p_walk_once : assert (written <= issued && issued <= TOTAL_W'(l_it_fixed) &&
-                                (issued == TOTAL_W'(l_it_fixed) || TOTAL_W'(hz_expected) == issued) &&
+                                (issued == TOTAL_W'(l_it_fixed) ||
+                                 TOTAL_W'(hz_expected) == issued) &&
                                 issued + TOTAL_W'(sch_valid_hz) + TOTAL_W'(sch_valid_pc) +
                                 TOTAL_W'(sch_valid_dec) + (dut.iss_active_q ?
                                 TOTAL_W'(l_it_fixed) - TOTAL_W'(dut.iss_addr_q) : '0) <=
@@ -135,7 +138,8 @@
         end
         if (sch_valid_wb) begin
           p_walk_wb : assert (sch_addr_wb <= end_addr &&
-                              next_addr(sch_addr_wb) == (sch_valid_wx ? sch_addr_wx : dut.out_addr_q));
+                              next_addr(sch_addr_wb) ==
+                              (sch_valid_wx ? sch_addr_wx : dut.out_addr_q));
         end
       end
 
