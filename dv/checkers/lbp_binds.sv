@@ -506,5 +506,6 @@ bind lbp_top lbp_top_checker #(
     .leg_win_done       (leg_win_done),
     .leg_win_error      (leg_win_error),
     .leg_win_legs       (leg_win_legs),
-    .legs_used          (u_leg_ctrl.legs_used)
+    .legs_used          (u_leg_ctrl.legs_used),
+    .sch_stall          (sch_stall)
   );

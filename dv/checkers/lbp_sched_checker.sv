@@ -470,6 +470,53 @@ module lbp_sched_checker #(
   else $error("LAYER_START inside a group at address %0d", sch_addr_hz);
 
   // --------------------------------------------------------------------------
+  // Pass length
+  // --------------------------------------------------------------------------
+  // Every cycle of a pass issues at TF, holds at HZ, finds the flight full,
+  // waits for the decision of a layered run or drains after the last issue.
+  // A decision comes at most 6 cycles after ITER_END is issued, and the
+  // drain takes at most 3 cycles to leave the front, 8 from RX to the pass
+  // end and one for each older segment. The counts cover the cycles before
+  // the current one, so a pass that hangs fails as soon as it passes them.
+  localparam int WAIT_LIMIT = 6;
+  localparam int DRAIN_LIMIT = 3 + 8 + FLIGHT_DEPTH - 1;
+
+  int pass_cycles;
+  int pass_issues;
+  int pass_stalls;
+  int pass_full;
+  int pass_ends;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_cycles <= 0;
+      pass_issues <= 0;
+      pass_stalls <= 0;
+      pass_full   <= 0;
+      pass_ends   <= 0;
+    end else if (!sch_busy) begin
+      pass_cycles <= 0;
+      pass_issues <= 0;
+      pass_stalls <= 0;
+      pass_full   <= 0;
+      pass_ends   <= 0;
+    end else begin
+      pass_cycles <= pass_cycles + 1;
+      pass_issues <= pass_issues + int'(sch_ctx_rd_tf);
+      pass_stalls <= pass_stalls + int'(sch_stall);
+      pass_full   <= pass_full + int'(flight_full && !sch_stall && !sch_ctx_rd_tf);
+      pass_ends   <= pass_ends + int'(sch_ctx_rd_tf && pass_run && int'(sch_addr_tf) == l_it - 1);
+    end
+  end
+
+  a_pass_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_busy |-> pass_cycles <= pass_issues + pass_stalls + pass_full + WAIT_LIMIT * pass_ends +
+      DRAIN_LIMIT)
+  else $error("pass busy for %0d cycles after %0d issues, %0d holds, %0d full, %0d iterations",
+              pass_cycles, pass_issues, pass_stalls, pass_full, pass_ends);
+
+  // --------------------------------------------------------------------------
   // Hold statistics and reset values
   // --------------------------------------------------------------------------
   // The pulse trails the stall by one cycle. In the first cycle after reset

@@ -6,7 +6,8 @@ module lbp_top_checker #(
     parameter int LEG_W     = 5,
     parameter int OP_W      = 3,
     parameter int PRIORS    = 64,
-    parameter int MSG_W     = 8
+    parameter int MSG_W     = 8,
+    parameter int HOLD_LIMIT = 69
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -24,7 +25,8 @@ module lbp_top_checker #(
     input logic                    leg_win_done,
     input logic                    leg_win_error,
     input logic [       LEG_W-1:0] leg_win_legs,
-    input logic [       LEG_W-1:0] legs_used
+    input logic [       LEG_W-1:0] legs_used,
+    input logic                    sch_stall
 );
 
   localparam logic [OP_W-1:0] OP_INIT = 1;
@@ -32,6 +34,25 @@ module lbp_top_checker #(
   localparam logic [MSG_W-1:0] PRIOR_POS_MAX = 8'h7f;
   localparam logic [MSG_W-1:0] PRIOR_NEG_MAX = 8'h81;
   localparam int MAX_LEGS = 16;
+
+  // --------------------------------------------------------------------------
+  // Hold bound
+  // --------------------------------------------------------------------------
+  // A legal table never holds a read at HZ for more than 69 cycles (64
+  // segments in flight), well inside the watchdog limit
+  int unsigned hold_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_run <= 0;
+    end else begin
+      hold_run <= sch_stall ? hold_run + 1 : 0;
+    end
+  end
+
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_stall |-> hold_run < HOLD_LIMIT)
+  else $error("read held at HZ for more than %0d cycles", HOLD_LIMIT);
 
   // --------------------------------------------------------------------------
   // Cover points
