@@ -6,7 +6,11 @@
 // segment address of the iteration section reads a fixed set of variables,
 // and variable k (1 .. 7) is read by address a when bit a of k is set and
 // the variable is present. These seven cover every way in which three
-// addresses can share variables.
+// addresses can share variables. Sections hold at most three addresses and
+// caps are at most 2. Descriptors, segment words (and so bank conflicts)
+// and check results are free. The store and route queue RAMs are stubs,
+// because only their ports are checked. The hold and pass proofs leave the
+// edge memory out and take a free bank conflict.
 module lbp_sched_emem_formal (
     clk,
     rst_n,
@@ -167,8 +171,6 @@ module lbp_sched_emem_formal (
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
-  // The hold proof leaves the edge memory out and takes a free bank
-  // conflict in its place
 `ifdef NO_EDGE_MEM
   assign emem_conflict = sch_valid_pc && free_conflict;
 `else
