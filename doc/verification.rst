@@ -1405,8 +1405,15 @@ lbp_loader               lbp_loader, AXI memory model of in-order bursts
 lbp_host                 lbp_host with the job queue (4 entries)
 lbp_commit               lbp_commit with its record FIFO
 lbp_ingest               lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS
-lbp_sched_reads, _order  lbp_sched, L_IT and L_CM of 1 to 3, caps of 1 or 2, table
-and _count               descriptors free, hazards of at most 3 cycles
+lbp_sched_prove          lbp_sched, L_IT of 1 to 256, L_CM up to 512 - L_IT, caps of
+                         0 to 255, table descriptors, conflicts and check results
+                         free, hazards of at most 3 cycles, one tracked segment
+lbp_sched_emem_store     lbp_sched and lbp_edge_mem with RAM stubs under the rebuilt
+                         interlock pre-check, L_IT of at most 3, caps of at most 2,
+                         a table model of 7 variables
+lbp_sched_emem_hold,     lbp_sched and the rebuilt interlock, sizes as above, the
+_pass                    edge memory replaced by a free conflict input
+lbp_queue_bound          lbp_sched with every group at CN2 of at most 32 segments
 =======================  ===========================================================
 
 A proof in mode prove is complete. It uses abc pdr, or k-induction with
@@ -1480,12 +1487,28 @@ lbp_ingest               Ring never holds more than 64 beats, no beat     prove 
                          overwritten, TREADY rule, TREADY low in reset                          a_ready_rule, a_reset_ready
 lbp_ingest               The reader reads only stored beats, and the      prove  4      pass    a_read_stored, a_read_in_ring,
                          tail never passes the newest beat                                      a_tail_forward
-lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    bmc    16     pass    a_walk_range, a_read_in_sequence
+lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    prove  2      pass    a_walk_range, a_read_in_sequence
                          and wrap
-lbp_sched                Segments leave OUT in read order, write groups   bmc    16     pass    a_out_ctl_order, a_wb_order
-                         equal read groups, WB addresses in read order
-lbp_sched                An ITER pass writes as many segments as it       bmc    16     pass    a_written_once
+lbp_sched                Segments leave OUT in read order with their      prove  2      pass    a_out_ctl_order
+                         control word, none without a read
+lbp_sched                WB addresses and control words in read order     prove  2      pass    a_wb_order, a_wb_wrap
+lbp_sched                At most 64 segments between HZ and WB            prove  2      pass    a_flight_bound
+lbp_sched                An ITER pass writes as many segments as it       prove  2      pass    a_written_once
                          reads
+lbp_sched, lbp_edge_mem  The message store is never read at an address    prove  2      pass    a_read_after_write
+                         before the earlier write there lands (a write
+                         in the same cycle counts as landed), outside
+                         passes cut short by a stop
+lbp_sched, interlock     A hold lasts at most 9 cycles at this size (3 +  prove  10     pass    a_hold_bound (69 cycles)
+                         1 + 2 + 2 + 1, section 5.7 of the Lynton-BPD
+                         Microarchitecture), within the 69 of the full
+                         size
+lbp_sched, interlock     No pass stays busy beyond 104 cycles at this     prove  2      pass    a_pass_length
+                         size, with the hold bound above
+lbp_sched (queue bound)  The OUT queue holds at most 34 segments and the  prove  3      pass    a_queue_bound, a_route_bound
+                         route queue at most 36 while every group has at
+                         most 32 segments (section 2.5 of the Lynton-BPD
+                         Microarchitecture)
 =======================  ===============================================  =====  =====  ======  ================================
 
 8.3 Properties Not Proved
@@ -1497,17 +1520,15 @@ checked in simulation by the assertions named.
 =========================================  ====================================================
 Property                                   Reason
 =========================================  ====================================================
-Hold ends within 69 cycles (section 5.7    The bound depends on the scheduler, the check-node
-of the Lynton-BPD Microarchitecture)       pipeline and the posterior unit together, and their
-                                           composition was not set up
-Message store never read before the        Follows from the interlock and the layer boundary at
-previous iteration's write lands           the iteration wrap, but the composition with the edge
-                                           memory is not proved (a_read_after_write)
-A pass ends                                No liveness proof was set up. The scheduler proof
-                                           is bounded and states nothing about the end of a
-                                           pass
-Scheduler order beyond 16 cycles           Bounded only: above 16 cycles the solver time
-                                           grows past the five-minute budget of the target
+Store order in a pass cut short by a stop  The interlock is off after a stop, by design, and
+                                           the composition finds a read that overtakes a pending
+                                           write when a conflict ends an iteration of at least
+                                           6 addresses. a_read_after_write would fire on such a
+                                           pass, and on a segment with no edge, without an RTL
+                                           fault. No case makes either
+Iteration count after a stop               A segment issued in the cycle of a stop can belong to
+                                           the next iteration without being counted. It occurs
+                                           only in aborted passes, which end in an error record
 Syndrome checker, leg controller,          Not set up
 selector, ring data
 =========================================  ====================================================
