@@ -48,6 +48,18 @@ export LBP_SHARED_MODULES = lbp_vpu_plane lbp_vpu_rx_slot lbp_vpu_wx_bank
 export SYNTH_CANONICALIZE_TCL = $(LBP_REPO)/syn/share_modules.tcl
 export ADDER_MAP_FILE     =
 
+# Submodule tops
+# A module run as its own top takes its parameter defaults. The OUT queue
+# of lbp_vpu is one message a lane slot wide (LBP_LANE_SLOTS x 8 bits), so
+# its run gets that width here. Its default of 64 bits would lay out one
+# register-file tile instead of the 8 (small) or 32 (large) of lbp_vpu.
+LBP_QUEUE_WIDTH_small   = 512
+LBP_QUEUE_WIDTH_reduced = 512
+LBP_QUEUE_WIDTH_large   = 2048
+ifeq ($(LBP_TOP),lbp_vpu_out_queue)
+  export VERILOG_TOP_PARAMS = WIDTH $(LBP_QUEUE_WIDTH_$(LBP_BUILD)) DEPTH 64 ADDR_W 6
+endif
+
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
