@@ -1412,9 +1412,9 @@ selector, ring data
 ``make gls`` runs ``dv/scripts/run_gls.sh`` on the netlist of the whole
 small build that ``make synth SYNTH_RUNS=small:lbp_top`` writes, with the
 ASAP7 cell models of the OpenROAD flow and the macro models of
-``rtl/common/macro_models``. It makes the two checks below and fails on a
-missing netlist, model or tool, a failed build or a log without its
-closing line.
+``rtl/common/macro_models``. Both checks below run in Icarus Verilog. The
+script fails on a missing netlist, model or tool, a failed build, a failed
+check or a log without its closing line.
 
 9.1 Reset from Unknown State
 ----------------------------
@@ -1443,26 +1443,68 @@ from registers without reset and show that the run started from X.
 9.2 Top-Level Test on the Netlist
 ---------------------------------
 
-The top-level testbench of section 1 is built by Verilator on the
-netlist, with the port checker but without the unit checkers and the
-performance monitor, which bind to RTL modules that the netlist does not
-keep. It runs one case, single_error_commit by default (``GLS_CASE``
-names another), which loads a table, decodes a job of three windows and
-compares every record with the model.
+``dv/tb/tb_gls_top.sv`` replays one case directory of section 2 on the
+netlist. The case is fold_job by default (``GLS_CASE`` names another case
+of the small build). It loads a 1,670-word table, decodes one job of 8
+windows, nearly every one of which folds committed corrections into the
+next, and expects 8 records of 152 beats. The bench reads the same files
+as the Verilator testbench and runs the commands write, read, poll, mem,
+stream, wait_stream, expect, wait_records, idle and stat_timing of section
+2.1, with the statistics of section 2.2. Any other command, and any line
+of the script or of a case file that does not parse, fails the run.
+
+The bus models are fixed, without random stalls. Every input changes at
+the falling clock edge and every output is sampled 100 ps before the rising
+edge, so the zero-delay netlist and the bench never race. The table memory
+serves bursts in order, the first beat 4 cycles after the address and the
+rest without gaps. The syndrome source offers its beats back to back, the
+result sink holds TREADY low in one cycle of every four, and the AXI4-Lite
+master starts the address, data and response channels together.
+
+The run fails at the first of the following events:
+
+- a result beat (TLAST and 64 data bits, with X counted as a mismatch)
+  that differs from the next expected beat, or one with no expected beat
+  left
+- an unknown value on a ready, a valid or irq from the third cycle after
+  reset
+- an AXI4 burst with ARSIZE other than 3, ARBURST other than INCR, ARID
+  other than 0 or an unknown address or length
+- an AXI4-Lite response other than OKAY, or read data with an unknown bit
+- a register read or statistic that differs from the script
+- a record that ends before the last syndrome beat of its window
+- the cycle watchdog (200,000 cycles, ``GLS_MAX_CYCLES``)
+
+After the script the bench waits for every expected record and then 500
+cycles for extra ones. The script accepts the log only if the closing line
+and one matched line per record name every record of the case's expect
+files, and the case has at least two records. The same bench first runs
+the case on the RTL with the macro models, which checks the bench and the
+case before the netlist run.
+
+The Verilator testbench of section 1 cannot be used for this test. Its
+build of the netlist had run for over 60 minutes at 5.1 GB without
+finishing.
 
 9.3 Results
 -----------
 
-The results of ``make gls`` are listed in the following table.
+The results of ``make gls`` on the netlist of
+``make synth SYNTH_RUNS=small:lbp_top`` (804,428 cells, 68,939 flip-flops,
+238 macros) are listed in the following table. Times are wall-clock times
+on a machine shared with layout runs.
 
 =======================  =========================================================================
 Check                    Result
 =======================  =========================================================================
 Reset from X             Passed. Every control was 0 in reset and in the first cycle after it,
-                         and every ready was 1 from the second cycle on. Icarus took 4 min 45 s,
-                         at most 7.9 GB (in the compiler), for the 793,804-cell netlist
-Top-level test           Not yet measured. The Verilator build of the netlist had run for
-                         over 60 minutes at 5.1 GB without finishing
+                         and every ready was 1 from the second cycle on. The Icarus build took
+                         1 min 43 s at most 7.9 GB and the run 1 min 13 s at 3.0 GB
+Top-level test, RTL      Passed. fold_job, 8 records of 152 beats in 4,080 cycles, 1 min 10 s
+Top-level test, netlist  Passed. fold_job, 8 records of 152 beats in 4,080 cycles. The log
+                         matches the RTL run's line for line, so every record, poll result and
+                         statistic came in the same cycle. The Icarus build took 2 min 28 s at
+                         most 7.9 GB and the run 29 min 50 s at 3.0 GB
 =======================  =========================================================================
 
 10. Coverage
