@@ -104,4 +104,15 @@ ifeq ($(LBP_FLOW),pnr)
 
   # Sign-off figures per corner, read by syn/pnr_report.py
   export POST_FINAL_REPORT_TCL = $(LBP_REPO)/syn/pnr_signoff.tcl
+
+  # Every data input of the OUT queue goes straight to a register-file
+  # write pin (50 ps hold) or a bypass flip-flop. Timed from the clock
+  # port, each of these paths (1,083 hold endpoints) needs the clock
+  # tree's insertion delay (about 220 ps at WC) as hold delay, more than
+  # the resizer's buffer limit allows, while in lbp_vpu the same pins are
+  # driven by r_cn1_q on the same tree. The run therefore times its ports
+  # from the tree (constraint.sdc).
+  ifeq ($(LBP_TOP),lbp_vpu_out_queue)
+    export LBP_PORT_REFERENCE = 1
+  endif
 endif

@@ -19,11 +19,23 @@ set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 40
 
 set data_inputs [all_inputs -no_clocks]
+set unit_run [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "lbp_top"}]
 
-set_input_delay  -clock core_clock -max $io_max_delay $data_inputs
-set_input_delay  -clock core_clock -min $io_min_delay $data_inputs
-set_output_delay -clock core_clock -max $io_max_delay [all_outputs]
-set_output_delay -clock core_clock -min $io_min_delay [all_outputs]
+# A unit layout run with LBP_PORT_REFERENCE set (syn/config.mk gives the
+# reason) times its port delays from the clock pin of one of its own
+# registers instead of the clock port. After clock tree synthesis the
+# neighbouring registers then launch and capture at the tree's insertion
+# delay, as they do in the whole design. Before it the clock is ideal and
+# nothing changes.
+set port_reference {}
+if {$unit_run && [info exists ::env(LBP_PORT_REFERENCE)] && $::env(LBP_PORT_REFERENCE)} {
+  set port_reference [list -reference_pin [lindex [all_registers -clock_pins -edge_triggered] 0]]
+}
+
+set_input_delay  -clock core_clock -max $io_max_delay {*}$port_reference $data_inputs
+set_input_delay  -clock core_clock -min $io_min_delay {*}$port_reference $data_inputs
+set_output_delay -clock core_clock -max $io_max_delay {*}$port_reference [all_outputs]
+set_output_delay -clock core_clock -min $io_min_delay {*}$port_reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
@@ -36,7 +48,6 @@ set_load 2.0 [all_outputs]
 # synchronizer, so once resets are timed it keeps the input delays of a
 # register-driven port there.
 set time_resets [expr {[info exists ::env(LBP_TIME_RESETS)] && $::env(LBP_TIME_RESETS)}]
-set unit_run [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "lbp_top"}]
 if {!$time_resets || !$unit_run} {
   set_false_path -from [get_ports rst_n]
 }
