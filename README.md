@@ -106,7 +106,7 @@ against them, each with the make target that measured it.
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 179.0 ps (large build, whole), 126.9 ps (large build, unit by unit) and 202.8 ps (small build, whole): met | `make synth` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 179.0 ps (large build, whole), 126.9 ps (large build, unit by unit) and 224.4 ps (small build, whole): met | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -143,11 +143,14 @@ unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
 times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. Every path of both builds meets 450 MHz before
-placement. The figures below come from `make synth` runs on the same RTL.
+placement. The figures below come from `make synth` runs. The small
+whole row is from a later run than the unit figures of the Lynton-BPD
+Microarchitecture, section 6.3 (793,804 cells and 202.8 ps), which were
+measured before the last RTL changes of the host interface.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|---|
-| Small | whole | 793,804 | 68,935 | 238 | 147,517 | 202.8 ps |
+| Small | whole | 804,428 | 68,939 | 238 | 148,255 | 224.4 ps |
 | Large | whole (`SYNTH_RUNS=large:lbp_top`) | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
 | Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
 | Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
@@ -166,7 +169,7 @@ Lynton-BPD Microarchitecture, section 6.
 `make pnr` takes the small build through placement and routing unit by
 unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
 and `syn/constraint.sdc` as `make synth`, to the final report at the slow
-(WC) and fast (BC) corners and 450 MHz. The whole small build has 793,804
+(WC) and fast (BC) corners and 450 MHz. The whole small build has 804,428
 cells, far past the 40,000 that a whole run may have, so it is laid out
 unit by unit. Every unit but lbp_vpu is under 47,000 cells and is laid
 out as its own top at the small build's sizes, which are those of the
@@ -199,6 +202,10 @@ the worst over all paths at each corner, with extracted parasitics.
 | small lbp_vpu_sweep_position | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
 | small lbp_vpu_rx_slot | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
 | small lbp_vpu_wx_bank | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
+| small lbp_vpu_out_queue | 7,277 | 1,046 | 8 | 6,478 | 42.6% | 596.2 / 55.6 | 1099.4 / 14.8 | 0 | 7,447 of 7,447 |
+| reduced lbp_vpu_plane | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
+| small lbp_synd_check | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
+| small lbp_ingest | 25,858 | 3,206 | 1 | 7,488 | 46.0% | 277.0 / 70.3 | 734.6 / 17.4 | 0 | 25,075 of 25,075 |
 
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader, lbp_sched
@@ -207,25 +214,49 @@ after the flow without its summary, and the figures were read from the
 same reports by `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3
 cores, lbp_loader 75, lbp_sched 70 and lbp_host 112 minutes on one core
 each of a loaded machine, at most 2.7 GB (in the detailed router). The
-run of lbp_vpu_out_queue stopped in macro placement (step 2_2, floorplan
-of its register-file tiles) and has no figures. The run of the reduced
-posterior plane had not finished when this table was written. The other
-units have not been run.
+OUT queue is laid out at the width of the queue inside lbp_vpu (512 bits,
+8 register-file tiles), which `syn/config.mk` passes as its top
+parameters. An earlier run took the module's 64-bit default, whose single
+tile did not fit the core, and stopped in macro placement. Every input of
+the OUT queue goes straight to a tile write pin or a bypass flip-flop, so
+its port delays are timed from the clock pin of one of its own flip-flops
+(`LBP_PORT_REFERENCE` in `syn/config.mk`, with its reason). Timed from the
+clock port, these paths needed more hold buffers than the flow may insert.
+The OUT queue took 82 minutes and the reduced plane 50 minutes, each on one
+core, at most 3.3 GB. lbp_synd_check took 67 minutes and lbp_ingest 2.7
+hours on two cores of a heavily loaded machine.
+
+The other five units have not reached sign-off. lbp_cnp_array stopped in
+clock-tree synthesis on the same kind of hold repair from its ports as the
+OUT queue, lbp_edge_mem in detailed placement beside its register-file
+macros, and lbp_commit in pin placement, because its ports outnumber the
+pin positions of its die. lbp_leg_ctrl (46,629 cells) ran out of memory in
+the detailed router beside other layout runs, and lbp_ctx_store had not
+finished when this table was written.
+
+## Gate-level simulation
+
+`make gls` runs the netlist of `make synth SYNTH_RUNS=small:lbp_top`, the
+whole small build of 804,428 cells, in Icarus Verilog with the ASAP7 cell
+models and the macro models. Started from X, the netlist leaves reset with
+every control output known. It then passes the top-level case fold_job,
+which loads a 1,670-word table and decodes one job of 8 windows.
+`dv/tb/tb_gls_top.sv` replays the case's register writes, table image and
+syndrome beats, and all 8 records matched the model, each in the same
+cycle as on the RTL. The test took 2.5 minutes to build and 30 minutes to
+run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
 
 ## Known issues
 
-- Placement and routing have reached sign-off for seven runs only
-  (lbp_sol_select, lbp_loader, lbp_sched, lbp_host and three lbp_vpu
-  submodules). The run of the OUT queue stopped in macro placement, the
-  run of the reduced posterior plane had not finished, and the other units
-  have not been run (see Layout).
+- Placement and routing have reached sign-off for eleven runs only
+  (lbp_sol_select, lbp_loader, lbp_sched, lbp_host, lbp_synd_check,
+  lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_edge_mem,
+  lbp_commit and lbp_leg_ctrl stopped before the end of the flow, and
+  lbp_ctx_store had not finished (see Layout).
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
   (`make synth`).
-- The gate-level top-level test has not run. Verilator had not finished
-  building the 793,804-cell netlist after an hour. The reset check from X
-  in Icarus passed (`make gls`).
 - `make formal` does not prove the hold bound of the Microarchitecture,
   section 5.7, the rule that the message store is never read before the
   previous iteration's write lands (simulation only), or that a pass ends.
