@@ -257,14 +257,14 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
   (`make synth`).
-- `make formal` does not prove the hold bound of the Microarchitecture,
-  section 5.7, the rule that the message store is never read before the
-  previous iteration's write lands (simulation only), or that a pass ends.
-  The scheduler's read and write order is proved only for 16 cycles after
-  reset, and the interlock on one bank in a harness that rebuilds the
-  pre-check wiring of lbp_vpu. The syndrome checker, leg controller,
-  selector and the ring's data have no proof (Verification Plan, section
-  8.3).
+- The syndrome checker, leg controller, selector and the ring's data have
+  no proof in `make formal` (Verification Plan, section 8.3). The
+  scheduler proofs hold at the formal size, and the proof that the message
+  store is never read before the earlier write lands leaves out passes cut
+  short by a stop, where the interlock is off. The simulation assertion of
+  that rule (a_read_after_write) would fire on such a pass after a conflict
+  in an iteration of at least 6 addresses, without an RTL fault. No case
+  makes one.
 - Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
