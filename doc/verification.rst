@@ -1697,6 +1697,18 @@ minutes, the two instrumented top-level builds 20 minutes, ``make test``
 38 minutes in all, ``make coverage`` 5 seconds and ``make formal`` 37
 seconds. The figures of section 10.2 come from that run.
 
+The time of CI on a machine of two cores was measured with one run of
+``bash .ci/run`` on a clean clone with an empty ``HOME``, confined to two
+cores by a cpuset that no other process used, while the other six cores
+ran layout and simulation jobs. The commit was the one that added the
+queue bound and the host error checks, before the scheduler proofs and
+the wrap repacking. The run passed in 78 minutes, of which lint and elab
+took 4 minutes, ``make test`` 56 minutes, ``make coverage`` and
+``make formal`` 1 minute and ``make mutants`` 17 minutes. It used 150
+minutes of CPU time (``/usr/bin/time``), and its largest process took
+2.7 GB. The time on eight idle cores was not measured for the released
+commit.
+
 10.2 Results
 ------------
 
