@@ -271,11 +271,12 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   statistics counters. The clamps of LEGS and SOL_TARGET in the leg
   controller repeat those of the host interface and are never taken, and
   the abort of an evaluation pass is never reached. They stay uncovered.
-- `bash .ci/run` takes longer than the requirements' aim of half an hour.
-  One run on 8 cores, shared with a layout run, spent 7 minutes in lint
-  and elab and 38 minutes in `make test`, 20 of them building the two
-  top-level testbenches with coverage counters (Verification Plan,
-  section 10.1).
+- `bash .ci/run` takes longer than the requirements' aim of half an hour
+  on a small machine. Confined to two cores, one run took 78 minutes, 56
+  of them in `make test` and 17 in `make mutants` (Verification Plan,
+  section 10.1). On eight cores shared with a layout run it took 49
+  minutes. Most of the time goes into building the testbenches with
+  coverage counters and compiling the case tables.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test raises it, and the host unit test checks
   the report of code 2 from a stand-in engine.
