@@ -274,8 +274,7 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
 - `bash .ci/run` takes longer than the requirements' aim of half an hour
   on a small machine. Confined to two cores, one run took 78 minutes, 56
   of them in `make test` and 17 in `make mutants` (Verification Plan,
-  section 10.1). On eight cores shared with a layout run it took 49
-  minutes. Most of the time goes into building the testbenches with
+  section 10.1). Most of the time goes into building the testbenches with
   coverage counters and compiling the case tables.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test raises it, and the host unit test checks
