@@ -289,10 +289,10 @@ prior_zero_saturated           Priors of 0, +127 and -127 in the table, A = 31, 
                                Q saturated to 8 bits
 posterior_saturation           Posterior saturation at +/-2047 through legs with           ..
                                strengths near 1
-queue_depth                    Two rows of weight 32, each on one plane, in groups of 32,  ..
-                               32, 1, 1, 1 and 1 segments, which fill the OUT queue to its
-                               bound of 34 and the route queue to 36 (section 2.5 of the
-                               Lynton-BPD Microarchitecture). Run in both orders
+queue_depth                    Two rows of weight 32, each on one plane, in groups of      ..
+                               32, 32, 1, 1, 1 and 1 segments, which fill the OUT queue
+                               to its bound of 34 and the route queue to 36 (section
+                               2.5 of the Lynton-BPD Microarchitecture), in both orders
 =============================  ==========================================================  ======
 
 3.3 Errors, Resets and Contexts
