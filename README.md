@@ -248,6 +248,17 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
 
 ## Known issues
 
+- In layered order the scheduler can end a leg as converged without
+  checking its last iteration. When a hold keeps the end marker of
+  iteration i at TF while an earlier row of i has already failed, the
+  early start of iteration i + 1 can issue its end marker before that of
+  i has passed the syndrome checker, and the end marker of i then decides
+  iteration i + 1. The record can then carry the converged flag for a
+  decision that does not satisfy the syndrome. It needs an iteration
+  section of at least six addresses and a hold at that point. A proof of
+  the syndrome checker found it. The fix, which counts the end markers
+  that have passed the checker, and a unit case that shows the fault are
+  not yet in the RTL.
 - Placement and routing have reached sign-off for eleven runs only
   (lbp_sol_select, lbp_loader, lbp_sched, lbp_host, lbp_synd_check,
   lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_edge_mem,
