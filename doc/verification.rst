@@ -1925,6 +1925,11 @@ and every column of weight 12              takes 127 cycles in RTL (``make perf`
                                            groups stay 5 segments long under the plane rule
                                            and only the repacked wrap hold is shorter
                                            (section 6.4)
+Converged decision after an early go       A hold that keeps the end marker of iteration i at
+in layered order                           TF after a row of i failed lets the early start of
+                                           i + 1 issue its end marker first, and the marker of
+                                           i then decides i + 1. Found by a syndrome checker
+                                           proof. The RTL fix and its unit case are not yet in
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
