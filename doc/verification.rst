@@ -1710,8 +1710,10 @@ the wrap repacking. The run passed in 78 minutes, of which lint and elab
 took 4 minutes, ``make test`` 56 minutes, ``make coverage`` and
 ``make formal`` 1 minute and ``make mutants`` 17 minutes. It used 150
 minutes of CPU time (``/usr/bin/time``), and its largest process took
-2.7 GB. The time on eight idle cores was not measured for the released
-commit.
+2.7 GB. A run of the commit that added the scheduler proofs and the wrap
+repacking, on four to six cores shared with layout and simulation jobs,
+passed in 50 minutes with 161 minutes of CPU time. The time on eight idle
+cores was not measured for that commit.
 
 10.2 Results
 ------------
