@@ -287,6 +287,10 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   of them in `make test` and 17 in `make mutants` (Verification Plan,
   section 10.1). Most of the time goes into building the testbenches with
   coverage counters and compiling the case tables.
+- Removing the term `~ing_rd_stop_q` from the read enable of the syndrome
+  ring (`ing_rd_go_rr` in `rtl/core/lbp_ingest.v`) fails no test or
+  assertion. The buffer states may stop the reader on their own, but
+  that has not been shown, so the term is either redundant or not covered.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test raises it, and the host unit test checks
   the report of code 2 from a stand-in engine.
