@@ -255,7 +255,7 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   i has passed the syndrome checker, and the end marker of i then decides
   iteration i + 1. The record can then carry the converged flag for a
   decision that does not satisfy the syndrome. It needs an iteration
-  section of at least six addresses and a hold at that point. A proof of
+  section of at most five addresses and a hold at that point. A proof of
   the syndrome checker found it. The fix, which counts the end markers
   that have passed the checker, and a unit case that shows the fault are
   not yet in the RTL.
