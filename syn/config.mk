@@ -112,7 +112,29 @@ ifeq ($(LBP_FLOW),pnr)
   # the resizer's buffer limit allows, while in lbp_vpu the same pins are
   # driven by r_cn1_q on the same tree. The run therefore times its ports
   # from the tree (constraint.sdc).
-  ifeq ($(LBP_TOP),lbp_vpu_out_queue)
+  #
+  # lbp_cnp_array is the same case: its check-node inputs come straight
+  # from r_rx_q registers of lbp_vpu and its messages go straight to the
+  # CN1 registers, all on the same tree in the whole design. Timed from the
+  # clock port, its hold repair in clock tree synthesis ran out of buffers
+  # (RSZ-0060).
+  ifneq ($(filter $(LBP_TOP),lbp_vpu_out_queue lbp_cnp_array),)
     export LBP_PORT_REFERENCE = 1
+  endif
+
+  # lbp_commit has 4,447 port bits and about 2,000 um2 of cells. At 40%
+  # utilization its die has room for about 3,000 pins at the placer's
+  # spacing of two M4 or M5 tracks (PPL-0024), so its core is sized for
+  # 10% instead. In the whole design these ports are wires between units.
+  ifeq ($(LBP_TOP),lbp_commit)
+    export CORE_UTILIZATION = 10
+  endif
+
+  # The 24 register-file macros of lbp_edge_mem are placed side by side.
+  # With a 2 um halo the gaps between them are rows too short for tap
+  # cells, and detailed placement failed there (DPL-0036). A 15 um
+  # horizontal halo leaves either no gap or one wide enough for taps.
+  ifeq ($(LBP_TOP),lbp_edge_mem)
+    export MACRO_PLACE_HALO = 15 2
   endif
 endif
