@@ -113,12 +113,14 @@ ifeq ($(LBP_FLOW),pnr)
   # driven by r_cn1_q on the same tree. The run therefore times its ports
   # from the tree (constraint.sdc).
   #
-  # lbp_cnp_array is the same case: its check-node inputs come straight
-  # from r_rx_q registers of lbp_vpu and its messages go straight to the
-  # CN1 registers, all on the same tree in the whole design. Timed from the
-  # clock port, its hold repair in clock tree synthesis ran out of buffers
-  # (RSZ-0060).
-  ifneq ($(filter $(LBP_TOP),lbp_vpu_out_queue lbp_cnp_array),)
+  # lbp_cnp_array and lbp_commit are the same case. The check-node inputs
+  # come straight from r_rx_q registers of lbp_vpu and the messages go
+  # straight to the CN1 registers, and most inputs of lbp_commit load its
+  # own registers directly (1,191 hold endpoints, -169 ps). In the whole
+  # design all of these are on the same tree. Timed from the clock port,
+  # the hold repair of both runs in clock tree synthesis ran out of
+  # buffers (RSZ-0060).
+  ifneq ($(filter $(LBP_TOP),lbp_vpu_out_queue lbp_cnp_array lbp_commit),)
     export LBP_PORT_REFERENCE = 1
   endif
 
@@ -132,9 +134,12 @@ ifeq ($(LBP_FLOW),pnr)
 
   # The 24 register-file macros of lbp_edge_mem are placed side by side.
   # With a 2 um halo the gaps between them are rows too short for tap
-  # cells, and detailed placement failed there (DPL-0036). A 15 um
-  # horizontal halo leaves either no gap or one wide enough for taps.
+  # cells, and detailed placement failed there (DPL-0036). An 8 um
+  # horizontal halo keeps every gap at 16 um or more. The halos then take
+  # about 22,000 um2, more than the 40% core has room for beside the cells
+  # (MPL-0065 with a 15 um halo), so the core is sized for 30%.
   ifeq ($(LBP_TOP),lbp_edge_mem)
-    export MACRO_PLACE_HALO = 15 2
+    export MACRO_PLACE_HALO = 8 2
+    export CORE_UTILIZATION = 30
   endif
 endif
