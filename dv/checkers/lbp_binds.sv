@@ -412,6 +412,10 @@ bind lbp_ingest lbp_ingest_checker #(
     .s_syn_tuser     (s_syn_tuser),
     .s_syn_tlast     (s_syn_tlast),
     .host_job_start  (host_job_start),
+    .host_job_windows(host_job_windows),
+    .ctx_r_d         (ctx_r_d),
+    .ctx_w           (ctx_w),
+    .ctx_c           (ctx_c),
     .leg_win_take    (leg_win_take),
     .cmt_win_release (cmt_win_release),
     .cmt_job_done    (cmt_job_done),
@@ -428,7 +432,7 @@ bind lbp_ingest lbp_ingest_checker #(
     .ring_tail_next  (ing_tail_next),
     .ring_rd_ptr     (ing_rd_ptr_q),
     .ring_read       (ing_rd_go_rr),
-    .reader_stop     (ing_rd_stop_q)
+    .ring_rd_data    (ing_ring_data_aw)
   );
 
 bind lbp_loader lbp_loader_checker #(

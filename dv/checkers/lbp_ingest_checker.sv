@@ -14,6 +14,10 @@ module lbp_ingest_checker #(
     input logic              s_syn_tuser,
     input logic              s_syn_tlast,
     input logic              host_job_start,
+    input logic [      15:0] host_job_windows,
+    input logic [      10:0] ctx_r_d,
+    input logic [       7:0] ctx_w,
+    input logic [       7:0] ctx_c,
     input logic              leg_win_take,
     input logic              cmt_win_release,
     input logic              cmt_job_done,
@@ -30,7 +34,7 @@ module lbp_ingest_checker #(
     input logic [       6:0] ring_tail_next,
     input logic [       6:0] ring_rd_ptr,
     input logic              ring_read,
-    input logic              reader_stop
+    input logic [      63:0] ring_rd_data
 );
 
   logic              accept;
@@ -40,6 +44,30 @@ module lbp_ingest_checker #(
   logic [      15:0] taken_index_q;
   logic              taken_last_q;
   logic              taken_error_q;
+
+  // Reference reader
+  logic [          63:0] ring_word       [RING_BEATS];
+  logic [RING_BEATS-1:0] ring_user;
+  logic [RING_BEATS-1:0] ring_last;
+  logic [RING_BEATS-1:0] ring_seen;
+  int                    ref_beats;
+  int                    ref_rounds;
+  int                    ref_windows;
+  logic [           6:0] ref_step;
+  int                    ref_beat;
+  int                    ref_round;
+  int                    ref_window;
+  int                    ref_offset;
+  logic [           6:0] ref_base;
+  logic                  ref_started;
+  logic                  ref_stopped;
+  logic [           6:0] ref_expect;
+  logic [           5:0] read_slot;
+  logic                  ref_frame_error;
+  logic                  ref_window_end;
+  logic                  read_q;
+  logic [          63:0] read_word_q;
+  logic                  release_unread;
 
   assign accept = s_syn_tvalid && s_syn_tready;
 
@@ -140,9 +168,95 @@ module lbp_ingest_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ring_read |-> ring_read_offset < ring_stored);
   a_read_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !reader_stop |-> ring_read_offset <= ring_stored);
+      job_active_q && !ref_stopped |-> ring_read_offset <= ring_stored);
   a_tail_forward :
   assert property (@(posedge clk) disable iff (!rst_n) ring_tail_step <= ring_stored);
+
+  // --------------------------------------------------------------------------
+  // Reference reader and ring contents
+  // --------------------------------------------------------------------------
+  // A job's first window starts at the oldest beat in the ring, window
+  // w + 1 starts C rounds after window w, and the reader stays idle after
+  // a framing error and after the job's last window
+  assign read_slot = ring_rd_ptr[5:0];
+  assign ref_expect = ref_started ? 7'(ref_base + 7'(ref_offset)) : ring_tail;
+  assign ref_frame_error = ring_user[read_slot] != !ref_started ||
+      ring_last[read_slot] != (ref_beat == ref_beats - 1);
+  assign ref_window_end = ref_beat == ref_beats - 1 && ref_round == ref_rounds - 1;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ring_word[ring_wr_ptr[5:0]] <= s_syn_tdata;
+      ring_user[ring_wr_ptr[5:0]] <= s_syn_tuser;
+      ring_last[ring_wr_ptr[5:0]] <= s_syn_tlast;
+    end
+    if (ring_read) read_word_q <= ring_word[read_slot];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_seen   <= '0;
+      ref_started <= 1'b0;
+      ref_stopped <= 1'b1;
+      read_q      <= 1'b0;
+    end else begin
+      read_q <= ring_read;
+      if (ring_read) ring_seen[read_slot] <= 1'b1;
+      if (accept) ring_seen[ring_wr_ptr[5:0]] <= 1'b0;
+
+      if (host_job_start) begin
+        ref_beats   <= (int'(ctx_r_d) + 63) / 64;
+        ref_rounds  <= int'(ctx_w);
+        ref_windows <= int'(host_job_windows);
+        ref_step    <= 7'(int'(ctx_c) * ((int'(ctx_r_d) + 63) / 64));
+        ref_beat    <= 0;
+        ref_round   <= 0;
+        ref_window  <= 0;
+        ref_offset  <= 0;
+        ref_started <= 1'b0;
+        ref_stopped <= 1'b0;
+      end else if (cmt_job_done) begin
+        ref_stopped <= 1'b1;
+      end else if (ring_read && ref_frame_error) begin
+        ref_stopped <= 1'b1;
+      end else if (ring_read) begin
+        ref_started <= 1'b1;
+        if (!ref_started) ref_base <= ring_tail;
+        if (!ref_window_end) begin
+          ref_beat   <= ref_beat == ref_beats - 1 ? 0 : ref_beat + 1;
+          ref_round  <= ref_beat == ref_beats - 1 ? ref_round + 1 : ref_round;
+          ref_offset <= ref_offset + 1;
+        end else begin
+          ref_beat    <= 0;
+          ref_round   <= 0;
+          ref_offset  <= 0;
+          ref_window  <= ref_window + 1;
+          ref_base    <= 7'(ref_expect - 7'(ref_offset) + ref_step);
+          ref_stopped <= ref_window == ref_windows - 1;
+        end
+      end
+    end
+  end
+
+  // Slots the tail passes in a read cycle, other than the one read
+  always_comb begin
+    release_unread = 1'b0;
+    for (int slot = 0; slot < RING_BEATS; slot++) begin
+      if (7'(6'(6'(slot) - ring_tail[5:0])) < ring_tail_step &&
+          6'(slot) != read_slot && !ring_seen[slot]) begin
+        release_unread = 1'b1;
+      end
+    end
+  end
+
+  a_reader_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_stopped |-> !ring_read);
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_read |-> ring_rd_ptr == ref_expect);
+  a_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> ring_rd_data == read_word_q);
+  a_release_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_read |-> !release_unread);
 
   // Window handshake
   a_ready_in_job :
@@ -171,5 +285,7 @@ module lbp_ingest_checker #(
   c_framing_window : cover property (@(posedge clk) disable iff (!rst_n)
       leg_win_take && ing_win_error);
   c_ring_full : cover property (@(posedge clk) disable iff (!rst_n) s_syn_tvalid && !s_syn_tready);
+  c_read_ring_full : cover property (@(posedge clk) disable iff (!rst_n)
+      ring_read && int'(ing_backlog) == RING_BEATS);
 
 endmodule

@@ -167,6 +167,10 @@ module tb_ingest;
       .s_syn_tuser     (s_syn_tuser),
       .s_syn_tlast     (s_syn_tlast),
       .host_job_start  (host_job_start),
+      .host_job_windows(host_job_windows),
+      .ctx_r_d         (ctx_r_d),
+      .ctx_w           (ctx_w),
+      .ctx_c           (ctx_c),
       .leg_win_take    (leg_win_take),
       .cmt_win_release (cmt_win_release),
       .cmt_job_done    (cmt_job_done),
@@ -183,7 +187,7 @@ module tb_ingest;
       .ring_tail_next  (ing_tail_next),
       .ring_rd_ptr     (ing_rd_ptr_q),
       .ring_read       (ing_rd_go_rr),
-      .reader_stop     (ing_rd_stop_q)
+      .ring_rd_data    (ing_ring_data_aw)
   );
 
   // --------------------------------------------------------------------------
