@@ -141,7 +141,6 @@ module lbp_ingest (
 
   // Reader (RR stage)
   reg                       ing_rd_fresh_q;
-  reg                       ing_rd_stop_q;
   reg  [         PTR_W-1:0] ing_rd_ptr_q;
   reg  [         PTR_W-1:0] ing_rd_next_base_q;
   reg  [         WIN_W-1:0] ing_rd_win_q;
@@ -332,8 +331,13 @@ module lbp_ingest (
   assign ing_rd_avail_rr = ing_rd_ptr_q != ing_wr_ptr_q;
   assign ing_rd_state_rr = ing_buf_state[{ing_rd_win_q[0], 1'b0}+:2];
   assign ing_rd_buf_open_rr = ing_rd_state_rr == BUF_FILL;
-  assign ing_rd_go_rr        = ing_job_active_q & ~ing_rd_stop_q & ~ing_discard_q &
-      ing_rd_buf_open_rr & ing_rd_avail_rr & ~ing_job_reset;
+
+  // These terms alone stop the reader. After a framing error the discard
+  // runs and the window's buffer leaves FILL, and after the job's last
+  // window the reader points at a buffer that stays out of FILL until the
+  // next job starts.
+  assign ing_rd_go_rr = ing_job_active_q & ~ing_discard_q & ing_rd_buf_open_rr &
+      ing_rd_avail_rr & ~ing_job_reset;
 
   // Framing
   assign ing_user_rr = ing_ring_user_q[ing_rd_ptr_q[RING_AW-1:0]];
@@ -358,7 +362,6 @@ module lbp_ingest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_rd_fresh_q     <= 1'b0;
-      ing_rd_stop_q      <= 1'b1;
       ing_rd_ptr_q       <= {PTR_W{1'b0}};
       ing_rd_next_base_q <= {PTR_W{1'b0}};
       ing_rd_win_q       <= {WIN_W{1'b0}};
@@ -372,7 +375,6 @@ module lbp_ingest (
 
       if (host_job_start) begin
         ing_rd_fresh_q     <= 1'b1;
-        ing_rd_stop_q      <= 1'b0;
         ing_rd_ptr_q       <= ing_tail_next;
         ing_rd_win_q       <= {WIN_W{1'b0}};
         ing_rd_round_q     <= {ROUND_W{1'b0}};
@@ -381,10 +383,7 @@ module lbp_ingest (
         ing_rd_bit_q       <= {OFFSET_W{1'b0}};
       end else if (cmt_job_done) begin
         ing_rd_fresh_q <= 1'b0;
-        ing_rd_stop_q  <= 1'b1;
-      end else if (ing_rd_go_rr && ing_frame_err_rr) begin
-        ing_rd_stop_q <= 1'b1;
-      end else if (ing_rd_go_rr) begin
+      end else if (ing_rd_go_rr && !ing_frame_err_rr) begin
         ing_rd_fresh_q <= 1'b0;
         ing_rd_ptr_q   <= ing_rd_ptr_new_rr;
         if (ing_round_commit_rr) begin
@@ -406,7 +405,6 @@ module lbp_ingest (
           ing_rd_round_bit_q <= {OFFSET_W{1'b0}};
           ing_rd_bit_q       <= {OFFSET_W{1'b0}};
           ing_rd_win_q       <= ing_rd_win_q + WIN_ONE;
-          ing_rd_stop_q      <= ing_job_end_rr;
         end
       end else if (ing_rd_fresh_q) begin
         // Until the first beat is read the job starts at the tail, which
