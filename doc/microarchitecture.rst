@@ -506,6 +506,21 @@ issued ITER_END of iteration i:
   ends the run at the cap (a row failed and i equals the cap), or ends it
   converged (no row failed).
 
+Only the ITER_END of iteration i can decide iteration i. The scheduler
+counts the ITER_END segments of the run one cycle after RX
+(``end_iters_q``, cleared at the pass request), and the checker's state
+two cycles after an ITER_END at RX is taken only when the count equals
+the iteration being decided. The count is needed because the early go
+does not wait for ITER_END of i. A hold at HZ while ITER_END of i waits
+at TF can put a failed row of i on record before that ITER_END is
+issued, and with L_IT = 5 iteration i + 1 then issues its own ITER_END
+before that of i has passed the checker. Taken at that point, the
+checker's state still names iteration i, and the run would end
+converged before any row of i + 1 had been checked. With L_IT of 6 or
+more, ITER_END of i passes the checker before ITER_END of i + 1 is
+issued. With L_IT of 4 or less, no row of i can be on record before its
+ITER_END is issued, so there is no early go.
+
 The wait costs at most the issue-to-checker distance (TF to RX plus two
 cycles, six cycles without holds) and only in an iteration whose early
 rows all passed. No segment of iteration i + 1 is read before the decision,

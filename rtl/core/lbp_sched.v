@@ -239,10 +239,13 @@ module lbp_sched (
   // once when a row of i has already failed in the first cycle of the wait,
   // and otherwise decides once ITER_END of i has passed the checker, two
   // cycles after RX. Iteration i is named by {1, i[0]}, and the checker
-  // names no iteration after a pass start. The end marker needs no name of
-  // its own. A stall freezes TF with HZ, so at most five segments follow
-  // ITER_END at TF before its check, and an early go needs an iteration
-  // section of at least six addresses.
+  // names no iteration after a pass start.
+  //
+  // A hold at HZ with ITER_END of i at TF lets a row of i fail before that
+  // ITER_END is issued, and after the early go a section of five addresses
+  // issues ITER_END of i + 1 before that of i has passed the checker. The
+  // end markers are therefore counted as they pass RX + 1, and only the
+  // marker of the iteration being decided can end or continue the wait.
   reg              decide_q;
   reg              decide_first_q;
   reg              decided_q;
@@ -251,10 +254,12 @@ module lbp_sched (
   reg              run_converged_q;
   reg              end_rx1_q;
   reg              end_rx2_q;
+  reg  [CAP_W-1:0] end_iters_q;
 
   wire [ ID_W-1:0] iter_id;
   wire             iter_failed;
   wire             below_cap;
+  wire             end_own;
   wire             decide_now;
   wire             run_next;
   wire             run_end;
@@ -262,18 +267,25 @@ module lbp_sched (
   assign iter_id     = {1'b1, run_iters_q[0]};
   assign iter_failed = chk_iter_fail & (chk_iter_id == iter_id);
   assign below_cap   = run_iters_q < run_cap_q;
-  assign decide_now  = decide_first_q | decided_q | end_rx2_q;
+  assign end_own     = end_rx2_q & (end_iters_q == run_iters_q);
+  assign decide_now  = decide_first_q | decided_q | end_own;
   assign run_next    = decide_q & iter_failed & below_cap & decide_now;
-  assign run_end     = decide_q & end_rx2_q & ~(iter_failed & below_cap);
+  assign run_end     = decide_q & end_own & ~(iter_failed & below_cap);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_rx1_q <= 1'b0;
-      end_rx2_q <= 1'b0;
+      end_rx1_q   <= 1'b0;
+      end_rx2_q   <= 1'b0;
+      end_iters_q <= {CAP_W{1'b0}};
     end else begin
       end_rx1_q <= valid_rx_q & (ctl_rx_q[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER) &
           ctl_rx_q[LBP_CTL_ITER_END];
       end_rx2_q <= end_rx1_q;
+      if (req_accept) begin
+        end_iters_q <= {CAP_W{1'b0}};
+      end else if (end_rx1_q) begin
+        end_iters_q <= end_iters_q + CAP_ONE;
+      end
     end
   end
 
