@@ -343,6 +343,7 @@ module lbp_sched_checker #(
   int                wb_next;
   int                l_it;
   int                l_cm;
+  int                rx_ends;
   logic              pass_aborted;
 
   assign l_it = int'(ctx_l_it);
@@ -357,6 +358,7 @@ module lbp_sched_checker #(
       tf_iter      <= 0;
       wb_count     <= 0;
       wb_next      <= 0;
+      rx_ends      <= 0;
       pass_aborted <= 1'b0;
     end else begin
       if ((leg_pass_req || cmt_pass_req) && !sch_busy) begin
@@ -367,6 +369,7 @@ module lbp_sched_checker #(
         tf_iter      <= 0;
         wb_count     <= 0;
         wb_next      <= 0;
+        rx_ends      <= 0;
         pass_aborted <= 1'b0;
       end else begin
         if (sch_ctx_rd_tf) begin
@@ -376,6 +379,9 @@ module lbp_sched_checker #(
         if (sch_valid_wb) begin
           wb_count <= wb_count + 1;
           wb_next  <= (int'(sch_addr_wb) == l_it - 1) ? 0 : int'(sch_addr_wb) + 1;
+        end
+        if (sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER && sch_ctl_rx[CTL_ITER_END]) begin
+          rx_ends <= rx_ends + 1;
         end
         if (sch_aborting) pass_aborted <= 1'b1;
       end
@@ -422,6 +428,16 @@ module lbp_sched_checker #(
       sch_pass_done && !sch_pass_abort && pass_run && !sch_run_converged |->
       int'(sch_run_iters) == pass_cap)
   else $error("run ended unconverged after %0d of %0d iterations", sch_run_iters, pass_cap);
+
+  // A run ends converged only on the result of its own last iteration:
+  // the ITER_END of that iteration passed RX two cycles before the
+  // decision, and the checker then names that iteration with no failed row
+  a_converged_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(sch_run_converged) |-> $past(rx_ends, 2) == int'(sch_run_iters) &&
+      $past(chk_iter_id == {1'b1, sch_run_iters[0]} && !chk_iter_fail))
+  else $error("run converged after %0d iterations on the result of another iteration",
+              sch_run_iters);
 
   a_converged_run_only :
   assert property (@(posedge clk) disable iff (!rst_n)

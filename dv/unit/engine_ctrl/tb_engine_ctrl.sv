@@ -2005,6 +2005,12 @@ module tb_engine_ctrl;
       expect_int({stimulus, " abort"}, 0, longint'(seen_abort[0]));
       expect_int({stimulus, " iterations"}, iters, seen_run_iters[0]);
       expect_int({stimulus, " converged"}, longint'(converged), longint'(seen_run_converged[0]));
+      if (seen_run_converged[0] && seen_run_iters[0] >= 1) begin
+        int last;
+        last = (seen_run_iters[0] <= bits.size()) ? seen_run_iters[0] - 1 : bits.size() - 1;
+        expect_int({stimulus, " unsatisfied rows of the converged iteration"}, 0,
+                   tbl.unsat(bits[last], ing_syndrome));
+      end
     end
   endtask
 
@@ -2088,6 +2094,53 @@ module tb_engine_ctrl;
     bits = '{failing_in('{0, 7}), failing_in('{0, 7}), good_bits};
     layered_run("late failures, two wraps", 4, bits, 3, 1'b1);
 
+  endtask
+
+  // Every address of the iteration section reads variables of its own
+  // (bank from the lane, entry from the address), and one address reads
+  // none and checks no row
+  task automatic private_variables(int empty_addr);
+    for (int addr = 0; addr < tbl.l_it; addr++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          logic [LBP_SLOT_W-1:0] field;
+          field = tbl.seg_mem[addr][lane][slot*LBP_SLOT_W+:LBP_SLOT_W];
+          field[LBP_ENTRY_W-1:0] = LBP_ENTRY_W'(addr);
+          field[LBP_SLOT_BANK_LSB+:LBP_BANK_W] = LBP_BANK_W'(lane);
+          if (addr == empty_addr) field[LBP_SLOT_VALID] = 1'b0;
+          tbl.seg_mem[addr][lane][slot*LBP_SLOT_W+:LBP_SLOT_W] = field;
+        end
+        if (addr == empty_addr) tbl.seg_mem[addr][lane][LBP_SEG_ROW_VALID] = 1'b0;
+      end
+    end
+    tbl.rows_from_table();
+  endtask
+
+  // Five one-segment layers. A forced hold on address 1 keeps ITER_END of
+  // iteration 1 at TF until the failed row at address 0 is on record, so
+  // iteration 2 starts early and issues its own ITER_END before that of
+  // iteration 1 has passed the checker. Address 1 reads no variable, so the
+  // interlock holds no read of iteration 2 before its ITER_END. The end
+  // marker of iteration 1 must not decide iteration 2, whose row at
+  // address 0 fails too.
+  task automatic test_layered_short_section();
+    bit [VARS-1:0] bits[$];
+    start_test("layered_short_section");
+    apply_reset();
+    host_cfg_flooding = 1'b0;
+    build_table('{1, 1, 1, 1, 1}, '{1}, 90);
+    private_variables(1);
+    fresh_syndrome();
+    hazard_addr = 1;
+    hazard_left = 4;
+    bits = '{failing_in('{0}), failing_in('{0}), good_bits};
+    layered_run("early go past a held ITER_END", 4, bits, 3, 1'b1);
+    expect_int("forced hold cycles left", 0, hazard_left);
+
+    // The same run without the hold waits for the checker in iteration 1
+    hazard_left = 0;
+    layered_run("same run without the hold", 4, bits, 3, 1'b1);
+    hazard_addr = -1;
   endtask
 
   // Abort in a layered run, in the middle of a group of iteration 2, and at
@@ -2916,6 +2969,7 @@ module tb_engine_ctrl;
     test_sched_throttle();
     test_layered_runs();
     test_layered_flag();
+    test_layered_short_section();
     test_layered_abort();
     test_layered_hold_bound();
     test_leg_converge();
