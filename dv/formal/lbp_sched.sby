@@ -24,5 +24,6 @@ prep -top lbp_sched_formal
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sched.v
+lbp_sched_harness.svh
 lbp_sched_reference.svh
 lbp_sched_formal.sv

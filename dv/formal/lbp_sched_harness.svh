@@ -1,0 +1,136 @@
+// ============================================================================
+// lbp_sched_harness.svh : scheduler instance and its neighbours for formal
+// ============================================================================
+
+// Included in a formal harness that declares the scheduler's inputs and
+// the localparams SECT_W, ADDR_W, CTL_W, CODE_W, CAP_W, IT_MAX, SEG_MAX,
+// CAP_MAX and HAZARD_MAX.
+
+  // Scheduler outputs
+  logic sch_ctx_rd_tf;
+  logic [ADDR_W-1:0] sch_addr_tf;
+  logic sch_stall;
+  logic sch_pass_start;
+  logic sch_valid_dec;
+  logic [CTL_W-1:0] sch_ctl_dec;
+  logic sch_valid_pc;
+  logic [CTL_W-1:0] sch_ctl_pc;
+  logic [ADDR_W-1:0] sch_addr_pc;
+  logic sch_valid_hz;
+  logic [CTL_W-1:0] sch_ctl_hz;
+  logic [ADDR_W-1:0] sch_addr_hz;
+  logic sch_valid_rx;
+  logic [CTL_W-1:0] sch_ctl_rx;
+  logic sch_valid_cn1;
+  logic [CTL_W-1:0] sch_ctl_cn1;
+  logic sch_valid_cn2;
+  logic [CTL_W-1:0] sch_ctl_cn2;
+  logic sch_valid_fn;
+  logic [CTL_W-1:0] sch_ctl_fn;
+  logic sch_valid_out;
+  logic [CTL_W-1:0] sch_ctl_out;
+  logic sch_valid_wx;
+  logic [CTL_W-1:0] sch_ctl_wx;
+  logic [ADDR_W-1:0] sch_addr_wx;
+  logic sch_valid_wb;
+  logic [CTL_W-1:0] sch_ctl_wb;
+  logic [ADDR_W-1:0] sch_addr_wb;
+  logic sch_busy;
+  logic sch_pass_done;
+  logic sch_pass_abort;
+  logic [CODE_W-1:0] sch_abort_code;
+  logic [CAP_W-1:0] sch_run_iters;
+  logic sch_run_converged;
+  logic sch_hold_cycle;
+
+  lbp_sched dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_cfg_flooding  (host_cfg_flooding),
+      .ctx_l_it           (ctx_l_it),
+      .ctx_l_cm           (ctx_l_cm),
+      .leg_pass_req       (leg_pass_req),
+      .leg_pass_mode      (leg_pass_mode),
+      .leg_pass_first_iter(leg_pass_first_iter),
+      .leg_pass_cap       (leg_pass_cap),
+      .cmt_pass_req       (cmt_pass_req),
+      .ctx_desc_dec       (ctx_desc_dec),
+      .emem_conflict      (emem_conflict),
+      .vpu_hazard_hz      (vpu_hazard_hz),
+      .chk_iter_fail      (chk_iter_fail),
+      .chk_iter_id        (chk_iter_id),
+      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_addr_tf        (sch_addr_tf),
+      .sch_stall          (sch_stall),
+      .sch_pass_start     (sch_pass_start),
+      .sch_valid_dec      (sch_valid_dec),
+      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_valid_pc       (sch_valid_pc),
+      .sch_ctl_pc         (sch_ctl_pc),
+      .sch_addr_pc        (sch_addr_pc),
+      .sch_valid_hz       (sch_valid_hz),
+      .sch_ctl_hz         (sch_ctl_hz),
+      .sch_addr_hz        (sch_addr_hz),
+      .sch_valid_rx       (sch_valid_rx),
+      .sch_ctl_rx         (sch_ctl_rx),
+      .sch_valid_cn1      (sch_valid_cn1),
+      .sch_ctl_cn1        (sch_ctl_cn1),
+      .sch_valid_cn2      (sch_valid_cn2),
+      .sch_ctl_cn2        (sch_ctl_cn2),
+      .sch_valid_fn       (sch_valid_fn),
+      .sch_ctl_fn         (sch_ctl_fn),
+      .sch_valid_out      (sch_valid_out),
+      .sch_ctl_out        (sch_ctl_out),
+      .sch_valid_wx       (sch_valid_wx),
+      .sch_ctl_wx         (sch_ctl_wx),
+      .sch_addr_wx        (sch_addr_wx),
+      .sch_valid_wb       (sch_valid_wb),
+      .sch_ctl_wb         (sch_ctl_wb),
+      .sch_addr_wb        (sch_addr_wb),
+      .sch_busy           (sch_busy),
+      .sch_pass_done      (sch_pass_done),
+      .sch_pass_abort     (sch_pass_abort),
+      .sch_abort_code     (sch_abort_code),
+      .sch_run_iters      (sch_run_iters),
+      .sch_run_converged  (sch_run_converged),
+      .sch_hold_cycle     (sch_hold_cycle)
+  );
+
+  // ==========================================================================
+  // Neighbours
+  // ==========================================================================
+  // Reset in the first cycle only
+  logic started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) assume (rst_n == started);
+
+  // Requests: one at a time to an idle scheduler, sections fixed
+  logic [SECT_W-1:0] l_it_fixed;
+  logic [SECT_W-1:0] l_cm_fixed;
+  logic flooding_fixed;
+
+  always @(posedge clk) begin
+    l_it_fixed     <= ctx_l_it;
+    l_cm_fixed     <= ctx_l_cm;
+    flooding_fixed <= host_cfg_flooding;
+  end
+
+  always @(*) begin
+    assume (ctx_l_it >= 1 && ctx_l_it <= IT_MAX && 10'(ctx_l_it) + 10'(ctx_l_cm) <= SEG_MAX);
+    assume (leg_pass_cap <= CAP_MAX);
+    if (started) assume (ctx_l_it == l_it_fixed && ctx_l_cm == l_cm_fixed);
+    if (started && sch_busy) assume (host_cfg_flooding == flooding_fixed);
+    if (leg_pass_req || cmt_pass_req) assume (!sch_busy);
+    assume (!(leg_pass_req && cmt_pass_req));
+    if (leg_pass_req) assume (leg_pass_mode == LBP_MODE_ITER || leg_pass_mode == LBP_MODE_EVAL);
+    if (cmt_pass_req) assume (ctx_l_cm != 0);
+  end
+
+  // Posterior unit: the hazard never lasts more than HAZARD_MAX cycles
+  logic [1:0] hazard_run = '0;
+
+  always @(posedge clk) hazard_run <= (|vpu_hazard_hz) ? hazard_run + 2'd1 : 2'd0;
+
+  always @(*) if (hazard_run == HAZARD_MAX) assume (vpu_hazard_hz == '0);
