@@ -665,6 +665,15 @@ module lbp_sched_emem_formal (
     else end_distance = 8'd0;
   end
 
+  // ITER_END segments from DEC to one cycle after RX, not yet counted by
+  // the scheduler
+  logic [7:0] ends_flight;
+
+  assign ends_flight = 8'(sch_valid_dec && dut.ctl_dec_q[LBP_CTL_ITER_END]) +
+      8'(sch_valid_pc && sch_ctl_pc[LBP_CTL_ITER_END]) +
+      8'(sch_valid_hz && sch_ctl_hz[LBP_CTL_ITER_END]) +
+      8'(sch_valid_rx && sch_ctl_rx[LBP_CTL_ITER_END]) + 8'(dut.end_rx1_q);
+
   // Once issue has stopped, the youngest segment closes its group, or the
   // marks of a stop are on their way
   logic youngest_closed;
@@ -779,6 +788,9 @@ module lbp_sched_emem_formal (
           p_iter_ends : assert (dut.decide_q ? iter_ends == 8'(dut.run_iters_q) :
                                 dut.iss_active_q ? iter_ends + 1'b1 == 8'(dut.run_iters_q) :
                                 iter_ends <= 8'(dut.run_iters_q));
+          if (!dut.pass_abort_q) begin
+            p_end_iters : assert (8'(dut.end_iters_q) + ends_flight == iter_ends);
+          end
         end else begin
           if (dut.iss_active_q) begin
             p_issue_once : assert (ADDR_W'(issue_cycles) == dut.iss_addr_q - pass_base &&
