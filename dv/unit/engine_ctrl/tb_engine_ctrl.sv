@@ -515,20 +515,30 @@ module tb_engine_ctrl;
   );
 
   bind lbp_sol_select lbp_sol_select_checker #(
-      .LEG_W   (LBP_LEG_W),
-      .UNSAT_W (LBP_UNSAT_W),
-      .WEIGHT_W(LBP_WEIGHT_W),
-      .MAX_LEGS(LBP_MAX_LEGS)
+      .LEG_W    (LBP_LEG_W),
+      .UNSAT_W  (LBP_UNSAT_W),
+      .WEIGHT_W (LBP_WEIGHT_W),
+      .MAX_LEGS (LBP_MAX_LEGS),
+      .POSITIONS(LBP_SWEEP_VARS),
+      .PRIOR_W  (LBP_MSG_W),
+      .OP_W     (LBP_SWEEP_OP_W),
+      .LEG_END  (LBP_SWEEP_LEG_END)
   ) u_checker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .leg_win_start  (leg_win_start),
-      .leg_sel_req    (leg_sel_req),
-      .sel_done       (sel_done),
-      .sel_flip       (sel_flip),
-      .sel_found      (sel_found),
-      .sel_best_unsat (sel_best_unsat),
-      .sel_best_weight(sel_best_weight)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .leg_win_start      (leg_win_start),
+      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+      .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+      .ctx_prior_sw1      (ctx_prior_sw1),
+      .vpu_cand_sw1       (vpu_cand_sw1),
+      .leg_sel_req        (leg_sel_req),
+      .leg_sel_unsat      (leg_sel_unsat),
+      .sel_done           (sel_done),
+      .sel_flip           (sel_flip),
+      .sel_found          (sel_found),
+      .sel_best_unsat     (sel_best_unsat),
+      .sel_best_weight    (sel_best_weight)
   );
 
   // ==========================================================================
