@@ -3,35 +3,43 @@
 // ============================================================================
 
 module lbp_commit_checker #(
-    parameter int STEPS = 16
+    parameter int STEPS   = 16,
+    parameter int LEG_W   = 5,
+    parameter int UNSAT_W = 11
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        leg_win_done,
-    input logic        leg_win_error,
-    input logic        cmt_front_valid,
-    input logic        cmt_pass_req,
-    input logic        cmt_ctx_busy,
-    input logic        cmt_obs_rd,
-    input logic        cmt_best_rd,
-    input logic        cmt_best_rd_dump,
-    input logic        cmt_win_release,
-    input logic        cmt_fold_apply,
-    input logic        cmt_dump_busy,
-    input logic        cmt_push_valid,
-    input logic        cmt_push_ready,
-    input logic        m_res_tvalid,
-    input logic        m_res_tready,
-    input logic [63:0] m_res_tdata,
-    input logic        m_res_tlast,
-    input logic        cmt_win_done,
-    input logic        cmt_job_done,
-    input logic        cmt_out_stall
+    input logic               clk,
+    input logic               rst_n,
+    input logic               leg_win_done,
+    input logic               leg_win_error,
+    input logic [  LEG_W-1:0] sel_found,
+    input logic [UNSAT_W-1:0] sel_best_unsat,
+    input logic               cmt_front_valid,
+    input logic               cmt_pass_req,
+    input logic               cmt_ctx_busy,
+    input logic               cmt_obs_rd,
+    input logic               cmt_best_rd,
+    input logic               cmt_best_rd_dump,
+    input logic               cmt_win_release,
+    input logic               cmt_fold_apply,
+    input logic               cmt_dump_busy,
+    input logic               cmt_push_valid,
+    input logic               cmt_push_ready,
+    input logic               m_res_tvalid,
+    input logic               m_res_tready,
+    input logic [       63:0] m_res_tdata,
+    input logic               m_res_tlast,
+    input logic               cmt_win_done,
+    input logic               cmt_job_done,
+    input logic               cmt_out_stall
 );
 
   localparam int FIELD_BEATS = 3;
   localparam int DUMP_BIT = 36;
   localparam int ERROR_BIT = 34;
+  localparam int CONV_BIT = 32;
+  localparam int FAIL_BIT = 33;
+  localparam int UNSAT_LSB = 32;
+  localparam int SOLS_LSB = 43;
 
   logic pop;
   logic record_end;
@@ -154,5 +162,80 @@ module lbp_commit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) record_end |=> cmt_win_done);
   a_job_done_after_win :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_job_done |-> $past(cmt_win_done));
+
+
+  // --------------------------------------------------------------------------
+  // Converged flag
+  // --------------------------------------------------------------------------
+  // The selector's best at each taken summary, in record order. A record's
+  // CONVERGED bit is set exactly when its summary was not an error and the
+  // best had no unsatisfied check, and neither CONVERGED nor FAILED is set
+  // on an error record.
+  typedef struct packed {
+    logic               sat;
+    logic               error;
+    logic [LEG_W-1:0]   found;
+    logic [UNSAT_W-1:0] unsat;
+  } summary_t;
+
+  summary_t summaries  [$];
+  summary_t head;
+  logic     have_head;
+  logic     head_error;
+
+  assign have_head = summaries.size() != 0;
+  assign head      = have_head ? summaries[0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summaries.delete();
+      head_error <= 1'b0;
+    end else begin
+      if (pop && beat_q == 0) head_error <= m_res_tdata[ERROR_BIT];
+      if (record_end && have_head) void'(summaries.pop_front());
+      if (leg_win_done && !cmt_front_valid) begin
+        summaries.push_back('{sat: !leg_win_error && sel_best_unsat == '0, error: leg_win_error,
+                            found: sel_found, unsat: sel_best_unsat});
+      end
+    end
+  end
+
+  a_record_has_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) m_res_tvalid |-> have_head)
+  else $error("record beat without a window summary");
+
+  a_converged_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && beat_q == 0 && m_res_tdata[CONV_BIT] |-> head.sat)
+  else $error("CONVERGED set, but the selector's best had %0d unsatisfied checks", head.unsat);
+
+  a_converged_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && beat_q == 0 && !m_res_tdata[ERROR_BIT] |->
+      m_res_tdata[CONV_BIT] == head.sat && m_res_tdata[FAIL_BIT] == !head.sat)
+  else
+    $error(
+        "CONVERGED %0b FAILED %0b against a best of %0d unsatisfied checks",
+        m_res_tdata[CONV_BIT],
+        m_res_tdata[FAIL_BIT],
+        head.unsat
+    );
+
+  a_converged_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && beat_q == 0 && m_res_tdata[ERROR_BIT] |->
+      !m_res_tdata[CONV_BIT] && !m_res_tdata[FAIL_BIT])
+  else $error("error record with CONVERGED or FAILED set");
+
+  a_converged_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && beat_q == 0 && head.error |-> m_res_tdata[ERROR_BIT])
+  else $error("error summary reported without ERROR");
+
+  a_converged_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && beat_q == 2 && !head_error |->
+      m_res_tdata[UNSAT_LSB+:UNSAT_W] == head.unsat && m_res_tdata[SOLS_LSB+:LEG_W] == head.found)
+  else $error("UNSAT or SOLUTIONS differ from the selector's values at the summary");
 
 endmodule

@@ -172,12 +172,16 @@ module tb_commit;
   );
 
   bind lbp_commit lbp_commit_checker #(
-      .STEPS(LBP_SWEEP_STEPS)
+      .STEPS  (LBP_SWEEP_STEPS),
+      .LEG_W  (LBP_LEG_W),
+      .UNSAT_W(LBP_UNSAT_W)
   ) u_checker (
       .clk             (clk),
       .rst_n           (rst_n),
       .leg_win_done    (leg_win_done),
       .leg_win_error   (leg_win_error),
+      .sel_found       (sel_found),
+      .sel_best_unsat  (sel_best_unsat),
       .cmt_front_valid (cmt_front_valid_q),
       .cmt_pass_req    (cmt_pass_req),
       .cmt_ctx_busy    (cmt_ctx_busy),

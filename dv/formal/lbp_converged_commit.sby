@@ -1,0 +1,30 @@
+# ============================================================================
+# lbp_converged_commit.sby : converged flag of the result record
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+
+[script]
+read_slang -I . lbp_fifo.v lbp_ram_2p.v lbp_commit_obs.v lbp_commit.v lbp_converged_commit_formal.sv --top lbp_converged_commit_formal
+prep -top lbp_converged_commit_formal
+
+[files]
+../../rtl/include/lbp_defs.vh
+../../rtl/include/small/lbp_build.vh
+../../rtl/common/lbp_fifo.v
+../../rtl/common/lbp_ram_2p.v
+../../rtl/core/lbp_commit_obs.v
+../../rtl/core/lbp_commit.v
+lbp_converged_commit_formal.sv
