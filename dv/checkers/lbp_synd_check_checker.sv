@@ -3,19 +3,33 @@
 // ============================================================================
 
 module lbp_synd_check_checker #(
-    parameter int LANES   = 8,
-    parameter int CHECKS  = 256,
-    parameter int UNSAT_W = 11
+    parameter int LANES     = 8,
+    parameter int CHECKS    = 256,
+    parameter int UNSAT_W   = 11,
+    parameter int SLOTS     = 8,
+    parameter int CHECK_W   = 8,
+    parameter int SEG_W     = 73,
+    parameter int CHECK_LSB = 64,
+    parameter int ROW_BIT   = 72,
+    parameter int CTL_W     = 11
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               sch_pass_start,
-    input logic               sch_valid_rx,
-    input logic [  LANES-1:0] chk_syn_bit_rx,
-    input logic [UNSAT_W-1:0] chk_unsat,
-    input logic [ CHECKS-1:0] chk_fold,
-    input logic               chk_iter_fail,
-    input logic [        1:0] chk_iter_id
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sch_stall,
+    input logic                   sch_pass_start,
+    input logic                   sch_valid_dec,
+    input logic [      CTL_W-1:0] sch_ctl_dec,
+    input logic                   sch_valid_rx,
+    input logic [      CTL_W-1:0] sch_ctl_rx,
+    input logic [LANES*SEG_W-1:0] ctx_seg_dec,
+    input logic [     CHECKS-1:0] ing_syndrome,
+    input logic [LANES*SLOTS-1:0] emem_slot_valid_rx,
+    input logic [LANES*SLOTS-1:0] vpu_bit_rx,
+    input logic [      LANES-1:0] chk_syn_bit_rx,
+    input logic [    UNSAT_W-1:0] chk_unsat,
+    input logic [     CHECKS-1:0] chk_fold,
+    input logic                   chk_iter_fail,
+    input logic [            1:0] chk_iter_id
 );
 
   // Cycles seen, read by testbenches to confirm the checker is bound
@@ -77,13 +91,208 @@ module lbp_synd_check_checker #(
   // moves only to the next iteration.
   a_iter_fail_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_iter_fail && !sch_pass_start |=> chk_iter_fail || chk_iter_id != $past(chk_iter_id))
+      chk_iter_fail && !sch_pass_start |=> chk_iter_fail || chk_iter_id != $past(
+      chk_iter_id
+  ))
   else $error("iteration failure dropped within its iteration");
 
   a_iter_name_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_iter_id[1] && !sch_pass_start |=>
-      chk_iter_id == $past(chk_iter_id) || chk_iter_id == {1'b1, !$past(chk_iter_id[0])})
+      chk_iter_id == $past(
+      chk_iter_id
+  ) || chk_iter_id == {1'b1, !$past(
+      chk_iter_id[0]
+  )})
   else $error("iteration name jumped from %0d to %0d", $past(chk_iter_id), chk_iter_id);
+
+  // --------------------------------------------------------------------------
+  // Reference parity
+  // --------------------------------------------------------------------------
+  // Each row's check and syndrome bit are carried from DEC to RX as the
+  // scheduler moves the segment. The row's parity is the XOR of the
+  // decision bits of its valid slots over the group, and its result that
+  // parity XOR the syndrome bit. The results count, fold and fail one cycle
+  // after RX, the count and the any-row flag from the first DEC of a
+  // counting pass, the fold from the first DEC of an OUTPUT pass, and the
+  // iteration result from the pass start.
+  localparam int MODE_LSB = 0;
+  localparam int FIRST_BIT = 3;
+  localparam int LAST_BIT = 4;
+  localparam int ITER_START_BIT = 8;
+  localparam logic [1:0] MODE_ITER = 2'd0;
+  localparam logic [1:0] MODE_OUTPUT = 2'd2;
+
+  logic [LANES-1:0][CHECK_W-1:0] check_dec;
+  logic [LANES-1:0][CHECK_W-1:0] check_pc;
+  logic [LANES-1:0][CHECK_W-1:0] check_hz;
+  logic [LANES-1:0][CHECK_W-1:0] check_rx;
+  logic [LANES-1:0][CHECK_W-1:0] check_end;
+  logic [LANES-1:0] row_dec;
+  logic [LANES-1:0] syn_dec;
+  logic [LANES-1:0] row_pc;
+  logic [LANES-1:0] row_hz;
+  logic [LANES-1:0] row_rx;
+  logic [LANES-1:0] syn_pc;
+  logic [LANES-1:0] syn_hz;
+  logic [LANES-1:0] syn_rx;
+  logic [LANES-1:0] seg_parity;
+  logic [LANES-1:0] parity_acc;
+  logic [LANES-1:0] parity_rx;
+  logic [LANES-1:0] unsat_end;
+  logic [LANES-1:0] fold_end;
+  logic [1:0] mode_rx;
+  logic row_end;
+  logic count_end;
+  logic out_end;
+  logic iter_end;
+  logic iter_bit;
+  logic iter_bit_rx;
+  logic iter_bit_end;
+  logic pass_new;
+  logic first_dec;
+  int unsigned unsat_count;
+  int unsigned unsat_sum;
+  logic any_unsat;
+  logic [CHECKS-1:0] fold;
+  logic [CHECKS-1:0] fold_toggle;
+  logic iter_named;
+  logic iter_last;
+  logic iter_failed;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      check_dec[lane]  = ctx_seg_dec[lane*SEG_W+CHECK_LSB+:CHECK_W];
+      row_dec[lane]    = ctx_seg_dec[lane*SEG_W+ROW_BIT];
+      syn_dec[lane]    = ing_syndrome[check_dec[lane]];
+      seg_parity[lane] = ^(vpu_bit_rx[lane*SLOTS+:SLOTS] & emem_slot_valid_rx[lane*SLOTS+:SLOTS]);
+    end
+  end
+
+  assign mode_rx     = sch_ctl_rx[MODE_LSB+:2];
+  assign parity_rx   = (sch_ctl_rx[FIRST_BIT] ? '0 : parity_acc) ^ seg_parity;
+  assign row_end     = sch_valid_rx && sch_ctl_rx[LAST_BIT];
+  assign iter_bit_rx = iter_bit ^ sch_ctl_rx[ITER_START_BIT];
+  assign first_dec   = pass_new && sch_valid_dec;
+
+  always_comb begin
+    unsat_sum   = unsat_count;
+    fold_toggle = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      unsat_sum += int'(unsat_end[lane]);
+      if (fold_end[lane]) fold_toggle[check_end[lane]] = !fold_toggle[check_end[lane]];
+    end
+    if (unsat_sum > CHECKS) unsat_sum = CHECKS;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_pc       <= '0;
+      row_hz       <= '0;
+      row_rx       <= '0;
+      syn_pc       <= '0;
+      syn_hz       <= '0;
+      syn_rx       <= '0;
+      check_pc     <= '0;
+      check_hz     <= '0;
+      check_rx     <= '0;
+      check_end    <= '0;
+      parity_acc   <= '0;
+      unsat_end    <= '0;
+      fold_end     <= '0;
+      count_end    <= 1'b0;
+      out_end      <= 1'b0;
+      iter_end     <= 1'b0;
+      iter_bit     <= 1'b0;
+      iter_bit_end <= 1'b0;
+      pass_new     <= 1'b0;
+      unsat_count  <= 0;
+      any_unsat    <= 1'b0;
+      fold         <= '0;
+      iter_named   <= 1'b0;
+      iter_last    <= 1'b0;
+      iter_failed  <= 1'b0;
+    end else begin
+      if (!sch_stall) begin
+        row_pc   <= sch_valid_dec ? row_dec : '0;
+        syn_pc   <= sch_valid_dec ? syn_dec : '0;
+        check_pc <= check_dec;
+        row_hz   <= row_pc;
+        syn_hz   <= syn_pc;
+        check_hz <= check_pc;
+        row_rx   <= row_hz;
+        syn_rx   <= syn_hz;
+        check_rx <= check_hz;
+      end
+      if (sch_valid_rx) parity_acc <= parity_rx;
+      if (sch_pass_start) iter_bit <= 1'b0;
+      else if (sch_valid_rx && mode_rx == MODE_ITER) iter_bit <= iter_bit_rx;
+
+      unsat_end    <= row_rx & (parity_rx ^ syn_rx);
+      fold_end     <= row_rx & parity_rx;
+      check_end    <= check_rx;
+      iter_bit_end <= iter_bit_rx;
+      count_end    <= row_end && mode_rx != MODE_OUTPUT;
+      out_end      <= row_end && mode_rx == MODE_OUTPUT;
+      iter_end     <= row_end && mode_rx == MODE_ITER;
+
+      if (sch_pass_start) pass_new <= 1'b1;
+      else if (sch_valid_dec) pass_new <= 1'b0;
+
+      if (first_dec && sch_ctl_dec[MODE_LSB+:2] != MODE_OUTPUT) begin
+        unsat_count <= 0;
+        any_unsat   <= 1'b0;
+      end else if (count_end) begin
+        unsat_count <= unsat_sum;
+        any_unsat   <= any_unsat || unsat_end != '0;
+      end
+
+      if (first_dec && sch_ctl_dec[MODE_LSB+:2] == MODE_OUTPUT) fold <= '0;
+      else if (out_end) fold <= fold ^ fold_toggle;
+
+      if (sch_pass_start) begin
+        iter_named  <= 1'b0;
+        iter_failed <= 1'b0;
+      end else if (iter_end) begin
+        iter_named  <= 1'b1;
+        iter_last   <= iter_bit_end;
+        iter_failed <= (iter_named && iter_last == iter_bit_end && iter_failed) || unsat_end != '0;
+      end
+    end
+  end
+
+  a_unsat_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(chk_unsat) == unsat_count)
+  else $error("unsatisfied count %0d, reference rows %0d", chk_unsat, unsat_count);
+
+  a_match_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_unsat == '0 |-> !any_unsat)
+  else $error("count of zero with an unsatisfied reference row");
+
+  a_fold_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_fold == fold)
+  else $error("fold differs from the reference row parities");
+
+  a_iter_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_iter_id == (iter_named ? {1'b1, iter_last} : 2'b00) &&
+      chk_iter_fail == (iter_named && iter_failed))
+  else
+    $error(
+        "iteration result %0d/%0b, reference %0b/%0b",
+        chk_iter_id,
+        chk_iter_fail,
+        iter_named,
+        iter_failed
+    );
+
+  a_stop_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_iter_id[1] && !chk_iter_fail |-> iter_named && !iter_failed)
+  else $error("iteration named without failure, but a reference row failed");
+
+  a_syn_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_rx |-> chk_syn_bit_rx == syn_rx)
+  else $error("syndrome bit at RX differs from that of the row's check");
 
 endmodule

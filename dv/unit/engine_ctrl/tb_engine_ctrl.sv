@@ -468,19 +468,33 @@ module tb_engine_ctrl;
   );
 
   bind lbp_synd_check lbp_synd_check_checker #(
-      .LANES  (LBP_LANES),
-      .CHECKS (LBP_CHECKS),
-      .UNSAT_W(LBP_UNSAT_W)
+      .LANES    (LBP_LANES),
+      .CHECKS   (LBP_CHECKS),
+      .UNSAT_W  (LBP_UNSAT_W),
+      .SLOTS    (LBP_SLOTS),
+      .CHECK_W  (LBP_CHECK_W),
+      .SEG_W    (LBP_SEG_W),
+      .CHECK_LSB(LBP_SEG_CHECK_LSB),
+      .ROW_BIT  (LBP_SEG_ROW_VALID),
+      .CTL_W    (LBP_CTL_W)
   ) u_checker (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .sch_pass_start(sch_pass_start),
-      .sch_valid_rx  (sch_valid_rx),
-      .chk_syn_bit_rx(chk_syn_bit_rx),
-      .chk_unsat     (chk_unsat),
-      .chk_fold      (chk_fold),
-      .chk_iter_fail (chk_iter_fail),
-      .chk_iter_id   (chk_iter_id)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sch_stall         (sch_stall),
+      .sch_pass_start    (sch_pass_start),
+      .sch_valid_dec     (sch_valid_dec),
+      .sch_ctl_dec       (sch_ctl_dec),
+      .sch_valid_rx      (sch_valid_rx),
+      .sch_ctl_rx        (sch_ctl_rx),
+      .ctx_seg_dec       (ctx_seg_dec),
+      .ing_syndrome      (ing_syndrome),
+      .emem_slot_valid_rx(emem_slot_valid_rx),
+      .vpu_bit_rx        (vpu_bit_rx),
+      .chk_syn_bit_rx    (chk_syn_bit_rx),
+      .chk_unsat         (chk_unsat),
+      .chk_fold          (chk_fold),
+      .chk_iter_fail     (chk_iter_fail),
+      .chk_iter_id       (chk_iter_id)
   );
 
   bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
