@@ -18,7 +18,10 @@ module lbp_synd_check_checker #(
     input logic                   sch_stall,
     input logic                   sch_pass_start,
     input logic                   sch_valid_dec,
+    // Only the mode bits of the DEC control word are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [      CTL_W-1:0] sch_ctl_dec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                   sch_valid_rx,
     input logic [      CTL_W-1:0] sch_ctl_rx,
     input logic [LANES*SEG_W-1:0] ctx_seg_dec,
