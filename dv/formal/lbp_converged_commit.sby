@@ -15,7 +15,6 @@ cover: depth 30
 [engines]
 smtbmc yices
 
-
 [script]
 read_slang -I . lbp_fifo.v lbp_ram_2p.v lbp_commit_obs.v lbp_commit.v lbp_converged_commit_formal.sv --top lbp_converged_commit_formal
 prep -top lbp_converged_commit_formal

@@ -15,7 +15,6 @@ cover: depth 34
 [engines]
 smtbmc yices
 
-
 [script]
 read_slang -I . lbp_fifo.v lbp_ram_2p.v lbp_commit_obs.v lbp_commit.v lbp_sol_select.v lbp_converged_select_formal.sv --top lbp_converged_select_formal
 prep -top lbp_converged_select_formal
