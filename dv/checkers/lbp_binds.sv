@@ -46,12 +46,16 @@ bind lbp_fifo lbp_fifo_checker #(
   );
 
 bind lbp_commit lbp_commit_checker #(
-    .STEPS(LBP_SWEEP_STEPS)
+    .STEPS  (LBP_SWEEP_STEPS),
+    .LEG_W  (LBP_LEG_W),
+    .UNSAT_W(LBP_UNSAT_W)
 ) u_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .leg_win_done    (leg_win_done),
     .leg_win_error   (leg_win_error),
+    .sel_found       (sel_found),
+    .sel_best_unsat  (sel_best_unsat),
     .cmt_front_valid (cmt_front_valid_q),
     .cmt_pass_req    (cmt_pass_req),
     .cmt_ctx_busy    (cmt_ctx_busy),
@@ -282,19 +286,33 @@ bind lbp_sched lbp_sched_checker #(
   );
 
 bind lbp_synd_check lbp_synd_check_checker #(
-    .LANES  (LBP_LANES),
-    .CHECKS (LBP_CHECKS),
-    .UNSAT_W(LBP_UNSAT_W)
+    .LANES    (LBP_LANES),
+    .CHECKS   (LBP_CHECKS),
+    .UNSAT_W  (LBP_UNSAT_W),
+    .SLOTS    (LBP_SLOTS),
+    .CHECK_W  (LBP_CHECK_W),
+    .SEG_W    (LBP_SEG_W),
+    .CHECK_LSB(LBP_SEG_CHECK_LSB),
+    .ROW_BIT  (LBP_SEG_ROW_VALID),
+    .CTL_W    (LBP_CTL_W)
 ) u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .sch_pass_start(sch_pass_start),
-    .sch_valid_rx  (sch_valid_rx),
-    .chk_syn_bit_rx(chk_syn_bit_rx),
-    .chk_unsat     (chk_unsat),
-    .chk_fold      (chk_fold),
-    .chk_iter_fail (chk_iter_fail),
-    .chk_iter_id   (chk_iter_id)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sch_stall         (sch_stall),
+    .sch_pass_start    (sch_pass_start),
+    .sch_valid_dec     (sch_valid_dec),
+    .sch_ctl_dec       (sch_ctl_dec),
+    .sch_valid_rx      (sch_valid_rx),
+    .sch_ctl_rx        (sch_ctl_rx),
+    .ctx_seg_dec       (ctx_seg_dec),
+    .ing_syndrome      (ing_syndrome),
+    .emem_slot_valid_rx(emem_slot_valid_rx),
+    .vpu_bit_rx        (vpu_bit_rx),
+    .chk_syn_bit_rx    (chk_syn_bit_rx),
+    .chk_unsat         (chk_unsat),
+    .chk_fold          (chk_fold),
+    .chk_iter_fail     (chk_iter_fail),
+    .chk_iter_id       (chk_iter_id)
   );
 
 bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
@@ -329,20 +347,30 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
   );
 
 bind lbp_sol_select lbp_sol_select_checker #(
-    .LEG_W   (LBP_LEG_W),
-    .UNSAT_W (LBP_UNSAT_W),
-    .WEIGHT_W(LBP_WEIGHT_W),
-    .MAX_LEGS(LBP_MAX_LEGS)
+    .LEG_W    (LBP_LEG_W),
+    .UNSAT_W  (LBP_UNSAT_W),
+    .WEIGHT_W (LBP_WEIGHT_W),
+    .MAX_LEGS (LBP_MAX_LEGS),
+    .POSITIONS(LBP_SWEEP_VARS),
+    .PRIOR_W  (LBP_MSG_W),
+    .OP_W     (LBP_SWEEP_OP_W),
+    .LEG_END  (LBP_SWEEP_LEG_END)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .leg_win_start  (leg_win_start),
-    .leg_sel_req    (leg_sel_req),
-    .sel_done       (sel_done),
-    .sel_flip       (sel_flip),
-    .sel_found      (sel_found),
-    .sel_best_unsat (sel_best_unsat),
-    .sel_best_weight(sel_best_weight)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .leg_win_start      (leg_win_start),
+    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+    .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+    .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+    .ctx_prior_sw1      (ctx_prior_sw1),
+    .vpu_cand_sw1       (vpu_cand_sw1),
+    .leg_sel_req        (leg_sel_req),
+    .leg_sel_unsat      (leg_sel_unsat),
+    .sel_done           (sel_done),
+    .sel_flip           (sel_flip),
+    .sel_found          (sel_found),
+    .sel_best_unsat     (sel_best_unsat),
+    .sel_best_weight    (sel_best_weight)
   );
 
 bind lbp_host lbp_host_checker #(
