@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from dv.model import cases, codes
+from dv.model import cases, codes, compiler, noise
 from dv.model import lbp_model as lbp
 from dv.model.cases import (compile_for, make_code, make_settings, make_window, one_run, require, sample, search,
                             standard_start)
@@ -307,12 +307,414 @@ def family_layered_flip(case, definition):
     case.comment("windows %s report snapshots that the last update flips" % shown)
 
 
+# ============================================================================
+# Short iteration section
+# ============================================================================
+
+
+def short_section_layout(definition, lanes):
+    """Rows at address 0, then one group of four segments that forms the second layer.
+
+    In the group of four segments the variables SHARED_A and SHARED_B are each read by four
+    lanes, which puts one reader in every segment whatever the packing. Address 1 therefore waits
+    for the write of the group's last segment in the iteration before. The rows of address 0
+    share no variable unless linked is set, when the row of lane 0 also reads SHARED_A, so that
+    address 1 waits for address 0 in the first iteration as well.
+    """
+    rng = codes.rng_for(definition["seeds"]["code"])
+    first_rows = definition.get("first_rows", 4)
+    require(first_rows <= lanes and lanes == 8, "the layout needs the small build's 8 lanes and banks")
+    plane_of, bank_of, rows = [], [], []
+
+    def column(plane, bank):
+        plane_of.append(plane)
+        bank_of.append(bank)
+        return len(plane_of) - 1
+
+    shared_a, shared_b = column(0, 0), column(0, 1)
+
+    # Address 0: one row a lane, planes 0 to 2, bank of the lane
+    for lane in range(first_rows):
+        rows.append([shared_a if lane == 0 and definition.get("linked", False) else column(0, lane)]
+                    + [column(plane, lane) for plane in (1, 2)])
+
+    # Addresses 1 to 4: plane 0 holds four edges a row, planes 1 to 4 one edge a row
+    group = [[] for _ in range(lanes)]
+    for lane in range(lanes):
+        group[lane].append(shared_a if lane < lanes // 2 else shared_b)
+    while True:
+        ends = [lane for lane in range(lanes) for _ in range(3)]
+        order = rng.permutation(len(ends))
+        pairs = [(ends[order[2 * k]], ends[order[2 * k + 1]]) for k in range(len(ends) // 2)]
+        if all(a != b for a, b in pairs) and len(set(map(frozenset, pairs))) == len(pairs):
+            break
+    for index, (a, b) in enumerate(pairs):
+        variable = column(0, 2 + index // 2)
+        group[a].append(variable)
+        group[b].append(variable)
+    for plane in range(1, 5):
+        order = rng.permutation(lanes)
+        for bank in range(lanes // 2):
+            variable = column(plane, bank)
+            group[order[2 * bank]].append(variable)
+            group[order[2 * bank + 1]].append(variable)
+    first_group = list(range(len(rows)))
+    rows += group
+    h = np.zeros((len(rows), len(plane_of)), dtype=np.uint8)
+    for index, support in enumerate(rows):
+        h[index, support] = 1
+    groups = [first_group, list(range(len(first_group), len(rows)))]
+    layout = {"groups": groups, "layers": [1, 1], "plane_hint": np.array(plane_of), "bank_hint": np.array(bank_of)}
+    return h, layout, (shared_a, shared_b)
+
+
+def split_section_layout(definition, lanes):
+    """Four one-group layers over five addresses: rows at 0, at 1, at 2 and 3, and at 4.
+
+    The row of lane 0 at address 0 shares LINK with a row at address 1, so address 1 waits for
+    address 0 in every iteration. Two rows of addresses 2 and 3 share LAST, which puts one
+    reader at address 3 whatever the packing, and a row at address 4 reads it too, so address 4
+    waits for the write of address 3. The end of an iteration then reaches the checker late,
+    while address 0 of the next, which shares nothing with addresses 2 to 4, does not hold.
+    """
+    rng = codes.rng_for(definition["seeds"]["code"])
+    first_rows = definition.get("first_rows", 4)
+    require(first_rows <= lanes and lanes == 8, "the layout needs the small build's 8 lanes and banks")
+    plane_of, bank_of = [], []
+
+    def column(plane, bank):
+        plane_of.append(plane)
+        bank_of.append(bank)
+        return len(plane_of) - 1
+
+    link, last = column(0, 0), column(5, 0)
+
+    # Address 0: one row a lane, planes 0 to 2, bank of the lane
+    first = [[link if lane == 0 else column(0, lane)] + [column(plane, lane) for plane in (1, 2)]
+             for lane in range(first_rows)]
+
+    # Addresses 1 to 4: plane 3 joins 1 to 2 and 3, plane 6 joins 1 to 4, plane 7 joins 2 and 3 to 4
+    second = [[link] if lane == 0 else [] for lane in range(lanes)]
+    third = [[last] if lane < 2 else [] for lane in range(lanes)]
+    fourth = [[last] if lane == 0 else [] for lane in range(lanes)]
+    for plane, readers in ((3, (second, third)), (6, (second, fourth)), (7, (third, fourth))):
+        orders = [rng.permutation(lanes) for _ in readers]
+        for bank in range(lanes):
+            variable = column(plane, bank)
+            for rows, order in zip(readers, orders):
+                rows[order[bank]].append(variable)
+
+    # Plane 4 of addresses 2 and 3: a ring over the lanes, two edges a row
+    order = rng.permutation(lanes)
+    for bank in range(lanes):
+        variable = column(4, bank)
+        third[order[bank]].append(variable)
+        third[order[(bank + 1) % lanes]].append(variable)
+
+    rows, groups = [], []
+    for members in (first, second, third, fourth):
+        groups.append(list(range(len(rows), len(rows) + len(members))))
+        rows += members
+    h = np.zeros((len(rows), len(plane_of)), dtype=np.uint8)
+    for index, support in enumerate(rows):
+        h[index, support] = 1
+    layout = {"groups": groups, "layers": [1, 1, 1, 1], "plane_hint": np.array(plane_of),
+              "bank_hint": np.array(bank_of)}
+    return h, layout, (link, last)
+
+
+SHORT_LAYOUTS = {
+    "group": (short_section_layout, [1, 4], [(0, 0), (1, 4)]),
+    "split": (split_section_layout, [1, 1, 2, 1], [(0, 0), (1, 1), (2, 3), (4, 4)]),
+}
+
+
+def short_section_window(definition, lanes):
+    """Code, one-round window and compile options of the layout."""
+    h, layout, shared = SHORT_LAYOUTS[definition.get("layout", "group")][0](definition, lanes)
+    code = codes.explicit_code(h, "short_section")
+    window = noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False)
+    return code, window, layout, shared
+
+
+def short_section_samples(definition, code, first_rows, shows=None):
+    """Jobs of one-round windows, each with random errors off address 0 and at most one error on it.
+
+    With shows, the share of windows that the definition names as targeted is drawn again from
+    a named seed until shows(syndrome) holds.
+    """
+    rng = codes.rng_for(definition["seeds"]["noise"])
+    windows = definition["windows"]
+    first_columns = [column for row in range(first_rows) for column in np.nonzero(code.hz[row])[0]]
+    no_measurement = np.zeros((1, code.hz.shape[0]), dtype=np.uint8)
+
+    def draw(source):
+        data = (source.random((1, code.n)) < definition["p"]).astype(np.uint8)
+        data[:, first_columns] = 0
+        if source.random() < definition.get("first_error_share", 0.5):
+            data[0, first_columns[int(source.integers(len(first_columns)))]] = 1
+        return data
+
+    def targeted(source):
+        data = draw(source)
+        syndrome = noise.detectors_of(code.hz, code.lz, data, no_measurement).rounds[0]
+        return data if shows(syndrome) else None
+
+    samples = []
+    for job in range(definition.get("jobs", 2)):
+        rows = []
+        for index in range(windows):
+            if shows is not None and rng.random() < definition.get("targeted_share", 0):
+                name = "%s/job%d/window%d" % (definition["seeds"]["noise"], job, index)
+                rows.append(search(name, targeted, limit=definition.get("search_limit", 2000)))
+            else:
+                rows.append(draw(rng))
+        samples.append(noise.detectors_of(code.hz, code.lz, np.vstack(rows),
+                                          np.repeat(no_measurement, windows, axis=0)))
+    return samples
+
+
+def row_groups(context):
+    """Iteration group of every row of the model, in the model's row order."""
+    build = context.build
+    groups = []
+    for index, (start, _) in enumerate(group_spans(context)):
+        base = lbp.HEADER_WORDS + start * build.segment_words + 1
+        for lane in range(build.lanes):
+            if (context.words[base + 2 * lane + 1] >> 47) & 1:
+                groups.append(index)
+    return np.array(groups, dtype=np.int64)
+
+
+def group_failures(context, settings, syndrome, cap):
+    """For every iteration of the first leg, whether a row of each group fails its check.
+
+    syndrome holds the window's bit of every check; the run stops at the first iteration that
+    satisfies every row, or at the cap.
+    """
+    rows = context.iteration
+    bits = np.asarray(syndrome)[rows.check][None, :]
+    arithmetic = lbp.FixedArithmetic(settings)
+    posterior = arithmetic.start(context.priors)[None, :].copy()
+    message = np.zeros((1,) + rows.edges.shape, dtype=arithmetic.dtype)
+    groups = row_groups(context)
+    require(groups.size == rows.count, "the model holds %d rows, the table %d" % (rows.count, groups.size))
+    fails = []
+    for _ in range(cap):
+        parity = lbp.row_parity(rows, bits, posterior < 0)[0].astype(bool)
+        fails.append([bool(parity[groups == g].any()) for g in range(groups.max() + 1)])
+        if not parity.any():
+            break
+        _, _, posterior, message = lbp.layered_iteration(rows, bits, posterior, message, arithmetic)
+    return fails
+
+
+def early_go_events(compiled, fails, cap):
+    """Early starts of the control model, each with the next end's TF cycles against the checker."""
+    report = iteration_control(compiled, fails, cap)
+    events = []
+    for iteration, entry in enumerate(report[:-1]):
+        if entry["early"]:
+            following = report[iteration + 1]
+            events.append(dict(iteration=iteration, next_enter=following["enter"], next_leave=following["leave"],
+                               checker=entry["checker"], next_early=following["early"],
+                               next_fails=any(fails[iteration + 1]), next_below_cap=iteration + 2 < cap))
+    return report, events
+
+
+def family_layered_short_section(case, definition):
+    """An iteration section of five addresses in which a row of address 0 fails while address 1 holds.
+
+    The hold at address 1 keeps the end of the iteration at TF until the failed row has reached
+    the syndrome checker, so the next iteration starts early and its end reaches TF before the
+    end of the iteration before has passed the checker. Every record is checked against the
+    model, so a converged flag or an iteration count taken from the wrong end fails the case.
+    """
+    kind = definition.get("layout", "group")
+    _, segments, layer_spans_expected = SHORT_LAYOUTS[kind]
+    code, window, layout, shared = short_section_window(definition, case.build.lanes)
+    compiled = compile_for(case, window, definition["seeds"]["compile"], **layout)
+    require(compiled.l_it == 5 and compiled.group_segments == segments,
+            "the iteration section is %d addresses in groups of %s" % (compiled.l_it, compiled.group_segments))
+    context = standard_start(case, "main", compiled.words)
+    spans = check_model_layers(context)
+    require(spans == layer_spans_expected, "the layers are %s" % spans)
+    ids = compiled.column_ids
+
+    def readers(column):
+        return [address for address in range(5) if ids[column] in address_variables(context, address)]
+
+    first_rows = len(layout["groups"][0])
+    if kind == "group":
+        for column in shared:
+            require(readers(column)[-4:] == [1, 2, 3, 4], "variable %d is read at %s" % (column, readers(column)))
+        linked = definition.get("linked", False)
+        later = set().union(*[address_variables(context, address) for address in range(1, 5)])
+        require(bool(address_variables(context, 0) & later) == linked,
+                "address 0 %s a variable with the second layer" % ("shares no" if linked else "shares"))
+        case.comment("iteration section of 5 addresses: %d rows at address 0%s, one group of 4 segments at 1 to 4"
+                     % (first_rows, ", one linked to addresses 1 to 4" if linked else " that share no variable"))
+    else:
+        link, last = shared
+        require(readers(link) == [0, 1] and readers(last) == [2, 3, 4],
+                "LINK is read at %s and LAST at %s" % (readers(link), readers(last)))
+        later = set().union(*[address_variables(context, address) for address in range(2, 5)])
+        require(not address_variables(context, 0) & later, "address 0 shares a variable with addresses 2 to 4")
+        case.comment("iteration section of 5 addresses in four layers: %d rows at 0, one linked to address 1, "
+                     "then addresses 2 and 3, then address 4 reading a variable of address 3" % first_rows)
+
+    settings = layered_settings(definition)
+    latched = settings.latched()
+    require(latched.legs == 1, "the control model follows the first leg only")
+    cap = latched.caps[0]
+
+    def events_of(syndrome):
+        return early_go_events(compiled, group_failures(context, latched, syndrome, cap), cap)
+
+    def shows(syndrome):
+        return any(not event["next_early"] and event["next_fails"] and event["next_below_cap"]
+                   and (kind == "group" or event["next_enter"] <= event["checker"])
+                   for event in events_of(syndrome)[1])
+
+    samples = short_section_samples(definition, code, first_rows, shows)
+    outcomes = one_run(case, definition, code, window, compiled, context, samples, settings,
+                       definition.get("dump", True))
+
+    # Early starts and the end markers in flight, window by window
+    early = entered = left = stale = below_cap = 0
+    for outcome in outcomes:
+        for record in outcome.records:
+            report, events = events_of(record.syndrome)
+            require(len(report) == record.iterations, "the control model runs %d iterations, the model %d"
+                    % (len(report), record.iterations))
+            early += len(events)
+            entered += sum(event["next_enter"] <= event["checker"] for event in events)
+            left += sum(event["next_leave"] <= event["checker"] for event in events)
+            waits = [event for event in events if not event["next_early"] and event["next_fails"]]
+            stale += len(waits)
+            below_cap += sum(event["next_below_cap"] for event in waits)
+    records = [record for outcome in outcomes for record in outcome.records]
+    case.comment("%d early starts; the next end reaches TF before the checker sees the end before in %d, "
+                 "leaves TF before it in %d; %d are followed by a wait on an iteration that fails, %d of "
+                 "them below the cap" % (early, entered, left, stale, below_cap))
+    require(definition.get("linked", False) or entered > 0,
+            "no end reaches TF before the end of the iteration before has passed the checker")
+    require(stale > 0, "no early start is followed by a wait on an iteration that fails")
+    require(not definition.get("targeted_share") or below_cap > 0,
+            "no early start is followed by a wait below the cap on an iteration that fails")
+    require(any(not record.converged and record.iterations == latched.caps[0] for record in records),
+            "no window runs to its cap")
+    require(any(record.converged for record in records), "no window converges")
+
+
+# ============================================================================
+# Iteration control of a layered run
+# ============================================================================
+
+CHECKER_AFTER_HZ = 3
+
+
+def iteration_control(compiled, group_fails, cap):
+    """Cycle model of one layered run with the scheduler's end-of-iteration decision.
+
+    Holds follow the interlock rule of the compiler's cycle model. A group's rows reach the
+    syndrome checker two cycles after RX. When the end address of iteration i leaves TF, address
+    0 of i + 1 follows in the next cycle if a failed row of i has reached the checker by then and
+    i is below the cap. Otherwise issue waits, and address 0 of i + 1 is at TF in the cycle in
+    which the end of i reaches the checker. Both points match the iteration periods that the
+    testbench prints. group_fails[i][g] tells whether a row of group g fails in iteration i (from
+    0). Returns one dictionary for every iteration run: the cycles of its HZ read of address 0, of
+    its end entering and leaving TF and reaching the checker, and whether the next iteration
+    started early.
+    """
+    reads, group_last, layer_last = compiled.reads, compiled.group_last, compiled.layer_last
+    length = len(reads)
+    layer_of = np.zeros(length, dtype=np.int64)
+    for address in range(1, length):
+        layer_of[address] = layer_of[address - 1] + int(layer_last[address - 1])
+    layers_per_iteration = int(layer_of[-1]) + 1
+    group_of = np.cumsum([0] + [int(last) for last in group_last[:-1]])
+
+    last_reader, open_layer, wb_cycle = {}, {}, {}
+    group_open, last_out, results = [], -1, []
+    report = [dict(start=None, enter=None, leave=None, checker=None, early=False) for _ in range(cap)]
+    stages = [0] + [None] * compiler.TF_TO_HZ
+    if length == 1:
+        report[0]["enter"] = 0
+    waiting, pending, cycle = None, False, 0
+
+    def seen_fail(iteration, latest):
+        return any(when <= latest and it == iteration and fail for when, it, fail in results)
+
+    while any(stage is not None for stage in stages) or pending or waiting is not None:
+        # HZ: the interlock
+        segment = stages[-1]
+        stall = False
+        if segment is not None:
+            address = segment % length
+            layer = (segment // length) * layers_per_iteration + layer_of[address]
+            for column in map(int, reads[address]):
+                reader = last_reader.get(column)
+                if open_layer.get(column) != layer and reader is not None and wb_cycle.get(reader, cycle) >= cycle:
+                    stall = True
+                    break
+            if not stall:
+                if address == 0:
+                    report[segment // length]["start"] = cycle
+                for column in map(int, reads[address]):
+                    open_layer[column] = layer
+                    last_reader[column] = segment
+                group_open.append(segment)
+                if group_last[address]:
+                    for member in group_open:
+                        last_out = max(cycle + compiler.HZ_TO_FN + 1, last_out + 1)
+                        wb_cycle[member] = last_out + compiler.OUT_TO_WB
+                    group_open = []
+                    iteration = segment // length
+                    results.append((cycle + CHECKER_AFTER_HZ, iteration,
+                                    bool(group_fails[iteration][group_of[address]])))
+                    if address == length - 1:
+                        report[iteration]["checker"] = cycle + CHECKER_AFTER_HZ
+
+        # A waiting run decides once the end of its iteration has been seen
+        if waiting is not None and report[waiting]["checker"] is not None and report[waiting]["checker"] <= cycle + 1:
+            pending = seen_fail(waiting, cycle + 1) and waiting + 1 < cap
+            resumed = waiting + 1
+            waiting = None
+
+        # TF: the end address decides as it leaves
+        if not stall:
+            current = stages[0]
+            following = None
+            if current is not None and current % length == length - 1:
+                iteration = current // length
+                report[iteration]["leave"] = cycle
+                if seen_fail(iteration, cycle) and iteration + 1 < cap:
+                    report[iteration]["early"] = True
+                    following = current + 1
+                else:
+                    waiting = iteration
+            elif current is not None:
+                following = current + 1
+            elif pending:
+                following = resumed * length
+                pending = False
+            if following is not None and following % length == length - 1:
+                report[following // length]["enter"] = cycle + 1
+            stages = [following] + stages[:-1]
+        cycle += 1
+        if cycle > 1000 * length * cap:
+            raise RuntimeError("iteration control model does not progress")
+    return [entry for entry in report if entry["leave"] is not None]
+
+
 FAMILIES = {
     "layered_shared": family_layered_shared,
     "layered_boundary": family_layered_boundary,
     "layered_one_group": family_layered_one_group,
     "layered_single": family_layered_single,
     "layered_flip": family_layered_flip,
+    "layered_short_section": family_layered_short_section,
 }
 
 
@@ -324,9 +726,12 @@ FAMILIES = {
 def case_tables(name, definition):
     """(label, window, seed name, compile options) of every table a layered case compiles."""
     family = definition["family"]
+    lanes = lbp.BUILDS[definition.get("build", "small")].lanes
+    if family == "layered_short_section":
+        _, window, options, _ = short_section_window(definition, lanes)
+        return [(name, window, definition["seeds"]["compile"], options)]
     code = make_code(definition)
     window = make_window(definition, code)
-    lanes = lbp.BUILDS[definition.get("build", "small")].lanes
     options = {}
     if family == "layered_shared":
         options["groups"] = cases.paired_groups(window, lanes)
