@@ -834,6 +834,38 @@ def float_and_fixed_agree_when_easy():
               "order %d: fixed and float decisions differ on easy windows" % order)
 
 
+@test
+def short_section_end_order():
+    """In random sections of 5 and 6 addresses the end of i + 1 never leaves TF before that of i is checked."""
+    from dv.model import cases_layered
+    from types import SimpleNamespace
+    rng = codes.rng_for("short_section_end_order")
+    early = entered = waits = 0
+    for trial in range(1200):
+        length = int(rng.choice([5, 5, 6]))
+        variables = int(rng.integers(2, 17))
+        reads = [np.unique(rng.choice(variables, size=int(rng.integers(0, 7)))) for _ in range(length)]
+        group_last = (rng.random(length) < 0.5).tolist()
+        group_last[-1] = True
+        layer_share = float(rng.choice([0.3, 0.6, 0.9]))
+        layer_last = [last and rng.random() < layer_share for last in group_last]
+        layer_last[-1] = True
+        table = SimpleNamespace(reads=reads, group_last=group_last, layer_last=layer_last)
+        cap = int(rng.integers(2, 11))
+        fails = (rng.random((cap, sum(group_last))) < 0.5).tolist()
+        _, events = cases_layered.early_go_events(table, fails, cap)
+        for event in events:
+            check(event["next_leave"] > event["checker"], "trial %d: the end of iteration %d + 1 leaves TF at %d, "
+                  "before the end of %d reaches the checker at %d" % (trial, event["iteration"],
+                                                                      event["next_leave"], event["iteration"],
+                                                                      event["checker"]))
+        early += len(events)
+        entered += sum(event["next_enter"] <= event["checker"] for event in events)
+        waits += sum(not event["next_early"] and event["next_fails"] for event in events)
+    check(early and entered and waits, "the patterns make %d early starts, %d ends at TF before the check and "
+          "%d waits on a failing iteration" % (early, entered, waits))
+
+
 def main():
     passed = failed = 0
     for function in TESTS:
