@@ -339,7 +339,8 @@ shared_variable_group, equal_minima, prior_zero_saturated,
 posterior_saturation, swap_in_flight and large_smoke (large build).
 
 The directed cases of the layered order are listed in the following table.
-All use the small build and the [[72,12,6]] code, and each generator fails
+All use the small build, the first six the [[72,12,6]] code and the
+layered_short cases explicit checks of one round, and each generator fails
 when its table or its records do not show the condition.
 
 =============================  ==========================================================  ======
@@ -366,7 +367,47 @@ layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at 
                                2 or later while the updates of that iteration flip a
                                decision, found from a named seed. The snapshots are
                                reported
+layered_short_section          An iteration section of 5 addresses: rows at address 0      ..
+                               that share no variable, then one layer of one group of 4
+                               segments. Two variables read by four lanes of the group
+                               make address 1 hold for the last segment of the iteration
+                               before, so a failed row at address 0 starts the next
+                               iteration early, and the end of that iteration reaches TF
+                               before the end of the one before has passed the checker
+layered_short_linked           The same layout with one row of address 0 sharing a         ..
+                               variable with the group, and windows drawn until an early
+                               start is followed by a wait, below the cap, on an
+                               iteration that fails
+layered_short_split            Four one-group layers at addresses 0, 1, 2 to 3 and 4.      ..
+                               Address 1 holds for address 0 and address 4 for address 3,
+                               so the end of iteration i + 1 reaches TF before that of i
+                               has passed the checker, and windows are drawn until such
+                               an early start is followed by a wait, below the cap, on an
+                               iteration that fails
 =============================  ==========================================================  ======
+
+The layered_short cases check the end-of-iteration decision of the
+Microarchitecture, section 5.5, in iteration sections short enough for the
+end of iteration i + 1 to be issued while that of i is still on its way to
+the syndrome checker. Their generator runs a cycle model of that decision
+(``iteration_control`` in ``cases_layered.py``), with the holds of the
+compiler's cycle model and the failed rows of every iteration from the
+model, and reports in the case script how many early starts each window
+makes and where the next end stands when the end before reaches the checker.
+An end marker of i that decided i + 1 would give a converged flag or an
+iteration count that the model does not expect, and the scoreboard compares
+both.
+
+The cycle model's iteration periods equal those that the testbench prints
+(``PERF_ITER``) in every window of the three cases. In none of them does the
+end of i + 1 leave TF before the end of i has reached the checker, and the
+self-check short_section_end_order (section 4) finds no such order in 1,200
+random address, group and layer patterns of 5 and 6 addresses. Without holds
+after the early start the interlock fixes the order. The address at HZ when
+the end of i leaves TF reads its own variables again in i + 1 and cannot
+pass HZ there earlier than 8 cycles after it passed in i, while the end of i
+reaches the checker 6 cycles after leaving TF. With holds in between, the
+order rests on the model runs above and not on a proof.
 
 3.5 Requests That Meet, Resets and Swaps
 ----------------------------------------
@@ -698,6 +739,12 @@ decision_flip_after_satisfying_is_reported   A window found from the seed layere
                                              converges at iteration 2 or later while its updates flip a
                                              decision, and the model reports the satisfying snapshots of
                                              the scalar reference
+short_section_end_order                      In 1,200 random address, group and layer patterns of 5 and
+                                             6 addresses with random failed rows, the cycle model of the
+                                             end-of-iteration decision (section 3.4) never lets the end of
+                                             iteration i + 1 leave TF before the end of i reaches the
+                                             checker. The patterns must make early starts, ends at TF
+                                             before that check and waits on failing iterations
 batch_equals_single_decodes                  Batched decoding equals decoding one window at a time, in
                                              both orders
 zero_syndrome_converges                      One iteration, no flips, LAST on the last record only
@@ -1037,6 +1084,9 @@ layered_boundary_wrap                   144    1,116   40    18     5     10    
 layered_flip_after_satisfying           216    1,692   38    27     5     11      115
 layered_one_group                       216    1,692   38    27     5     11      115
 layered_shared_rows                     144    1,116   36    18     5     9       92
+layered_short_section                   12     76      5     2      0     2       11
+layered_short_linked                    12     76      5     2      0     2       22
+layered_short_split                     28     80      5     2      0     4       27
 layered_single_layer                    216    1,692   37    27     5     1       44
 loader_errors                           216    1,692   39    27     5     11      121
 swap_last_window                        108    828     18    13     5     14      110
@@ -1931,7 +1981,11 @@ Converged decision after an early go       A hold that keeps the end marker of i
 in layered order                           TF after a row of i failed lets the early start of
                                            i + 1 issue its end marker first, and the marker of
                                            i then decides i + 1. Found by a syndrome checker
-                                           proof. The RTL fix and its unit case are not yet in
+                                           proof. The RTL fix and its unit case are not yet in.
+                                           The layered_short cases make such early starts from
+                                           the ports and pass, and no run of the cycle model
+                                           lets the end of i + 1 leave TF before that of i
+                                           reaches the checker (section 3.4)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
