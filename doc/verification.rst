@@ -383,7 +383,8 @@ layered_short_split            Four one-group layers at addresses 0, 1, 2 to 3 a
                                so the end of iteration i + 1 reaches TF before that of i
                                has passed the checker, and windows are drawn until such
                                an early start is followed by a wait, below the cap, on an
-                               iteration that fails
+                               iteration that fails. One is followed by an iteration
+                               that converges
 =============================  ==========================================================  ======
 
 The layered_short cases check the end-of-iteration decision of the

@@ -581,7 +581,7 @@ def family_layered_short_section(case, definition):
                        definition.get("dump", True))
 
     # Early starts and the end markers in flight, window by window
-    early = entered = left = stale = below_cap = 0
+    early = entered = left = stale = below_cap = converging = 0
     for outcome in outcomes:
         for record in outcome.records:
             report, events = events_of(record.syndrome)
@@ -593,15 +593,19 @@ def family_layered_short_section(case, definition):
             waits = [event for event in events if not event["next_early"] and event["next_fails"]]
             stale += len(waits)
             below_cap += sum(event["next_below_cap"] for event in waits)
+            converging += sum(not event["next_fails"] and event["next_enter"] <= event["checker"] for event in events)
     records = [record for outcome in outcomes for record in outcome.records]
     case.comment("%d early starts; the next end reaches TF before the checker sees the end before in %d, "
                  "leaves TF before it in %d; %d are followed by a wait on an iteration that fails, %d of "
-                 "them below the cap" % (early, entered, left, stale, below_cap))
+                 "them below the cap; %d reach TF early in an iteration that converges"
+                 % (early, entered, left, stale, below_cap, converging))
     require(definition.get("linked", False) or entered > 0,
             "no end reaches TF before the end of the iteration before has passed the checker")
     require(stale > 0, "no early start is followed by a wait on an iteration that fails")
     require(not definition.get("targeted_share") or below_cap > 0,
             "no early start is followed by a wait below the cap on an iteration that fails")
+    require(kind == "group" or converging > 0,
+            "no end reaches TF early in an iteration that converges after an early start")
     require(any(not record.converged and record.iterations == latched.caps[0] for record in records),
             "no window runs to its cap")
     require(any(record.converged for record in records), "no window converges")
