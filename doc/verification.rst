@@ -385,6 +385,13 @@ layered_short_split            Four one-group layers at addresses 0, 1, 2 to 3 a
                                an early start is followed by a wait, below the cap, on an
                                iteration that fails. One is followed by an iteration
                                that converges
+layered_short_boundary         One layer over 6 addresses. Three one-segment groups at 0,  ..
+                               1 and 2 share variables among themselves only, and the
+                               group at 3 to 5 makes address 3 hold for address 5, so the
+                               end of i + 1 leaves TF in the cycle in which the end of i
+                               reaches the checker. Windows are drawn until that is
+                               followed by a wait, below the cap, on an iteration that
+                               fails
 =============================  ==========================================================  ======
 
 The layered_short cases check the end-of-iteration decision of the
@@ -400,15 +407,16 @@ iteration count that the model does not expect, and the scoreboard compares
 both.
 
 The cycle model's iteration periods equal those that the testbench prints
-(``PERF_ITER``) in every window of the three cases. In none of them does the
-end of i + 1 leave TF before the end of i has reached the checker, and the
-self-check short_section_end_order (section 4) finds no such order in 1,200
-random address, group and layer patterns of 5 and 6 addresses. Without holds
-after the early start the interlock fixes the order. The address at HZ when
-the end of i leaves TF reads its own variables again in i + 1 and cannot
-pass HZ there earlier than 8 cycles after it passed in i, while the end of i
-reaches the checker 6 cycles after leaving TF. With holds in between, the
-order rests on the model runs above and not on a proof.
+(``PERF_ITER``) in every window of the four cases. Without holds after the
+early start, the end of i reaches the checker 6 cycles after it leaves TF.
+The address at HZ in that cycle reads its own variables again in i + 1 and
+cannot pass HZ there earlier than 8 cycles after it passed in i, and the end
+of i + 1 leaves TF with it, 2 cycles after the check. Holds of the later
+addresses of i can close that gap, because they delay the check but not the
+write that the address waits for, and in layered_short_boundary the end of
+i + 1 leaves TF in the cycle in which the end of i reaches the checker. No
+case and no run of the self-check short_section_end_order (section 4) has it
+leave TF earlier, but that is not proved.
 
 3.5 Requests That Meet, Resets and Swaps
 ----------------------------------------
@@ -744,8 +752,9 @@ short_section_end_order                      In 1,200 random address, group and 
                                              6 addresses with random failed rows, the cycle model of the
                                              end-of-iteration decision (section 3.4) never lets the end of
                                              iteration i + 1 leave TF before the end of i reaches the
-                                             checker. The patterns must make early starts, ends at TF
-                                             before that check and waits on failing iterations
+                                             checker. The patterns must make early starts, ends at TF by
+                                             that check, ends leaving TF in its cycle and waits on
+                                             failing iterations
 batch_equals_single_decodes                  Batched decoding equals decoding one window at a time, in
                                              both orders
 zero_syndrome_converges                      One iteration, no flips, LAST on the last record only
@@ -1088,6 +1097,7 @@ layered_shared_rows                     144    1,116   36    18     5     9     
 layered_short_section                   12     76      5     2      0     2       11
 layered_short_linked                    12     76      5     2      0     2       22
 layered_short_split                     28     80      5     2      0     4       27
+layered_short_boundary                  16     63      6     1      0     1       10
 layered_single_layer                    216    1,692   37    27     5     1       44
 loader_errors                           216    1,692   39    27     5     11      121
 swap_last_window                        108    828     18    13     5     14      110
@@ -1984,9 +1994,10 @@ in layered order                           TF after a row of i failed lets the e
                                            i then decides i + 1. Found by a syndrome checker
                                            proof. The RTL fix and its unit case are not yet in.
                                            The layered_short cases make such early starts from
-                                           the ports and pass, and no run of the cycle model
-                                           lets the end of i + 1 leave TF before that of i
-                                           reaches the checker (section 3.4)
+                                           the ports and pass, the tightest with the end of
+                                           i + 1 leaving TF in the cycle in which that of i
+                                           reaches the checker. No run of the cycle model has
+                                           it leave earlier (section 3.4)
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

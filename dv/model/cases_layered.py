@@ -423,9 +423,60 @@ def split_section_layout(definition, lanes):
     return h, layout, (link, last)
 
 
+def boundary_section_layout(definition, lanes):
+    """One layer over six addresses: three one-segment groups that share variables, then three segments.
+
+    The rows at addresses 0, 1 and 2 form one small loopy code, each pair of groups joined on two
+    planes, so their decisions can still change after a few iterations. The last group reads
+    LAST in three lanes, which puts a reader in each of its segments whatever the packing, so
+    address 3 waits for the write of address 5 of the iteration before. Addresses 0 to 2 share
+    nothing with addresses 3 to 5.
+    """
+    rng = codes.rng_for(definition["seeds"]["code"])
+    first_rows, last_rows = definition.get("first_rows", 4), definition.get("last_rows", 4)
+    require(max(first_rows, last_rows) <= lanes and lanes == 8, "the layout needs the small build's 8 lanes")
+    plane_of, bank_of = [], []
+
+    def column(plane, bank):
+        plane_of.append(plane)
+        bank_of.append(bank)
+        return len(plane_of) - 1
+
+    # Addresses 0 to 2: every pair of groups joined on two planes, bank of the lane in the first
+    small = [[[] for _ in range(first_rows)] for _ in range(3)]
+    for first, second, planes in ((0, 1, (0, 1)), (1, 2, (2, 3)), (0, 2, (4, 5))):
+        for plane in planes:
+            order = rng.permutation(first_rows)
+            for lane in range(first_rows):
+                variable = column(plane, lane)
+                small[first][lane].append(variable)
+                small[second][order[lane]].append(variable)
+
+    # Addresses 3 to 5: LAST in lanes 0 to 2, a ring and one own variable a lane on plane 7
+    last = column(6, 0)
+    tail = [[last] if lane < 3 else [] for lane in range(last_rows)]
+    for bank in range(last_rows):
+        variable = column(7, bank)
+        tail[bank].append(variable)
+        tail[(bank + 1) % last_rows].append(variable)
+    for lane in range(last_rows):
+        tail[lane].append(column(7, last_rows + lane))
+
+    rows, groups = [], []
+    for members in small + [tail]:
+        groups.append(list(range(len(rows), len(rows) + len(members))))
+        rows += members
+    h = np.zeros((len(rows), len(plane_of)), dtype=np.uint8)
+    for index, support in enumerate(rows):
+        h[index, support] = 1
+    layout = {"groups": groups, "layers": [4], "plane_hint": np.array(plane_of), "bank_hint": np.array(bank_of)}
+    return h, layout, (last,)
+
+
 SHORT_LAYOUTS = {
     "group": (short_section_layout, [1, 4], [(0, 0), (1, 4)]),
     "split": (split_section_layout, [1, 1, 2, 1], [(0, 0), (1, 1), (2, 3), (4, 4)]),
+    "boundary": (boundary_section_layout, [1, 1, 1, 3], [(0, 5)]),
 }
 
 
@@ -451,7 +502,7 @@ def short_section_samples(definition, code, first_rows, shows=None):
     def draw(source):
         data = (source.random((1, code.n)) < definition["p"]).astype(np.uint8)
         data[:, first_columns] = 0
-        if source.random() < definition.get("first_error_share", 0.5):
+        if first_columns and source.random() < definition.get("first_error_share", 0.5):
             data[0, first_columns[int(source.integers(len(first_columns)))]] = 1
         return data
 
@@ -534,15 +585,15 @@ def family_layered_short_section(case, definition):
     _, segments, layer_spans_expected = SHORT_LAYOUTS[kind]
     code, window, layout, shared = short_section_window(definition, case.build.lanes)
     compiled = compile_for(case, window, definition["seeds"]["compile"], **layout)
-    require(compiled.l_it == 5 and compiled.group_segments == segments,
-            "the iteration section is %d addresses in groups of %s" % (compiled.l_it, compiled.group_segments))
+    require(compiled.group_segments == segments, "the iteration section is %d addresses in groups of %s"
+            % (compiled.l_it, compiled.group_segments))
     context = standard_start(case, "main", compiled.words)
     spans = check_model_layers(context)
     require(spans == layer_spans_expected, "the layers are %s" % spans)
     ids = compiled.column_ids
 
     def readers(column):
-        return [address for address in range(5) if ids[column] in address_variables(context, address)]
+        return [address for address in range(compiled.l_it) if ids[column] in address_variables(context, address)]
 
     first_rows = len(layout["groups"][0])
     if kind == "group":
@@ -554,6 +605,14 @@ def family_layered_short_section(case, definition):
                 "address 0 %s a variable with the second layer" % ("shares no" if linked else "shares"))
         case.comment("iteration section of 5 addresses: %d rows at address 0%s, one group of 4 segments at 1 to 4"
                      % (first_rows, ", one linked to addresses 1 to 4" if linked else " that share no variable"))
+    elif kind == "boundary":
+        require(readers(shared[0]) == [3, 4, 5], "LAST is read at %s" % readers(shared[0]))
+        head = set().union(*[address_variables(context, address) for address in range(3)])
+        tail = set().union(*[address_variables(context, address) for address in range(3, 6)])
+        require(not head & tail, "addresses 0 to 2 share a variable with addresses 3 to 5")
+        case.comment("iteration section of 6 addresses in one layer: three groups of %d rows at 0, 1 and 2 "
+                     "that share variables, then one group of 3 segments that reads LAST in each segment"
+                     % first_rows)
     else:
         link, last = shared
         require(readers(link) == [0, 1] and readers(last) == [2, 3, 4],
@@ -571,17 +630,21 @@ def family_layered_short_section(case, definition):
     def events_of(syndrome):
         return early_go_events(compiled, group_failures(context, latched, syndrome, cap), cap)
 
+    def tight(event):
+        if kind == "boundary":
+            return event["next_leave"] == event["checker"]
+        return kind == "group" or event["next_enter"] <= event["checker"]
+
     def shows(syndrome):
-        return any(not event["next_early"] and event["next_fails"] and event["next_below_cap"]
-                   and (kind == "group" or event["next_enter"] <= event["checker"])
+        return any(not event["next_early"] and event["next_fails"] and event["next_below_cap"] and tight(event)
                    for event in events_of(syndrome)[1])
 
-    samples = short_section_samples(definition, code, first_rows, shows)
+    samples = short_section_samples(definition, code, 0 if kind == "boundary" else first_rows, shows)
     outcomes = one_run(case, definition, code, window, compiled, context, samples, settings,
                        definition.get("dump", True))
 
     # Early starts and the end markers in flight, window by window
-    early = entered = left = stale = below_cap = converging = 0
+    early = entered = left = same = stale = below_cap = tight_waits = converging = 0
     for outcome in outcomes:
         for record in outcome.records:
             report, events = events_of(record.syndrome)
@@ -589,23 +652,28 @@ def family_layered_short_section(case, definition):
                     % (len(report), record.iterations))
             early += len(events)
             entered += sum(event["next_enter"] <= event["checker"] for event in events)
-            left += sum(event["next_leave"] <= event["checker"] for event in events)
+            left += sum(event["next_leave"] < event["checker"] for event in events)
+            same += sum(event["next_leave"] == event["checker"] for event in events)
             waits = [event for event in events if not event["next_early"] and event["next_fails"]]
             stale += len(waits)
             below_cap += sum(event["next_below_cap"] for event in waits)
+            tight_waits += sum(event["next_below_cap"] and tight(event) for event in waits)
             converging += sum(not event["next_fails"] and event["next_enter"] <= event["checker"] for event in events)
     records = [record for outcome in outcomes for record in outcome.records]
-    case.comment("%d early starts; the next end reaches TF before the checker sees the end before in %d, "
-                 "leaves TF before it in %d; %d are followed by a wait on an iteration that fails, %d of "
-                 "them below the cap; %d reach TF early in an iteration that converges"
-                 % (early, entered, left, stale, below_cap, converging))
+    case.comment("%d early starts; the next end reaches TF by the cycle in which the end before reaches the "
+                 "checker in %d, leaves TF before that cycle in %d and in it in %d; %d are followed by a wait "
+                 "on an iteration that fails, %d of them below the cap; %d reach TF early in an iteration "
+                 "that converges" % (early, entered, left, same, stale, below_cap, converging))
     require(definition.get("linked", False) or entered > 0,
             "no end reaches TF before the end of the iteration before has passed the checker")
     require(stale > 0, "no early start is followed by a wait on an iteration that fails")
     require(not definition.get("targeted_share") or below_cap > 0,
             "no early start is followed by a wait below the cap on an iteration that fails")
-    require(kind == "group" or converging > 0,
+    require(kind != "split" or converging > 0,
             "no end reaches TF early in an iteration that converges after an early start")
+    require(kind != "boundary" or tight_waits > 0,
+            "no end leaves TF as the end before reaches the checker, followed by a wait below the cap on an "
+            "iteration that fails")
     require(any(not record.converged and record.iterations == latched.caps[0] for record in records),
             "no window runs to its cap")
     require(any(record.converged for record in records), "no window converges")
@@ -622,11 +690,11 @@ def iteration_control(compiled, group_fails, cap):
     """Cycle model of one layered run with the scheduler's end-of-iteration decision.
 
     Holds follow the interlock rule of the compiler's cycle model. A group's rows reach the
-    syndrome checker two cycles after RX. When the end address of iteration i leaves TF, address
-    0 of i + 1 follows in the next cycle if a failed row of i has reached the checker by then and
-    i is below the cap. Otherwise issue waits, and address 0 of i + 1 is at TF in the cycle in
-    which the end of i reaches the checker. Both points match the iteration periods that the
-    testbench prints. group_fails[i][g] tells whether a row of group g fails in iteration i (from
+    syndrome checker two cycles after RX, and a result can steer the address at TF in that same
+    cycle. When the end address of iteration i leaves TF, address 0 of i + 1 follows in the next
+    cycle if a failed row of i reaches the checker by that cycle and i is below the cap.
+    Otherwise issue waits, and address 0 of i + 1 is at TF in the cycle in which the end of i
+    reaches the checker. This timing matches the iteration periods that the testbench prints. group_fails[i][g] tells whether a row of group g fails in iteration i (from
     0). Returns one dictionary for every iteration run: the cycles of its HZ read of address 0, of
     its end entering and leaving TF and reaching the checker, and whether the next iteration
     started early.
@@ -693,7 +761,7 @@ def iteration_control(compiled, group_fails, cap):
             if current is not None and current % length == length - 1:
                 iteration = current // length
                 report[iteration]["leave"] = cycle
-                if seen_fail(iteration, cycle) and iteration + 1 < cap:
+                if seen_fail(iteration, cycle + 1) and iteration + 1 < cap:
                     report[iteration]["early"] = True
                     following = current + 1
                 else:

@@ -836,11 +836,11 @@ def float_and_fixed_agree_when_easy():
 
 @test
 def short_section_end_order():
-    """In random sections of 5 and 6 addresses the end of i + 1 never leaves TF before that of i is checked."""
+    """In random sections of 5 and 6 addresses the end of i + 1 never leaves TF before that of i reaches the checker."""
     from dv.model import cases_layered
     from types import SimpleNamespace
     rng = codes.rng_for("short_section_end_order")
-    early = entered = waits = 0
+    early = entered = same = waits = 0
     for trial in range(1200):
         length = int(rng.choice([5, 5, 6]))
         variables = int(rng.integers(2, 17))
@@ -855,15 +855,16 @@ def short_section_end_order():
         fails = (rng.random((cap, sum(group_last))) < 0.5).tolist()
         _, events = cases_layered.early_go_events(table, fails, cap)
         for event in events:
-            check(event["next_leave"] > event["checker"], "trial %d: the end of iteration %d + 1 leaves TF at %d, "
+            check(event["next_leave"] >= event["checker"], "trial %d: the end of iteration %d + 1 leaves TF at %d, "
                   "before the end of %d reaches the checker at %d" % (trial, event["iteration"],
                                                                       event["next_leave"], event["iteration"],
                                                                       event["checker"]))
         early += len(events)
         entered += sum(event["next_enter"] <= event["checker"] for event in events)
+        same += sum(event["next_leave"] == event["checker"] for event in events)
         waits += sum(not event["next_early"] and event["next_fails"] for event in events)
-    check(early and entered and waits, "the patterns make %d early starts, %d ends at TF before the check and "
-          "%d waits on a failing iteration" % (early, entered, waits))
+    check(early and entered and same and waits, "the patterns make %d early starts, %d ends at TF by the check, "
+          "%d leaving TF in its cycle and %d waits on a failing iteration" % (early, entered, same, waits))
 
 
 def main():
