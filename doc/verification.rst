@@ -1998,6 +1998,14 @@ in layered order                           TF after a row of i failed lets the e
                                            i + 1 leaving TF in the cycle in which that of i
                                            reaches the checker. No run of the cycle model has
                                            it leave earlier (section 3.4)
+Message store read at an address with      A legal table may pad every row of a group at one
+no valid slot                              address. The interlock never holds that address, so
+                                           its read in iteration i + 1 can pass HZ before its
+                                           write of i lands, and a_read_after_write fires,
+                                           although no R of it is used. A probe of 6 addresses
+                                           with address 2 empty in every lane shows it in the
+                                           second iteration. No case in the suite is known to
+                                           load such a table
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
