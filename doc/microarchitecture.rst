@@ -452,8 +452,31 @@ record, and the next INIT rewrites P and D.
 The message store needs no check of its own. A segment of iteration i + 1
 reads the same variables as the same address in iteration i, and the
 iteration wrap is a layer boundary, so the posterior interlock holds the
-read until that address has been written. An invalid slot has no variable,
+read until that address has been written. The store is therefore read
+after the write of the iteration before at every address that holds at
+least one valid slot, in all of its lanes. An invalid slot has no variable,
 but its R is never used.
+
+An address whose every lane is padding is the exception. The row-group rule
+of the Interface Specification, section 5.4, allows it, for example when
+every row of a group starts one address late. Such an address reads no
+posterior entry, so the interlock never holds it, and its read of iteration
+i + 1 can pass HZ before its write of iteration i lands. In the first
+window after reset it can even return a word that was never written. This
+is harmless for the following reasons:
+
+* No R of the address is used. The check-node processors take an invalid
+  slot as the largest magnitude with a clear sign, and the write crossbar
+  takes R' - R only from the lanes of valid slots, so no posterior entry
+  and no COUNT moves.
+* Its write stores zero in every slot, because OUT gives R' = 0 for an
+  invalid slot.
+* Writes land in read order, so the write of iteration i + 1 at that
+  address still lands after the write of iteration i.
+
+The read-after-write rule of the store thus applies to the addresses that
+hold a valid slot, and the bound checker and the formal proof state it in
+that form.
 
 5.4 Interlock
 -------------

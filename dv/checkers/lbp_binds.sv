@@ -134,6 +134,7 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .emem_bank_rd_en_pc(emem_bank_rd_en_pc),
     .emem_bank_rd_en_hz(emem_bank_rd_en_hz),
     .emem_bank_wr_en_wx(emem_bank_wr_en_wx),
+    .emem_slot_valid_rx(emem_slot_valid_rx),
     .emem_r_rx         (emem_r_rx),
     .route_push        (route_push),
     .route_pop         (route_pop),
@@ -148,6 +149,7 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .route_en_hz       (bank_en_hz_q),
     .route_lane_hz     (bank_lane_hz_q),
     .route_entry_hz    (bank_entry_hz_q),
+    .slot_valid_hz     (slot_valid_hz_q),
     .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
     .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx)
   );

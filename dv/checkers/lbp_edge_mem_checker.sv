@@ -18,6 +18,7 @@ module lbp_edge_mem_checker (
     emem_bank_rd_en_pc,
     emem_bank_rd_en_hz,
     emem_bank_wr_en_wx,
+    emem_slot_valid_rx,
     emem_r_rx,
     route_push,
     route_pop,
@@ -32,6 +33,7 @@ module lbp_edge_mem_checker (
     route_en_hz,
     route_lane_hz,
     route_entry_hz,
+    slot_valid_hz,
     emem_bank_wr_lane_wx,
     emem_bank_wr_entry_wx
 );
@@ -57,6 +59,7 @@ module lbp_edge_mem_checker (
   input logic [PBANKS-1:0] emem_bank_rd_en_pc;
   input logic [PBANKS-1:0] emem_bank_rd_en_hz;
   input logic [PBANKS-1:0] emem_bank_wr_en_wx;
+  input logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
   input logic [MSGS_W-1:0] emem_r_rx;
   input logic route_push;
   input logic route_pop;
@@ -71,6 +74,7 @@ module lbp_edge_mem_checker (
   input logic [PBANKS-1:0] route_en_hz;
   input logic [PBANKS*LBP_LANE_W-1:0] route_lane_hz;
   input logic [PBANKS*LBP_ENTRY_W-1:0] route_entry_hz;
+  input logic [LBP_LANE_SLOTS-1:0] slot_valid_hz;
   input logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
 
@@ -82,6 +86,14 @@ module lbp_edge_mem_checker (
       if (word[slot*LBP_MSG_W+:LBP_MSG_W] == 8'h80) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic logic [MSGS_W-1:0] valid_messages(input logic [MSGS_W-1:0] word,
+                                                      input logic [LBP_LANE_SLOTS-1:0] valid);
+    for (int slot = 0; slot < LBP_LANE_SLOTS; slot++) begin
+      if (!valid[slot]) word[slot*LBP_MSG_W+:LBP_MSG_W] = '0;
+    end
+    return word;
   endfunction
 
   logic hz_go;
@@ -111,8 +123,10 @@ module lbp_edge_mem_checker (
   // ==========================================================================
   // Messages never reach -128
   // ==========================================================================
+  // Only the R of a valid slot is used. An address with no valid slot can be
+  // read before any write, so its word may still hold its power-up value.
   a_r_rx_range : assert property (@(posedge clk) disable iff (!rst_n)
-      !has_min_message(emem_r_rx));
+      !has_min_message(valid_messages(emem_r_rx, emem_slot_valid_rx)));
   a_r_out_range : assert property (@(posedge clk) disable iff (!rst_n)
       sch_valid_out |-> !has_min_message(cnp_r_out));
   a_r_store_range : assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,7 +198,10 @@ module lbp_edge_mem_checker (
   // ==========================================================================
   // Edge accounting
   // ==========================================================================
-  // Segments are written in read order, once each. Reads and writes are
+  // Segments are written in read order, once each. A segment with a valid
+  // slot is read only after the earlier write at its address has landed. A
+  // segment with no valid slot is not held by the interlock and its R is
+  // never used, so it may overtake that write. Reads and writes are
   // counted per segment address and lane for every pass, and the counts are
   // compared when the last segment of the pass is written. A pass starts at
   // address 0 and walks the addresses in order. A pass cut short by an abort
@@ -297,7 +314,9 @@ module lbp_edge_mem_checker (
         if (addr_hz != 0 && (last_was_pass_last || int'(addr_hz) != last_addr + 1)) begin
           err_sequence = 1'b1;
         end
-        if (outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]] != 0) err_read_busy = 1'b1;
+        if (outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]] != 0 && slot_valid_hz != '0) begin
+          err_read_busy = 1'b1;
+        end
         if (addr_hz == 0 && !last_was_pass_last) begin
           aborted[pass_parity] = 1'b1;
           if (!parity_in_flight(pass_parity)) clear_counts(pass_parity);
