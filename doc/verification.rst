@@ -340,8 +340,9 @@ posterior_saturation, swap_in_flight and large_smoke (large build).
 
 The directed cases of the layered order are listed in the following table.
 All use the small build, the first six the [[72,12,6]] code and the
-layered_short cases explicit checks of one round, and each generator fails
-when its table or its records do not show the condition.
+layered_short cases and layered_padded_address explicit checks of one
+round, and each generator fails when its table or its records do not show
+the condition.
 
 =============================  ==========================================================  ======
 Case                           Checks                                                      Review
@@ -392,6 +393,14 @@ layered_short_boundary         One layer over 6 addresses. Three one-segment gro
                                reaches the checker. Windows are drawn until that is
                                followed by a wait, below the cap, on an iteration that
                                fails
+layered_padded_address         One layer over 6 addresses with slots placed by hand.       ..
+                               Rows at 0 and 1, then one group of three rows at 2 to 5
+                               that all start one address late, so every lane of
+                               address 2 is padding. Nothing holds the store read of
+                               address 2, which passes HZ in iteration i + 1 before the
+                               write of i lands. An error on v6 in every second window
+                               keeps windows running past the first iteration, and the
+                               records are checked against the model
 =============================  ==========================================================  ======
 
 The layered_short cases check the end-of-iteration decision of the
@@ -1561,9 +1570,9 @@ lbp_sched                At most 64 segments between HZ and WB            prove 
 lbp_sched                An ITER pass writes as many segments as it       prove  2      pass    a_written_once
                          reads
 lbp_sched, lbp_edge_mem  The message store is never read at an address    prove  2      pass    a_read_after_write
-                         before the earlier write there lands (a write
-                         in the same cycle counts as landed), outside
-                         passes cut short by a stop
+                         that holds an edge before the earlier write
+                         there lands (a write in the same cycle counts
+                         as landed), outside passes cut short by a stop
 lbp_sched, interlock     A hold lasts at most 9 cycles at this size (3 +  prove  10     pass    a_hold_bound (69 cycles)
                          1 + 2 + 2 + 1, section 5.7 of the Lynton-BPD
                          Microarchitecture), within the 69 of the full
@@ -1589,8 +1598,7 @@ Store order in a pass cut short by a stop  The interlock is off after a stop, by
                                            the composition finds a read that overtakes a pending
                                            write when a conflict ends an iteration of at least
                                            6 addresses. a_read_after_write would fire on such a
-                                           pass, and on a segment with no edge, without an RTL
-                                           fault. No case makes either
+                                           pass without an RTL fault. No case makes one
 Iteration count after a stop               A segment issued in the cycle of a stop can belong to
                                            the next iteration without being counted. It occurs
                                            only in aborted passes, which end in an error record
@@ -1998,14 +2006,17 @@ in layered order                           TF after a row of i failed lets the e
                                            i + 1 leaving TF in the cycle in which that of i
                                            reaches the checker. No run of the cycle model has
                                            it leave earlier (section 3.4)
-Message store read at an address with      A legal table may pad every row of a group at one
-no valid slot                              address. The interlock never holds that address, so
-                                           its read in iteration i + 1 can pass HZ before its
-                                           write of i lands, and a_read_after_write fires,
-                                           although no R of it is used. A probe of 6 addresses
-                                           with address 2 empty in every lane shows it in the
-                                           second iteration. No case in the suite is known to
-                                           load such a table
+Message store read at an address with      Not an RTL fault. Such an address reads no posterior
+no valid slot                              entry, so its store read of i + 1 can pass HZ before
+                                           the write of i lands, and in the first window after
+                                           reset it can return a word never written. Its R is
+                                           never used and its write stores zeros (section 5.3
+                                           of the Lynton-BPD Microarchitecture).
+                                           a_read_after_write exempts a segment with no valid
+                                           slot, and a_r_rx_range checks valid slots only,
+                                           after layered_padded_address had failed on both (the
+                                           second with seed name birch). That the R is unused
+                                           is argued from the RTL, and no assertion checks it
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order

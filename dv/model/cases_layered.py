@@ -679,6 +679,82 @@ def family_layered_short_section(case, definition):
     require(any(record.converged for record in records), "no window converges")
 
 
+def padded_address_layout():
+    """Six addresses in one layer whose address 2 holds no valid slot in any lane.
+
+    Address 0 holds two rows and address 1 one row. The group at addresses 2 to 5 has three rows
+    that all start one address late, so every lane of address 2 is padding. Its variables share
+    nothing with addresses 0 and 1. Returns the matrix, the rows and slots of every group, and the
+    bank and entry of every column.
+    """
+    names = ["v0", "v7", "v11", "v6", "v10", "v12", "v13", "v8", "v14"]
+    place = {"v0": (0, 0), "v7": (1, 0), "v11": (2, 0), "v6": (0, 1), "v10": (1, 1), "v12": (0, 2),
+             "v13": (1, 2), "v8": (0, 3), "v14": (1, 3)}
+    column = {name: index for index, name in enumerate(names)}
+
+    # Rows of every group as (address within the group, variable)
+    groups = [
+        [[(0, "v6"), (0, "v10")], [(0, "v12"), (0, "v13")]],
+        [[(0, "v8"), (0, "v14")]],
+        [[(1, "v0"), (2, "v7")], [(2, "v11"), (3, "v0")], [(3, "v7")]],
+    ]
+    rows, packed, members = [], [], []
+    for group in groups:
+        slots = np.full((max(t for row in group for t, _ in row) + 1, 8, 8), -1, dtype=np.int64)
+        members.append(list(range(len(rows), len(rows) + len(group))))
+        for lane, row in enumerate(group):
+            for t, name in row:
+                slots[t, lane, place[name][0]] = column[name]
+            rows.append([column[name] for _, name in row])
+        packed.append(slots)
+    h = np.zeros((len(rows), len(names)), dtype=np.uint8)
+    for index, support in enumerate(rows):
+        h[index, support] = 1
+    bank = np.array([place[name][1] for name in names])
+    return h, members, packed, bank, np.zeros(len(names), dtype=np.int64), column
+
+
+def family_layered_padded_address(case, definition):
+    """A legal table with an address whose every lane is padding, decoded for several iterations.
+
+    No posterior entry is read at that address, so the interlock never holds it, and its message
+    store read of iteration i + 1 can pass HZ before its write of iteration i lands. An error on
+    v6 in every second window keeps the rows of address 0 failing past the first iteration.
+    """
+    require(case.build.lanes == 8, "the layout needs the small build's 8 lanes")
+    h, members, packed, bank, entry, column = padded_address_layout()
+    code = codes.explicit_code(h, "padded_address")
+    window = noise.build_window(h, code.lz, 1, 1, definition["p"], definition["p"], measurement=False)
+    compiled = compiler.placed_table(case.build, window, members, packed, bank, entry, {len(members) - 1})
+    require(compiled.group_segments == [1, 1, 4], "the groups are %s addresses long" % compiled.group_segments)
+    context = standard_start(case, "main", compiled.words)
+    require(check_model_layers(context) == [(0, 5)], "the table is not one layer over six addresses")
+    require(not address_slots(context, 2), "address 2 holds a valid slot")
+    require(all(address_slots(context, address) for address in (0, 1, 3, 4, 5)),
+            "an address other than 2 holds no valid slot")
+    timing = compiled.expected_holds(2)
+    read, write = timing["hz_cycles"][compiled.l_it + 2], timing["wb_cycles"][2]
+    require(read < write, "the read of address 2 in the second iteration does not pass the write of the first")
+    case.comment("iteration section of 6 addresses in one layer: rows at 0 and 1, then one group of 3 rows "
+                 "at 2 to 5 whose lanes are all padding at address 2; in the cycle model its read of the "
+                 "second iteration passes HZ %d cycles before the write of the first lands" % (write - read))
+
+    settings = layered_settings(definition)
+    rng = codes.rng_for(definition["seeds"]["noise"])
+    no_measurement = np.zeros((definition["windows"], code.hz.shape[0]), dtype=np.uint8)
+    samples = []
+    for _ in range(definition.get("jobs", 2)):
+        data = (rng.random((definition["windows"], code.n)) < definition["p"]).astype(np.uint8)
+        data[::2, column["v6"]] = 1
+        samples.append(noise.detectors_of(code.hz, code.lz, data, no_measurement))
+    outcomes = one_run(case, definition, code, window, compiled, context, samples, settings,
+                       definition.get("dump", True))
+    records = [record for outcome in outcomes for record in outcome.records]
+    case.comment("iterations of the windows: %s" % [record.iterations for record in records])
+    require(any(record.iterations >= 2 for record in records), "no window runs a second iteration")
+    require(any(record.converged for record in records), "no window converges")
+
+
 # ============================================================================
 # Iteration control of a layered run
 # ============================================================================
@@ -787,6 +863,7 @@ FAMILIES = {
     "layered_single": family_layered_single,
     "layered_flip": family_layered_flip,
     "layered_short_section": family_layered_short_section,
+    "layered_padded_address": family_layered_padded_address,
 }
 
 
@@ -799,6 +876,8 @@ def case_tables(name, definition):
     """(label, window, seed name, compile options) of every table a layered case compiles."""
     family = definition["family"]
     lanes = lbp.BUILDS[definition.get("build", "small")].lanes
+    if family == "layered_padded_address":
+        return []
     if family == "layered_short_section":
         _, window, options, _ = short_section_window(definition, lanes)
         return [(name, window, definition["seeds"]["compile"], options)]

@@ -672,7 +672,8 @@ def simulate_layered(reads, group_last, layer_last, iterations):
     in t + 7 + k when OUT is free, and frees the read from the next cycle.
     Issue stops while 64 segments are between TF and WB. Returns the hold
     cycles and the period of every iteration, a period running from the HZ
-    read of address 0 to the next one.
+    read of address 0 to the next one, and the HZ and WB cycle of every
+    segment in issue order.
     """
     length = len(reads)
     if length == 0:
@@ -741,7 +742,8 @@ def simulate_layered(reads, group_last, layer_last, iterations):
     periods = [b - a for a, b in zip(starts, starts[1:])]
     holds = [sum(1 for c in stalls if a <= c < b) for a, b in zip(starts, starts[1:])]
     return {"holds": holds, "periods": periods, "steady_holds": holds[-1] if holds else len(stalls),
-            "steady_period": periods[-1] if periods else length, "total_holds": len(stalls)}
+            "steady_period": periods[-1] if periods else length, "total_holds": len(stalls),
+            "hz_cycles": hz_cycle, "wb_cycles": wb_cycle}
 
 
 # ============================================================================
@@ -1474,6 +1476,38 @@ def compile_window(build, window, seed_name="table", groups=None, commit_groups=
     compiled.layer_sizes = [int(end - start) for start, end in zip([-1] + ends[:-1], ends)]
     compiled.reads, compiled.group_last, compiled.layer_last = address_reads(result)
     compiled.timing = result["timing"]
+    return compiled
+
+
+def placed_table(build, window, groups, packed, bank, entry, layer_last):
+    """Image of a table whose slots are placed by hand, with no commit section.
+
+    groups lists the rows of every iteration group, packed its slot array (address, lane, plane)
+    of column numbers or -1, and layer_last the indices of the groups that end a layer.
+    """
+    bank = np.asarray(bank, dtype=np.int64)
+    entry = np.asarray(entry, dtype=np.int64)
+    plane = np.full(bank.size, -1, dtype=np.int64)
+    for slots in packed:
+        for p in range(PLANES):
+            columns = slots[:, :, p][slots[:, :, p] >= 0]
+            plane[columns] = p
+    if np.any(plane < 0):
+        raise ValueError("every column needs a slot")
+    for slots in packed:
+        if not bank_rule_holds(slots, bank):
+            raise ValueError("the placed slots break the bank rule")
+    segments = [int(slots.shape[0]) for slots in packed]
+    result = {"ids": physical_id(build, plane, bank, entry), "bank": bank, "entry": entry, "groups": groups,
+              "iteration_groups": len(groups), "packed": packed, "layer_last": set(layer_last),
+              "row_check": list(range(window.rows)), "l_it": sum(segments), "l_cm": 0}
+    if result["l_it"] > build.iter_addresses:
+        raise ValueError("table needs %d addresses" % result["l_it"])
+    compiled = Compiled(build, _image(build, window, result), result["ids"], result["l_it"], 0, segments, [])
+    ends = sorted(result["layer_last"])
+    compiled.layer_sizes = [int(end - start) for start, end in zip([-1] + ends[:-1], ends)]
+    compiled.reads, compiled.group_last, compiled.layer_last = address_reads(result)
+    compiled.timing = simulate_layered(compiled.reads, compiled.group_last, compiled.layer_last, 3)
     return compiled
 
 
