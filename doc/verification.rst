@@ -339,8 +339,10 @@ shared_variable_group, equal_minima, prior_zero_saturated,
 posterior_saturation, swap_in_flight and large_smoke (large build).
 
 The directed cases of the layered order are listed in the following table.
-All use the small build and the [[72,12,6]] code, and each generator fails
-when its table or its records do not show the condition.
+All use the small build, the first six the [[72,12,6]] code and the
+layered_short cases and layered_padded_address explicit checks of one
+round, and each generator fails when its table or its records do not show
+the condition.
 
 =============================  ==========================================================  ======
 Case                           Checks                                                      Review
@@ -366,7 +368,64 @@ layered_flip_after_satisfying  A window whose snapshots satisfy the syndrome at 
                                2 or later while the updates of that iteration flip a
                                decision, found from a named seed. The snapshots are
                                reported
+layered_short_section          An iteration section of 5 addresses: rows at address 0      ..
+                               that share no variable, then one layer of one group of 4
+                               segments. Two variables read by four lanes of the group
+                               make address 1 hold for the last segment of the iteration
+                               before, so a failed row at address 0 starts the next
+                               iteration early, and the end of that iteration reaches TF
+                               before the end of the one before has passed the checker
+layered_short_linked           The same layout with one row of address 0 sharing a         ..
+                               variable with the group, and windows drawn until an early
+                               start is followed by a wait, below the cap, on an
+                               iteration that fails
+layered_short_split            Four one-group layers at addresses 0, 1, 2 to 3 and 4.      ..
+                               Address 1 holds for address 0 and address 4 for address 3,
+                               so the end of iteration i + 1 reaches TF before that of i
+                               has passed the checker, and windows are drawn until such
+                               an early start is followed by a wait, below the cap, on an
+                               iteration that fails. One is followed by an iteration
+                               that converges
+layered_short_boundary         One layer over 6 addresses. Three one-segment groups at 0,  ..
+                               1 and 2 share variables among themselves only, and the
+                               group at 3 to 5 makes address 3 hold for address 5, so the
+                               end of i + 1 leaves TF in the cycle in which the end of i
+                               reaches the checker. Windows are drawn until that is
+                               followed by a wait, below the cap, on an iteration that
+                               fails
+layered_padded_address         One layer over 6 addresses with slots placed by hand.       ..
+                               Rows at 0 and 1, then one group of three rows at 2 to 5
+                               that all start one address late, so every lane of
+                               address 2 is padding. Nothing holds the store read of
+                               address 2, which passes HZ in iteration i + 1 before the
+                               write of i lands. An error on v6 in every second window
+                               keeps windows running past the first iteration, and the
+                               records are checked against the model
 =============================  ==========================================================  ======
+
+The layered_short cases check the end-of-iteration decision of the
+Microarchitecture, section 5.5, in iteration sections short enough for the
+end of iteration i + 1 to be issued while that of i is still on its way to
+the syndrome checker. Their generator runs a cycle model of that decision
+(``iteration_control`` in ``cases_layered.py``), with the holds of the
+compiler's cycle model and the failed rows of every iteration from the
+model, and reports in the case script how many early starts each window
+makes and where the next end stands when the end before reaches the checker.
+An end marker of i that decided i + 1 would give a converged flag or an
+iteration count that the model does not expect, and the scoreboard compares
+both.
+
+The cycle model's iteration periods equal those that the testbench prints
+(``PERF_ITER``) in every window of the four cases. Without holds after the
+early start, the end of i reaches the checker 6 cycles after it leaves TF.
+The address at HZ in that cycle reads its own variables again in i + 1 and
+cannot pass HZ there earlier than 8 cycles after it passed in i, and the end
+of i + 1 leaves TF with it, 2 cycles after the check. Holds of the later
+addresses of i can close that gap, because they delay the check but not the
+write that the address waits for, and in layered_short_boundary the end of
+i + 1 leaves TF in the cycle in which the end of i reaches the checker. No
+case and no run of the self-check short_section_end_order (section 4) has it
+leave TF earlier, but that is not proved.
 
 3.5 Requests That Meet, Resets and Swaps
 ----------------------------------------
@@ -698,6 +757,13 @@ decision_flip_after_satisfying_is_reported   A window found from the seed layere
                                              converges at iteration 2 or later while its updates flip a
                                              decision, and the model reports the satisfying snapshots of
                                              the scalar reference
+short_section_end_order                      In 1,200 random address, group and layer patterns of 5 and
+                                             6 addresses with random failed rows, the cycle model of the
+                                             end-of-iteration decision (section 3.4) never lets the end of
+                                             iteration i + 1 leave TF before the end of i reaches the
+                                             checker. The patterns must make early starts, ends at TF by
+                                             that check, ends leaving TF in its cycle and waits on
+                                             failing iterations
 batch_equals_single_decodes                  Batched decoding equals decoding one window at a time, in
                                              both orders
 zero_syndrome_converges                      One iteration, no flips, LAST on the last record only
@@ -1037,6 +1103,10 @@ layered_boundary_wrap                   144    1,116   40    18     5     10    
 layered_flip_after_satisfying           216    1,692   38    27     5     11      115
 layered_one_group                       216    1,692   38    27     5     11      115
 layered_shared_rows                     144    1,116   36    18     5     9       92
+layered_short_section                   12     76      5     2      0     2       11
+layered_short_linked                    12     76      5     2      0     2       22
+layered_short_split                     28     80      5     2      0     4       27
+layered_short_boundary                  16     63      6     1      0     1       10
 layered_single_layer                    216    1,692   37    27     5     1       44
 loader_errors                           216    1,692   39    27     5     11      121
 swap_last_window                        108    828     18    13     5     14      110
@@ -1500,9 +1570,9 @@ lbp_sched                At most 64 segments between HZ and WB            prove 
 lbp_sched                An ITER pass writes as many segments as it       prove  2      pass    a_written_once
                          reads
 lbp_sched, lbp_edge_mem  The message store is never read at an address    prove  2      pass    a_read_after_write
-                         before the earlier write there lands (a write
-                         in the same cycle counts as landed), outside
-                         passes cut short by a stop
+                         that holds an edge before the earlier write
+                         there lands (a write in the same cycle counts
+                         as landed), outside passes cut short by a stop
 lbp_sched, interlock     A hold lasts at most 9 cycles at this size (3 +  prove  10     pass    a_hold_bound (69 cycles)
                          1 + 2 + 2 + 1, section 5.7 of the Lynton-BPD
                          Microarchitecture), within the 69 of the full
@@ -1528,8 +1598,7 @@ Store order in a pass cut short by a stop  The interlock is off after a stop, by
                                            the composition finds a read that overtakes a pending
                                            write when a conflict ends an iteration of at least
                                            6 addresses. a_read_after_write would fire on such a
-                                           pass, and on a segment with no edge, without an RTL
-                                           fault. No case makes either
+                                           pass without an RTL fault. No case makes one
 Iteration count after a stop               A segment issued in the cycle of a stop can belong to
                                            the next iteration without being counted. It occurs
                                            only in aborted passes, which end in an error record
@@ -1931,7 +2000,23 @@ Converged decision after an early go       A hold that keeps the end marker of i
 in layered order                           TF after a row of i failed lets the early start of
                                            i + 1 issue its end marker first, and the marker of
                                            i then decides i + 1. Found by a syndrome checker
-                                           proof. The RTL fix and its unit case are not yet in
+                                           proof. The RTL fix and its unit case are not yet in.
+                                           The layered_short cases make such early starts from
+                                           the ports and pass, the tightest with the end of
+                                           i + 1 leaving TF in the cycle in which that of i
+                                           reaches the checker. No run of the cycle model has
+                                           it leave earlier (section 3.4)
+Message store read at an address with      Not an RTL fault. Such an address reads no posterior
+no valid slot                              entry, so its store read of i + 1 can pass HZ before
+                                           the write of i lands, and in the first window after
+                                           reset it can return a word never written. Its R is
+                                           never used and its write stores zeros (section 5.3
+                                           of the Lynton-BPD Microarchitecture).
+                                           a_read_after_write exempts a segment with no valid
+                                           slot, and a_r_rx_range checks valid slots only,
+                                           after layered_padded_address had failed on both (the
+                                           second with seed name birch). That the R is unused
+                                           is argued from the RTL, and no assertion checks it
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal; seen only as records that stay in order
