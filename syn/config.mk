@@ -142,4 +142,14 @@ ifeq ($(LBP_FLOW),pnr)
     export MACRO_PLACE_HALO = 8 2
     export CORE_UTILIZATION = 30
   endif
+
+  # lbp_ctx_store has 199 macros (96 RAMs of 256 x 32 and 103 register
+  # files of 32 x 46). With a 2 um halo the power grid could not strap a
+  # 1 um channel left between two of them (PDN-0179). A 3 um halo keeps
+  # every channel wide enough, and the core is sized for 25% to hold the
+  # halos.
+  ifeq ($(LBP_TOP),lbp_ctx_store)
+    export MACRO_PLACE_HALO = 3 3
+    export CORE_UTILIZATION = 25
+  endif
 endif
