@@ -302,13 +302,24 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .STEP_W    (LBP_SWEEP_W),
     .SWEEP_LAT (LBP_SWEEP_LAT),
     .LAST_STEP (LBP_SWEEP_STEPS - 1),
-    .LAST_ENTRY(LBP_ENTRIES - 1)
+    .LAST_ENTRY(LBP_ENTRIES - 1),
+    .LEG_W     (LBP_LEG_W),
+    .CAP_W     (LBP_CAP_W),
+    .MAX_LEGS  (LBP_MAX_LEGS),
+    .UNSAT_W   (LBP_UNSAT_W),
+    .GAMMA_W   (LBP_GAMMA_W),
+    .LANES     (LBP_SWEEP_VARS)
 ) u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .host_job_start     (host_job_start),
     .host_swap_req      (host_swap_req),
     .host_cfg_flooding  (host_cfg_flooding),
+    .host_cfg_legs      (host_cfg_legs),
+    .host_cfg_sol_target(host_cfg_sol_target),
+    .host_cfg_caps      (host_cfg_caps),
+    .host_cfg_gamma_min (host_cfg_gamma_min),
+    .host_cfg_gamma_max (host_cfg_gamma_max),
     .ing_win_ready      (ing_win_ready),
     .leg_win_take       (leg_win_take),
     .leg_ctx_busy       (leg_ctx_busy),
@@ -316,16 +327,27 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .leg_pass_mode      (leg_pass_mode),
     .leg_pass_cap       (leg_pass_cap),
     .sch_busy           (sch_busy),
+    .sch_pass_done      (sch_pass_done),
+    .sch_pass_abort     (sch_pass_abort),
+    .sch_run_converged  (sch_run_converged),
+    .chk_unsat          (chk_unsat),
     .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
     .leg_sweep_op_sw0   (leg_sweep_op_sw0),
     .leg_sweep_step_sw0 (leg_sweep_step_sw0),
     .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
     .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+    .leg_gamma_sw1      (leg_gamma_sw1),
     .leg_capture_snap   (leg_capture_snap),
     .leg_win_start      (leg_win_start),
     .leg_sel_req        (leg_sel_req),
+    .leg_sel_unsat      (leg_sel_unsat),
+    .sel_done           (sel_done),
+    .sel_found          (sel_found),
     .cmt_dump_busy      (cmt_dump_busy),
-    .leg_win_done       (leg_win_done)
+    .cmt_job_done       (cmt_job_done),
+    .leg_win_done       (leg_win_done),
+    .leg_win_error      (leg_win_error),
+    .leg_win_legs       (leg_win_legs)
   );
 
 bind lbp_sol_select lbp_sol_select_checker #(
@@ -506,6 +528,6 @@ bind lbp_top lbp_top_checker #(
     .leg_win_done       (leg_win_done),
     .leg_win_error      (leg_win_error),
     .leg_win_legs       (leg_win_legs),
-    .legs_used          (u_leg_ctrl.legs_used),
+    .host_cfg_legs      (host_cfg_legs),
     .sch_stall          (sch_stall)
   );

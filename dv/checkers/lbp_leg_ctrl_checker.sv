@@ -7,30 +7,53 @@ module lbp_leg_ctrl_checker #(
     parameter int STEP_W     = 4,
     parameter int SWEEP_LAT  = 4,
     parameter int LAST_STEP  = 15,
-    parameter int LAST_ENTRY = 15
+    parameter int LAST_ENTRY = 15,
+    parameter int LEG_W      = 5,
+    parameter int CAP_W      = 8,
+    parameter int MAX_LEGS   = 16,
+    parameter int UNSAT_W    = 11,
+    parameter int GAMMA_W    = 8,
+    parameter int LANES      = 64,
+    parameter int IDLE_LIMIT = 7
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              host_job_start,
-    input logic              host_swap_req,
-    input logic              host_cfg_flooding,
-    input logic              ing_win_ready,
-    input logic              leg_win_take,
-    input logic              leg_ctx_busy,
-    input logic              leg_pass_req,
-    input logic [       1:0] leg_pass_mode,
-    input logic [       7:0] leg_pass_cap,
-    input logic              sch_busy,
-    input logic              leg_sweep_valid_sw0,
-    input logic [  OP_W-1:0] leg_sweep_op_sw0,
-    input logic [STEP_W-1:0] leg_sweep_step_sw0,
-    input logic              leg_sweep_mix_sw0,
-    input logic              leg_sweep_last_sw0,
-    input logic              leg_capture_snap,
-    input logic              leg_win_start,
-    input logic              leg_sel_req,
-    input logic              cmt_dump_busy,
-    input logic              leg_win_done
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      host_job_start,
+    input logic                      host_swap_req,
+    input logic                      host_cfg_flooding,
+    input logic [         LEG_W-1:0] host_cfg_legs,
+    input logic [         LEG_W-1:0] host_cfg_sol_target,
+    input logic [MAX_LEGS*CAP_W-1:0] host_cfg_caps,
+    input logic [       GAMMA_W-1:0] host_cfg_gamma_min,
+    input logic [       GAMMA_W-1:0] host_cfg_gamma_max,
+    input logic                      ing_win_ready,
+    input logic                      leg_win_take,
+    input logic                      leg_ctx_busy,
+    input logic                      leg_pass_req,
+    input logic [               1:0] leg_pass_mode,
+    input logic [         CAP_W-1:0] leg_pass_cap,
+    input logic                      sch_busy,
+    input logic                      sch_pass_done,
+    input logic                      sch_pass_abort,
+    input logic                      sch_run_converged,
+    input logic [       UNSAT_W-1:0] chk_unsat,
+    input logic                      leg_sweep_valid_sw0,
+    input logic [          OP_W-1:0] leg_sweep_op_sw0,
+    input logic [        STEP_W-1:0] leg_sweep_step_sw0,
+    input logic                      leg_sweep_mix_sw0,
+    input logic                      leg_sweep_last_sw0,
+    input logic [ LANES*GAMMA_W-1:0] leg_gamma_sw1,
+    input logic                      leg_capture_snap,
+    input logic                      leg_win_start,
+    input logic                      leg_sel_req,
+    input logic [       UNSAT_W-1:0] leg_sel_unsat,
+    input logic                      sel_done,
+    input logic [         LEG_W-1:0] sel_found,
+    input logic                      cmt_dump_busy,
+    input logic                      cmt_job_done,
+    input logic                      leg_win_done,
+    input logic                      leg_win_error,
+    input logic [         LEG_W-1:0] leg_win_legs
 );
 
   // Sweep operations, as in the shared definitions
@@ -222,5 +245,237 @@ module lbp_leg_ctrl_checker #(
   a_sel_after_leg_end :
   assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> leg_end_seen && !sch_busy)
   else $error("selection request without a finished leg-end sweep and evaluation");
+
+  // --------------------------------------------------------------------------
+  // Settings from the host
+  // --------------------------------------------------------------------------
+  // The host holds LEGS and SOL_TARGET to 1 .. 16 and every cap to at least
+  // 1, and copies the settings at the job start. The leg controller has no
+  // clamps of its own, so it relies on both.
+  logic job_active;
+  logic caps_set;
+  logic [2*LEG_W+MAX_LEGS*CAP_W+2*GAMMA_W:0] settings;
+  logic [2*LEG_W+MAX_LEGS*CAP_W+2*GAMMA_W:0] settings_past;
+
+  assign settings = {
+    host_cfg_legs,
+    host_cfg_sol_target,
+    host_cfg_caps,
+    host_cfg_gamma_min,
+    host_cfg_gamma_max,
+    host_cfg_flooding
+  };
+
+  always_ff @(posedge clk) begin
+    settings_past <= settings;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active <= 1'b0;
+    end else if (host_job_start) begin
+      job_active <= 1'b1;
+    end else if (cmt_job_done) begin
+      job_active <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    caps_set = 1'b1;
+    for (int leg = 0; leg < MAX_LEGS; leg++) begin
+      if (host_cfg_caps[leg*CAP_W+:CAP_W] == '0) caps_set = 1'b0;
+    end
+  end
+
+  a_settings_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_job_start || job_active |->
+      int'(host_cfg_legs) inside {[1 : MAX_LEGS]} &&
+      int'(host_cfg_sol_target) inside {[1 : MAX_LEGS]} && caps_set)
+  else $error("settings out of range: legs %0d, target %0d", host_cfg_legs, host_cfg_sol_target);
+
+  a_settings_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active && !host_job_start |-> settings == settings_past)
+  else $error("settings changed during a job");
+
+  // --------------------------------------------------------------------------
+  // Legs, iterations and the solution target
+  // --------------------------------------------------------------------------
+  // Per window: selections requested. Per leg: ITER passes requested, the
+  // convergence that its last ITER pass reported, and the unsatisfied count
+  // of its evaluation pass.
+  logic [  LEG_W-1:0] legs_selected;
+  logic [    CAP_W:0] leg_runs;
+  logic               leg_converged;
+  logic               leg_evaluated;
+  logic [UNSAT_W-1:0] eval_unsat;
+  logic               iter_pending;
+  logic               eval_pending;
+  logic               sel_pending;
+  logic [  CAP_W-1:0] leg_cap;
+
+  assign leg_cap = host_cfg_caps[legs_selected[LEG_W-2:0]*CAP_W+:CAP_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      legs_selected <= '0;
+      leg_runs      <= '0;
+      leg_converged <= 1'b0;
+      leg_evaluated <= 1'b0;
+      eval_unsat    <= '0;
+      iter_pending  <= 1'b0;
+      eval_pending  <= 1'b0;
+      sel_pending   <= 1'b0;
+    end else begin
+      if (leg_pass_req) begin
+        iter_pending <= leg_pass_mode == 2'd0;
+        eval_pending <= leg_pass_mode == 2'd1;
+      end else if (sch_pass_done) begin
+        iter_pending <= 1'b0;
+        eval_pending <= 1'b0;
+      end
+
+      if (leg_sel_req) begin
+        sel_pending <= 1'b1;
+      end else if (sel_done) begin
+        sel_pending <= 1'b0;
+      end
+
+      if (eval_pending && sch_pass_done) begin
+        eval_unsat <= chk_unsat;
+      end
+
+      if (leg_win_take || leg_sel_req) begin
+        legs_selected <= leg_win_take ? '0 : legs_selected + 1'b1;
+        leg_runs      <= '0;
+        leg_converged <= 1'b0;
+        leg_evaluated <= 1'b0;
+      end else begin
+        if (leg_pass_req && leg_pass_mode == 2'd0) begin
+          leg_runs <= leg_runs + 1'b1;
+        end
+        if (leg_pass_req && leg_pass_mode == 2'd1) begin
+          leg_evaluated <= 1'b1;
+        end
+        if (iter_pending && sch_pass_done) begin
+          leg_converged <= host_cfg_flooding ? chk_unsat == '0 : sch_run_converged;
+        end
+      end
+    end
+  end
+
+  a_legs_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sel_req |-> legs_selected < host_cfg_legs)
+  else $error("leg %0d selected with LEGS %0d", legs_selected, host_cfg_legs);
+
+  a_legs_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_win_done && !leg_win_error |-> leg_win_legs == legs_selected)
+  else $error("report of %0d legs after %0d selections", leg_win_legs, legs_selected);
+
+  // A flooding pass is one iteration, and a layered run gets the cap
+  a_run_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_pass_req && leg_pass_mode == 2'd0 |->
+      legs_selected < host_cfg_legs && leg_pass_cap == leg_cap &&
+      (host_cfg_flooding ? leg_runs < {1'b0, leg_cap} : leg_runs == '0))
+  else $error("ITER pass %0d of leg %0d with cap %0d", leg_runs, legs_selected, leg_cap);
+
+  a_stop_at_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_pending && sel_done && sel_found >= host_cfg_sol_target |=>
+      leg_win_done && !leg_win_error)
+  else $error("legs go on after %0d solutions", sel_found);
+
+  a_continue_below_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_pending && sel_done && sel_found < host_cfg_sol_target &&
+      legs_selected < host_cfg_legs |=> !leg_win_done)
+  else $error("legs stop after %0d solutions and %0d legs", sel_found, legs_selected);
+
+  // The evaluation pass walks the addresses that the leg's run walked
+  // without a conflict, and the interlock is off for it
+  a_eval_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eval_pending && sch_pass_done |-> !sch_pass_abort)
+  else $error("evaluation pass aborted");
+
+  // A leg without an evaluation pass is converged: its last ITER pass
+  // reported sch_run_converged (layered) or a zero count (flooding)
+  a_converged_legs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sel_req |->
+      (leg_evaluated ? leg_sel_unsat == eval_unsat : leg_converged && leg_sel_unsat == '0))
+  else $error("selection request with unsatisfied count %0d", leg_sel_unsat);
+
+  a_snap_converged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_capture_snap |-> leg_converged && !host_cfg_flooding)
+  else $error("snapshot capture after a run that did not converge");
+
+  c_eval_done :
+  cover property (@(posedge clk) disable iff (!rst_n) eval_pending && sch_pass_done);
+  c_converged_leg :
+  cover property (@(posedge clk) disable iff (!rst_n) leg_sel_req && !leg_evaluated);
+  c_stop_before_last_leg :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sel_pending && sel_done && sel_found >= host_cfg_sol_target &&
+      legs_selected < host_cfg_legs);
+
+  // --------------------------------------------------------------------------
+  // Memory strengths
+  // --------------------------------------------------------------------------
+  // A mixing leg-end step draws, and the strengths follow a cycle later
+  logic                      gamma_in_range;
+  logic signed [GAMMA_W-1:0] gamma_lane;
+  logic signed [GAMMA_W-1:0] gamma_min;
+  logic signed [GAMMA_W-1:0] gamma_max;
+
+  assign gamma_min = host_cfg_gamma_min;
+  assign gamma_max = host_cfg_gamma_max;
+
+  always_comb begin
+    gamma_in_range = 1'b1;
+    gamma_lane     = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      gamma_lane = leg_gamma_sw1[lane*GAMMA_W+:GAMMA_W];
+      if (gamma_max < gamma_min) begin
+        if (gamma_lane != gamma_min) gamma_in_range = 1'b0;
+      end else if (gamma_lane < gamma_min || gamma_lane > gamma_max) begin
+        gamma_in_range = 1'b0;
+      end
+    end
+  end
+
+  a_gamma_range :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_sweep_mix_sw0 |=> gamma_in_range)
+  else $error("memory strength outside %0d .. %0d", gamma_min, gamma_max);
+
+  c_gamma_draw :
+  cover property (@(posedge clk) disable iff (!rst_n) leg_sweep_mix_sw0 && gamma_min < gamma_max);
+
+  // --------------------------------------------------------------------------
+  // Progress within a window
+  // --------------------------------------------------------------------------
+  // Every few cycles the controller requests a pass, steps a sweep, requests
+  // a selection or reports, unless a pass, a selection or the dump holds it
+  int idle_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= 0;
+    end else if (!window_open || leg_pass_req || leg_sweep_valid_sw0 || leg_sel_req ||
+                 leg_win_done || sch_busy || sel_pending || cmt_dump_busy) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  a_window_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles <= IDLE_LIMIT)
+  else $error("window idle for %0d cycles", idle_cycles);
 
 endmodule

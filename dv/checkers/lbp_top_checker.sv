@@ -25,7 +25,7 @@ module lbp_top_checker #(
     input logic                    leg_win_done,
     input logic                    leg_win_error,
     input logic [       LEG_W-1:0] leg_win_legs,
-    input logic [       LEG_W-1:0] legs_used,
+    input logic [       LEG_W-1:0] host_cfg_legs,
     input logic                    sch_stall
 );
 
@@ -89,7 +89,7 @@ module lbp_top_checker #(
   c_sixteen_legs : cover property (@(posedge clk) disable iff (!rst_n)
       leg_win_done && !leg_win_error && int'(leg_win_legs) == MAX_LEGS);
   c_stop_on_solutions : cover property (@(posedge clk) disable iff (!rst_n)
-      leg_win_done && !leg_win_error && leg_win_legs < legs_used);
+      leg_win_done && !leg_win_error && leg_win_legs < host_cfg_legs);
 
   // Contexts and loads
   c_swap_in_flight_backpressure : cover property (@(posedge clk) disable iff (!rst_n)

@@ -74,7 +74,6 @@ module lbp_leg_ctrl (
   localparam integer STATE_W = 4;
 
   localparam [LEG_W-1:0] LEG_ONE = 1;
-  localparam [LEG_W-1:0] LEG_MAX = LBP_MAX_LEGS[LEG_W-1:0];
   localparam [CAP_W-1:0] CAP_ONE = 1;
   localparam [ITER_W-1:0] ITER_ONE = 1;
   localparam [STEP_W-1:0] STEP_ONE = 1;
@@ -155,30 +154,22 @@ module lbp_leg_ctrl (
   output wire [ITER_W-1:0] leg_win_iters;
 
   // ==========================================================================
-  // Settings as used
+  // Leg and its cap
   // ==========================================================================
-  // A leg count or a solution target of 0 counts as 1, and values above 16
-  // count as 16. A cap of 0 counts as 1.
+  // The host holds LEGS and SOL_TARGET to 1 .. 16 and every cap to at least
+  // 1, and keeps them for the whole job, so they are used as they come.
   reg  [LEG_W-1:0] leg_q;
   reg  [CAP_W-1:0] leg_iters_q;
 
-  wire [LEG_W-1:0] legs_used;
-  wire [LEG_W-1:0] target_used;
-  wire [CAP_W-1:0] cap_raw;
-  wire [CAP_W-1:0] cap_used;
+  wire [CAP_W-1:0] leg_cap;
   wire [LEG_W-1:0] leg_next;
   wire             leg_mix;
   wire             cap_reached;
 
-  assign legs_used   = (host_cfg_legs == {LEG_W{1'b0}}) ? LEG_ONE :
-      (host_cfg_legs > LEG_MAX) ? LEG_MAX : host_cfg_legs;
-  assign target_used = (host_cfg_sol_target == {LEG_W{1'b0}}) ? LEG_ONE :
-      (host_cfg_sol_target > LEG_MAX) ? LEG_MAX : host_cfg_sol_target;
-  assign cap_raw = host_cfg_caps[leg_q[LEG_W-2:0]*CAP_W+:CAP_W];
-  assign cap_used = (cap_raw == {CAP_W{1'b0}}) ? CAP_ONE : cap_raw;
-  assign leg_next = leg_q + LEG_ONE;
-  assign leg_mix = leg_next < legs_used;
-  assign cap_reached = leg_iters_q == cap_used;
+  assign leg_cap     = host_cfg_caps[leg_q[LEG_W-2:0]*CAP_W+:CAP_W];
+  assign leg_next    = leg_q + LEG_ONE;
+  assign leg_mix     = leg_next < host_cfg_legs;
+  assign cap_reached = leg_iters_q == leg_cap;
 
   // ==========================================================================
   // Sweep sequencer
@@ -290,7 +281,7 @@ module lbp_leg_ctrl (
   assign pass_end     = issued_q & sch_pass_done;
   assign eval_over    = eval_done_q | pass_end;
   assign leg_end_over = leg_end_done_q | (sweep_active_q & sweep_last);
-  assign stop_legs    = (sel_found >= target_used) | ~leg_mix;
+  assign stop_legs    = (sel_found >= host_cfg_sol_target) | ~leg_mix;
 
   always @(*) begin
     state_next   = state_q;
@@ -390,7 +381,8 @@ module lbp_leg_ctrl (
 
       // The evaluation pass reads only the candidate bits, which the leg-end
       // sweep leaves alone, so the two start together. The selection waits
-      // for both.
+      // for both. The pass cannot abort: it walks the addresses that the
+      // leg's run walked without a conflict, and nothing holds it.
       ST_EVAL: begin
         if (!issued_q) begin
           pass_go      = can_pass;
@@ -398,11 +390,6 @@ module lbp_leg_ctrl (
           sweep_go     = can_pass;
           sweep_go_op  = LBP_SWEEP_LEG_END;
           sweep_go_end = STEP_LAST_SWEEP;
-        end else if (pass_end && sch_pass_abort) begin
-          report       = 1'b1;
-          report_error = 1'b1;
-          report_code  = sch_abort_code;
-          state_next   = ST_RELEASE;
         end else if (eval_over && leg_end_over) begin
           sel_go     = 1'b1;
           state_next = ST_SELECT;
@@ -499,7 +486,7 @@ module lbp_leg_ctrl (
       if (pass_go) begin
         pass_mode_q  <= pass_go_mode;
         pass_first_q <= (pass_go_mode == LBP_MODE_ITER) & (leg_iters_q == {CAP_W{1'b0}});
-        pass_cap_q   <= cap_used;
+        pass_cap_q   <= leg_cap;
       end
 
       // One pass or sweep per state, or the evaluation pass and the leg-end

@@ -488,13 +488,24 @@ module tb_engine_ctrl;
       .STEP_W    (LBP_SWEEP_W),
       .SWEEP_LAT (LBP_SWEEP_LAT),
       .LAST_STEP (LBP_SWEEP_STEPS - 1),
-      .LAST_ENTRY(LBP_ENTRIES - 1)
+      .LAST_ENTRY(LBP_ENTRIES - 1),
+      .LEG_W     (LBP_LEG_W),
+      .CAP_W     (LBP_CAP_W),
+      .MAX_LEGS  (LBP_MAX_LEGS),
+      .UNSAT_W   (LBP_UNSAT_W),
+      .GAMMA_W   (LBP_GAMMA_W),
+      .LANES     (LBP_SWEEP_VARS)
   ) u_checker (
       .clk                (clk),
       .rst_n              (rst_n),
       .host_job_start     (host_job_start),
       .host_swap_req      (host_swap_req),
       .host_cfg_flooding  (host_cfg_flooding),
+      .host_cfg_legs      (host_cfg_legs),
+      .host_cfg_sol_target(host_cfg_sol_target),
+      .host_cfg_caps      (host_cfg_caps),
+      .host_cfg_gamma_min (host_cfg_gamma_min),
+      .host_cfg_gamma_max (host_cfg_gamma_max),
       .ing_win_ready      (ing_win_ready),
       .leg_win_take       (leg_win_take),
       .leg_ctx_busy       (leg_ctx_busy),
@@ -502,16 +513,27 @@ module tb_engine_ctrl;
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_cap       (leg_pass_cap),
       .sch_busy           (sch_busy),
+      .sch_pass_done      (sch_pass_done),
+      .sch_pass_abort     (sch_pass_abort),
+      .sch_run_converged  (sch_run_converged),
+      .chk_unsat          (chk_unsat),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_op_sw0   (leg_sweep_op_sw0),
       .leg_sweep_step_sw0 (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+      .leg_gamma_sw1      (leg_gamma_sw1),
       .leg_capture_snap   (leg_capture_snap),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
+      .leg_sel_unsat      (leg_sel_unsat),
+      .sel_done           (sel_done),
+      .sel_found          (sel_found),
       .cmt_dump_busy      (cmt_dump_busy),
-      .leg_win_done       (leg_win_done)
+      .cmt_job_done       (cmt_job_done),
+      .leg_win_done       (leg_win_done),
+      .leg_win_error      (leg_win_error),
+      .leg_win_legs       (leg_win_legs)
   );
 
   bind lbp_sol_select lbp_sol_select_checker #(
@@ -2556,8 +2578,9 @@ module tb_engine_ctrl;
       host_cfg_sol_target = 5'(job.target);
       host_cfg_gamma_min  = 8'(job.gamma_min);
       host_cfg_gamma_max  = 8'(job.gamma_max);
+      // The host register block turns a cap of 0 into 1
       for (int leg = 0; leg < 16; leg++) begin
-        host_cfg_caps[leg*LBP_CAP_W+:LBP_CAP_W] = 8'(job.caps[leg]);
+        host_cfg_caps[leg*LBP_CAP_W+:LBP_CAP_W] = 8'(code_table::cap_of(job, leg));
       end
       host_cfg_flooding = !job.layered;
       while (sch_busy) @(posedge clk);
@@ -2871,7 +2894,7 @@ module tb_engine_ctrl;
       caps.delete();
       for (int leg = 0; leg < 16; leg++) caps.push_back($urandom_range(0, 4));
       settings = make_job($sformatf("random_%0d", index), $urandom_range(1, 3), legs,
-                          $urandom_range(0, 3), caps);
+                          $urandom_range(1, 3), caps);
 
       // Odd jobs run in layered order over random layers, with stray
       // LAYER_LAST bits inside groups
