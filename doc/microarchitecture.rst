@@ -279,6 +279,69 @@ both are low, and the leg controller never starts a window while
 ``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
 because the dump reads the array that the next capture would overwrite.
 
+4.1 Leg controller
+------------------
+
+The leg controller uses LEGS, SOL_TARGET and the caps as the host hands
+them over. The host holds LEGS and SOL_TARGET to 1 .. 16 and every cap to
+at least 1, copies the settings at the job start and keeps them until the
+job ends (Interface Specification, section 8.3). The controller therefore
+has no clamps of its own. A cap of 0 would let a flooding leg run until its
+iteration count wrapped, so the bound checker asserts the range and the
+stability of the settings in every test that has the host or stands in
+for it.
+
+An evaluation pass never ends with ``sch_pass_abort``, and the controller
+has no abort path for it. The two causes of an abort cannot arise in it:
+
+* The bank conflict check at PC depends only on the segment word that DEC
+  read, never on the pass mode. The evaluation pass walks the iteration
+  section, which the leg's ITER pass, or the first iteration of its
+  layered run, has already walked in full in the same context. The context
+  cannot swap while ``leg_ctx_busy`` is high. A conflicting address would
+  have aborted that pass, and the window would have ended with its error
+  record before any evaluation.
+* The watchdog counts holds, which are interlock stalls and throttled
+  issues. The posterior unit checks the interlock only for layered ITER
+  segments, so an evaluation pass never stalls. Its segments retire two
+  cycles after RX, so at most seven are in flight against the limit of 64,
+  and the issue is never throttled.
+
+The controller and its neighbours agree on the terms listed in the
+following table. The proofs of the controller assume the inputs and prove
+the outputs.
+
+=====================================  ==================================================
+Interface                              Term
+=====================================  ==================================================
+Host (assumed)                         One job at a time, and settings in range and held
+                                       from ``host_job_start`` to ``cmt_job_done``
+Scheduler (assumed)                    ``sch_busy`` from the cycle after ``leg_pass_req``
+                                       up to one ``sch_pass_done``, at least two cycles
+                                       after the request. A layered run reports
+                                       1 .. ``leg_pass_cap`` iterations. An EVAL pass
+                                       never aborts
+Selector (assumed)                     One ``sel_done`` for each ``leg_sel_req``
+Commit unit (assumed)                  ``cmt_job_done`` only after the report of the
+                                       job's last window
+Legs and iterations (proved)           At most LEGS selections a window, and at most
+                                       CAP[l] ITER passes in leg l (one layered run
+                                       with ``leg_pass_cap`` = CAP[l])
+Solution target (proved)               The window is reported in the cycle after the
+                                       ``sel_done`` that brings ``sel_found`` to
+                                       SOL_TARGET, and not before, while legs remain
+Reports (proved)                       At most one ``leg_win_done`` for each take, none
+                                       without one, and no more than seven idle cycles
+                                       while the window waits for nothing
+Converged request (proved)             A leg without an EVAL pass had its last ITER pass
+                                       end converged (``sch_run_converged`` in layered
+                                       order, ``chk_unsat`` = 0 in flooding order), and
+                                       requests selection with ``leg_sel_unsat`` = 0. A
+                                       leg with an EVAL pass requests it with the count
+                                       of that pass. Only a converged layered leg raises
+                                       ``leg_capture_snap``
+=====================================  ==================================================
+
 5. Layered Order
 ================
 
