@@ -286,10 +286,10 @@ The leg controller uses LEGS, SOL_TARGET and the caps as the host hands
 them over. The host holds LEGS and SOL_TARGET to 1 .. 16 and every cap to
 at least 1, copies the settings at the job start and keeps them until the
 job ends (Interface Specification, section 8.3). The controller therefore
-has no clamps of its own. A cap of 0 would let a flooding leg run until its
-iteration count wrapped, so the bound checker asserts the range and the
-stability of the settings in every test that has the host or stands in
-for it.
+has no clamps of its own. A cap of 0 would let a flooding leg run 256
+iterations, until its 8-bit count wraps, so the bound checker asserts the
+range and the stability of the settings in every test that has the host
+or stands in for it.
 
 An evaluation pass never ends with ``sch_pass_abort``, and the controller
 has no abort path for it. The two causes of an abort cannot arise in it:
@@ -327,12 +327,14 @@ Commit unit (assumed)                  ``cmt_job_done`` only after the report of
 Legs and iterations (proved)           At most LEGS selections a window, and at most
                                        CAP[l] ITER passes in leg l (one layered run
                                        with ``leg_pass_cap`` = CAP[l])
-Solution target (proved)               The window is reported in the cycle after the
-                                       ``sel_done`` that brings ``sel_found`` to
-                                       SOL_TARGET, and not before, while legs remain
+Solution target (proved)               A ``sel_done`` that brings ``sel_found`` to
+                                       SOL_TARGET is followed by the report in the next
+                                       cycle. One below SOL_TARGET with legs left is not
 Reports (proved)                       At most one ``leg_win_done`` for each take, none
-                                       without one, and no more than seven idle cycles
-                                       while the window waits for nothing
+                                       without one. While no pass, selection or dump is
+                                       pending, an open window never goes more than
+                                       seven cycles without a request, a sweep step or
+                                       the report
 Converged request (proved)             A leg without an EVAL pass had its last ITER pass
                                        end converged (``sch_run_converged`` in layered
                                        order, ``chk_unsat`` = 0 in flooding order), and
