@@ -307,6 +307,7 @@ module lbp_leg_ctrl_checker #(
   // of its evaluation pass.
   logic [  LEG_W-1:0] legs_selected;
   logic [    CAP_W:0] leg_runs;
+  logic [    CAP_W:0] leg_sweeps;
   logic               leg_converged;
   logic               leg_evaluated;
   logic [UNSAT_W-1:0] eval_unsat;
@@ -315,12 +316,16 @@ module lbp_leg_ctrl_checker #(
   logic               sel_pending;
   logic [  CAP_W-1:0] leg_cap;
 
-  assign leg_cap = host_cfg_caps[legs_selected[LEG_W-2:0]*CAP_W+:CAP_W];
+  logic               sweep_start;
+
+  assign leg_cap     = host_cfg_caps[legs_selected[LEG_W-2:0]*CAP_W+:CAP_W];
+  assign sweep_start = leg_sweep_valid_sw0 && leg_sweep_step_sw0 == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       legs_selected <= '0;
       leg_runs      <= '0;
+      leg_sweeps    <= '0;
       leg_converged <= 1'b0;
       leg_evaluated <= 1'b0;
       eval_unsat    <= '0;
@@ -349,9 +354,13 @@ module lbp_leg_ctrl_checker #(
       if (leg_win_take || leg_sel_req) begin
         legs_selected <= leg_win_take ? '0 : legs_selected + 1'b1;
         leg_runs      <= '0;
+        leg_sweeps    <= '0;
         leg_converged <= 1'b0;
         leg_evaluated <= 1'b0;
       end else begin
+        if (sweep_start) begin
+          leg_sweeps <= leg_sweeps + 1'b1;
+        end
         if (leg_pass_req && leg_pass_mode == 2'd0) begin
           leg_runs <= leg_runs + 1'b1;
         end
@@ -383,6 +392,12 @@ module lbp_leg_ctrl_checker #(
       (host_cfg_flooding ? leg_runs < {1'b0, leg_cap} : leg_runs == '0))
   else $error("ITER pass %0d of leg %0d with cap %0d", leg_runs, legs_selected, leg_cap);
 
+  // Every UPDATE follows an ITER pass, then one CAPTURE and one LEG_END
+  a_sweeps_per_leg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start && window_open |-> leg_sweeps < leg_runs + 2'd2)
+  else $error("sweep %0d of a leg with %0d ITER passes", leg_sweeps, leg_runs);
+
   a_stop_at_target :
   assert property (@(posedge clk) disable iff (!rst_n)
       sel_pending && sel_done && sel_found >= host_cfg_sol_target |=>
@@ -409,6 +424,11 @@ module lbp_leg_ctrl_checker #(
       leg_sel_req |->
       (leg_evaluated ? leg_sel_unsat == eval_unsat : leg_converged && leg_sel_unsat == '0))
   else $error("selection request with unsatisfied count %0d", leg_sel_unsat);
+
+  a_eval_not_converged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_pass_req && leg_pass_mode == 2'd1 |-> !leg_converged)
+  else $error("evaluation pass after a converged run");
 
   a_snap_converged :
   assert property (@(posedge clk) disable iff (!rst_n)
