@@ -248,17 +248,12 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
 
 ## Known issues
 
-- In layered order the scheduler can end a leg as converged without
-  checking its last iteration. When a hold keeps the end marker of
-  iteration i at TF while an earlier row of i has already failed, the
-  early start of iteration i + 1 can issue its end marker before that of
-  i has passed the syndrome checker, and the end marker of i then decides
-  iteration i + 1. The record can then carry the converged flag for a
-  decision that does not satisfy the syndrome. It needs an iteration
-  section of at most five addresses and a hold at that point. A proof of
-  the syndrome checker found it. The fix, which counts the end markers
-  that have passed the checker, and a unit case that shows the fault are
-  not yet in the RTL.
+- The fault of the converged decision in layered order, found by a proof
+  of the scheduler, is fixed. The engine control unit case
+  layered_short_section shows it on the earlier RTL. No top-level case
+  reaches it. The layered_short cases make early starts from the ports and
+  pass, but in none does the end marker of iteration i + 1 leave TF before
+  that of i reaches the checker (Verification Plan, section 3.4).
 - Placement and routing have reached sign-off for eleven runs only
   (lbp_sol_select, lbp_loader, lbp_sched, lbp_host, lbp_synd_check,
   lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_edge_mem,
@@ -268,29 +263,29 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
   (`make synth`).
-- The syndrome checker, leg controller, selector and the ring's data have
-  no proof in `make formal` (Verification Plan, section 8.3). The
-  scheduler proofs hold at the formal size, and the proof that the message
-  store is never read before the earlier write lands leaves out passes cut
-  short by a stop, where the interlock is off. The simulation assertion of
-  that rule (a_read_after_write) would fire on such a pass after a conflict
-  in an iteration of at least 6 addresses, without an RTL fault. No case
-  makes one.
+- The syndrome checker is proved at 4 lanes, not at the 8 of the small
+  build, because the induction at 8 lanes did not finish in 200 seconds.
+  The proofs leave out passes cut short by a stop, where the interlock is
+  off and the iteration count can miss a segment. Such passes end in an
+  error record. The assertion a_read_after_write would fire on such a pass
+  after a conflict in an iteration of at least 6 addresses, without an RTL
+  fault, and no case makes one. That no evaluation pass aborts is argued
+  in the Lynton-BPD Microarchitecture, section 4.1, assumed by the leg
+  controller proofs and asserted in simulation, but not proved
+  (Verification Plan, section 8.3).
+- An address whose every lane is padding reads the message store without
+  waiting for its earlier write, which the read-after-write assertion
+  allows. That its R values are never used is argued from the RTL, and no
+  assertion checks it.
 - Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
-  statistics counters. The clamps of LEGS and SOL_TARGET in the leg
-  controller repeat those of the host interface and are never taken, and
-  the abort of an evaluation pass is never reached. They stay uncovered.
+  statistics counters.
 - `bash .ci/run` takes longer than the requirements' aim of half an hour
   on a small machine. Confined to two cores, one run took 78 minutes, 56
   of them in `make test` and 17 in `make mutants` (Verification Plan,
   section 10.1). Most of the time goes into building the testbenches with
   coverage counters and compiling the case tables.
-- Removing the term `~ing_rd_stop_q` from the read enable of the syndrome
-  ring (`ing_rd_go_rr` in `rtl/core/lbp_ingest.v`) fails no test or
-  assertion. The buffer states may stop the reader on their own, but
-  that has not been shown, so the term is either redundant or not covered.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test raises it, and the host unit test checks
   the report of code 2 from a stand-in engine.
