@@ -43,6 +43,17 @@ max_cycles=${LBP_MAX_CYCLES:-2000000}
 coverage_flags=()
 [[ ${LBP_COVERAGE:-1} != 0 ]] && coverage_flags=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
 
+# The small testbench is compiled at -O1, which takes about a quarter of the
+# CPU time of the default -Os and runs its cases at about the same speed.
+# C++ objects go through ccache (CCACHE_DIR, by default build/ccache).
+make_flags=
+[[ $build == small ]] && make_flags="OPT_FAST=-O1"
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  make_flags+=" OBJCACHE=ccache"
+fi
+
 # ----------------------------------------------------------------------------
 # Build, once per change of the sources
 # ----------------------------------------------------------------------------
@@ -58,7 +69,7 @@ changed() {
 }
 failed_stamp=$build_dir/build.failed
 flags_stamp=$build_dir/build.flags
-flags="${coverage_flags[*]}"
+flags="${coverage_flags[*]} $make_flags"
 if [[ ! -f $flags_stamp || $(cat "$flags_stamp") != "$flags" ]]; then
   rm -f "$binary" "$failed_stamp"
 fi
@@ -72,7 +83,7 @@ if [[ ! -x $binary ]] || changed "$binary"; then
   printf '%s' "$flags" > "$flags_stamp"
   if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}" \
       --x-assign unique --x-initial unique -j "${LBP_BUILD_JOBS:-$(nproc)}" \
-      --top-module tb_top -Mdir "$build_dir/obj" \
+      --top-module tb_top -Mdir "$build_dir/obj" -MAKEFLAGS "$make_flags" \
       -f "$file_list" > "$build_dir/build.log" 2>&1; then
     touch "$failed_stamp"
     tail -40 "$build_dir/build.log"

@@ -48,9 +48,17 @@ if [[ ${LBP_COVERAGE:-1} != 0 ]]; then
   coverage_args=("+verilator+coverage+file+$coverage_file")
 fi
 
-# Build
+# Build at -O0, because a unit run is short and its compile is not. C++
+# objects go through ccache (CCACHE_DIR, by default build/ccache), so that
+# other seeds and mutant copies reuse the objects of unchanged files.
+make_flags="OPT_FAST=-O0"
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache} CCACHE_BASEDIR=$PWD CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  make_flags+=" OBJCACHE=ccache"
+fi
 if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}" \
-    --top-module "tb_$test_name" -Mdir "$build_dir/obj" \
+    --top-module "tb_$test_name" -Mdir "$build_dir/obj" -MAKEFLAGS "$make_flags" \
     -f "$file_list" > "$build_dir/build.log" 2>&1; then
   cat "$build_dir/build.log"
   echo "TEST FAILED: build of $test_name"
