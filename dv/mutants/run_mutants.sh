@@ -11,13 +11,15 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-# Mutant builds need no coverage data
-export LBP_COVERAGE=0
+# Mutants build with the flags of make test, coverage included, and share
+# its ccache folder, so that only the objects of the mutated file compile
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 out=build/mutants
 rm -rf "$out"
 mkdir -p "$out"
 
 python3 dv/mutants/apply.py prepare "$out" || exit 1
+command -v ccache > /dev/null && ccache --zero-stats > /dev/null
 
 run_mutant() {
   local dir=$1 id test
@@ -36,6 +38,13 @@ run_mutant() {
 }
 export -f run_mutant
 : > "$out/status.txt"
-ls -d "$out"/M* | xargs -P "${LBP_JOBS:-$(nproc)}" -I{} bash -c 'run_mutant {}'
+memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 1500000)}' /proc/meminfo)
+jobs=$(nproc)
+[[ $memory_jobs -ge $jobs ]] || jobs=$((memory_jobs > 0 ? memory_jobs : 1))
+ls -d "$out"/M* | xargs -P "${LBP_JOBS:-$jobs}" -I{} bash -c 'run_mutant {}'
 
 python3 dv/mutants/apply.py report "$out"
+status=$?
+command -v ccache > /dev/null && ccache --show-stats | grep -E '^ *(Hits|Misses):' | head -2
+echo "make mutants took $SECONDS s"
+exit $status
