@@ -3,12 +3,17 @@
 # ============================================================================
 
 import argparse
+import fcntl
+import hashlib
 import math
+import os
+import pickle
 import random
 import time
 from dataclasses import dataclass
 
 import numpy as np
+import scipy
 import scipy.sparse as sparse
 from scipy.optimize import linear_sum_assignment
 
@@ -1406,7 +1411,48 @@ def bank_rule_holds(slots, bank):
 # ============================================================================
 
 
-def compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
+def compile_window(*args, **options):
+    """Compile a window, through the table cache when LBP_TABLE_CACHE names a folder.
+
+    A table depends only on the arguments and the model sources, so cases
+    that use the same table (a case and its layered variant, for example)
+    compile it once. A second caller of a table in compile waits for it.
+    """
+    folder = os.environ.get("LBP_TABLE_CACHE")
+    if not folder:
+        return _compile_window(*args, **options)
+    key = hashlib.sha256(_source_key())
+    key.update(pickle.dumps((args, sorted(options.items())), protocol=4))
+    os.makedirs(folder, exist_ok=True)
+    path = os.path.join(folder, key.hexdigest()[:32])
+    with open(path + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.exists(path + ".pkl"):
+            with open(path + ".pkl", "rb") as handle:
+                return pickle.load(handle)
+        compiled = _compile_window(*args, **options)
+        with open(path + ".tmp", "wb") as handle:
+            pickle.dump(compiled, handle, protocol=4)
+        os.replace(path + ".tmp", path + ".pkl")
+        return compiled
+
+
+_SOURCE_KEY = []
+
+
+def _source_key():
+    if not _SOURCE_KEY:
+        digest = hashlib.sha256(("%s %s" % (np.__version__, scipy.__version__)).encode())
+        model = os.path.dirname(os.path.abspath(__file__))
+        for name in sorted(os.listdir(model)):
+            if name.endswith(".py"):
+                with open(os.path.join(model, name), "rb") as handle:
+                    digest.update(name.encode() + b"\0" + handle.read())
+        _SOURCE_KEY.append(digest.digest())
+    return _SOURCE_KEY[0]
+
+
+def _compile_window(build, window, seed_name="table", groups=None, commit_groups=None, order_groups=True,
                    inject_conflict=False, attempts=None, plane_hint=None, plane_budget=None, enforce_limits=True,
                    bank_budget=None, layers=None, shrink=None, bank_hint=None, group_rows=None,
                    refine_budget=None):
