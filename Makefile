@@ -100,7 +100,8 @@ mutants:
 # ----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs of dv/formal at small sizes
 # ----------------------------------------------------------------------------
-FORMAL_JOBS ?= 3
+# At most three tasks at once, fewer on a machine of fewer cores
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 formal:
 	@FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run_formal.sh
 

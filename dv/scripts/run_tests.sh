@@ -5,7 +5,9 @@
 # Usage: run_tests.sh [unit|model|top|all]
 # Tests named in dv/tests/known_failing.txt are run and reported, but their
 # failure does not fail the run. Every other failure does. LBP_JOBS sets
-# the number of tests run at once (default: every core).
+# the number of tests run at once and LBP_BUILD_JOBS the compile jobs of
+# each top-level build (default for both: every core, at most one per
+# 1.5 GB of available memory).
 
 set -u
 cd "$(dirname "$0")/../.."
@@ -14,15 +16,21 @@ out=build/results
 rm -rf "$out"
 mkdir -p "$out/jobs"
 count=0
+start=$(date +%s)
 
-# One job script per test: first line names it, the rest runs it. Jobs
-# added with a third argument "first" start before the others, because
-# their table compiles are the longest.
+memory_jobs=$(awk '/^MemAvailable:/ {print int($2 / 1500000)}' /proc/meminfo)
+jobs=$(nproc)
+[[ $memory_jobs -ge $jobs ]] || jobs=$((memory_jobs > 0 ? memory_jobs : 1))
+jobs=${LBP_JOBS:-$jobs}
+export LBP_BUILD_JOBS=${LBP_BUILD_JOBS:-$jobs}
+
+# Cases that use the same table share one compile of it
+export LBP_TABLE_CACHE=${LBP_TABLE_CACHE:-$PWD/build/tables}
+
+# One job script per test: first line names it, the rest runs it
 add_job() {
   count=$((count + 1))
-  local order=b
-  [[ -z ${3:-} ]] || order=a
-  printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$order$(printf '%03d' $count).sh"
+  printf '# %s\n%s\n' "$1" "$2" > "$out/jobs/$(printf '%03d' $count).sh"
 }
 
 # Coverage data of earlier runs is removed, so make coverage reads only this
@@ -56,14 +64,15 @@ if [[ $kind == all || $kind == top ]]; then
   # and the build lock of run_top.sh holds every case until its build ends.
   builds=$(grep -v '^#' dv/tests/top_cases.txt | awk 'NF {print ($2 ? $2 : "small")}' | sort -u)
   for b in $builds; do
-    (bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1 \
-      || echo "top-level build $b failed, log $out/build_top_$b.log") &
+    (TIMEFORMAT='%R %U %S'
+      { time bash dv/scripts/run_top.sh --build-only "$b" > "$out/build_top_$b.log" 2>&1; } \
+        2> "$out/build_top_$b.time" || echo "top-level build $b failed, log $out/build_top_$b.log") &
   done
   sleep 1
   # The short performance runs of the Verification Plan, section 7, one job a code
   for code in random qc w32 hgp; do
     add_job "top/perf_short_$code" \
-      "PYTHONPATH=. python3 -m dv.model.perf --form short --codes $code --out build/perf_$code" first
+      "PYTHONPATH=. python3 -m dv.model.perf --form short --codes $code --out build/perf_$code"
   done
   while read -r name build seed; do
     [[ -z ${name:-} || $name == \#* ]] && continue
@@ -76,19 +85,31 @@ if [[ $count -eq 0 ]]; then
   exit 1
 fi
 
+# Longest first, by the CPU seconds of each job in the last run
+# (build/job_seconds.txt) or else in dv/tests/job_seconds.txt. A job in
+# neither counts as 60 s. Top-level cases wait for their build in a slot,
+# which costs nothing while the builds use every core.
+seconds_of() {
+  cat build/job_seconds.txt dv/tests/job_seconds.txt 2> /dev/null |
+    awk -v name="$1" '$1 == name {print $2; found = 1; exit} END {if (!found) print 60}'
+}
+for file in "$out"/jobs/*.sh; do
+  echo "$(seconds_of "$(head -1 "$file" | cut -c3-)") $file"
+done | sort -rn -s -k1,1 | cut -d' ' -f2 > "$out/order.txt"
+
 run_job() {
-  local file=$1 name log
+  local file=$1 name log status=PASS TIMEFORMAT='%R %U %S'
   name=$(head -1 "$file" | cut -c3-)
   log=build/results/$(echo "$name" | tr '/' '_').log
-  if bash "$file" > "$log" 2>&1; then
-    echo "PASS $name" >> build/results/status.txt
-  else
-    echo "FAIL $name" >> build/results/status.txt
-  fi
+  { time bash "$file" > "$log" 2>&1; } 2> "$log.time" || status=FAIL
+  echo "$status $name" >> build/results/status.txt
+  tail -1 "$log.time" | awk -v name="$name" '{printf "%s %.0f %.0f\n", name, $2 + $3, $1}' \
+    >> build/results/job_seconds.txt
 }
 export -f run_job
 : > "$out/status.txt"
-ls "$out"/jobs/*.sh | xargs -P "${LBP_JOBS:-$(nproc)}" -I{} bash -c 'run_job {}'
+: > "$out/job_seconds.txt"
+xargs -P "$jobs" -I{} bash -c 'run_job {}' < "$out/order.txt"
 wait
 
 known=$(grep -v '^#' dv/tests/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
@@ -112,4 +133,15 @@ if [[ $total -ne $count ]]; then
 fi
 echo "known failing (listed in dv/tests/known_failing.txt): $known_failed"
 echo "$passed passed, $((failed + known_failed)) failed"
+
+# Job times: name, CPU seconds and wall seconds of each job
+sort -k2,2rn "$out/job_seconds.txt" > build/job_seconds.txt
+for file in "$out"/build_top_*.time; do
+  [[ -f $file ]] || continue
+  tail -1 "$file" | awk -v name="$(basename "$file" .time)" \
+    '{printf "%s: CPU %.0f s, wall %.0f s\n", name, $2 + $3, $1}'
+done
+echo "longest jobs (CPU s, wall s):"
+head -5 build/job_seconds.txt | sed 's/^/  /'
+echo "make test took $(($(date +%s) - start)) s"
 [[ $failed -eq 0 ]]
