@@ -87,8 +87,9 @@ make gls           # netlist reset from X and one top-level test on the netlist
 ```
 
 The test command used by continuous integration is `bash .ci/run`, which
-installs the Python packages and runs
-`make lint elab test coverage formal mutants`. `make coverage` reads the
+installs ccache and the Python packages and runs `make lint elab` (the two
+at once), `make test`, `make coverage`, `make formal` and `make mutants`,
+printing the wall and CPU time of each. `make coverage` reads the
 coverage data that the runs of `make test` write, so the simulations run
 once. `make test` includes the short form of the performance run. `make perf`,
 `make accuracy`, `make accuracy-rtl`, `make regress-long`, `make synth`,
