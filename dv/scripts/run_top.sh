@@ -43,9 +43,10 @@ max_cycles=${LBP_MAX_CYCLES:-2000000}
 coverage_flags=()
 [[ ${LBP_COVERAGE:-1} != 0 ]] && coverage_flags=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
 
-# The small testbench is compiled at -O1, which takes about a quarter of the
-# CPU time of the default -Os and runs its cases at about the same speed.
-# C++ objects go through ccache (CCACHE_DIR, by default build/ccache).
+# The small testbench is compiled at -O1. Its build then takes about a
+# quarter of the CPU time of the default -Os, and its cases run up to half
+# as long again, which costs far less than the build saves. C++ objects go
+# through ccache (CCACHE_DIR, by default build/ccache).
 make_flags=
 [[ $build == small ]] && make_flags="OPT_FAST=-O1"
 if command -v ccache > /dev/null; then
