@@ -1369,8 +1369,9 @@ the table compile, takes one to two minutes.
 ----------
 
 ``make formal`` runs ``dv/formal/run_formal.sh``, which starts every
-SymbiYosys task of ``dv/formal``, at most three at a time (``FORMAL_JOBS``),
-and cuts each one at 240 seconds (``FORMAL_TIMEOUT``). The run fails on a
+SymbiYosys task of ``dv/formal``, at most three at a time and never more
+than the machine has cores (``FORMAL_JOBS``), and cuts each one at 240
+seconds (``FORMAL_TIMEOUT``). The run fails on a
 missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices-smt2 or bitwuzla), on
 a task without a status file, on a time-out and on any status other than
 PASS.
@@ -1652,8 +1653,8 @@ under ``build/unit``, and every top-level run, the short performance run
 included, writes ``coverage/<case>.<seed>.dat`` under ``build/top_small``
 or ``build/top_large``. ``make coverage`` runs ``make test``, merges the
 files with ``verilator_coverage --write`` and reads the merged file with
-``dv/scripts/coverage.py``. Mutant runs build without coverage
-(``LBP_COVERAGE=0``).
+``dv/scripts/coverage.py``. Mutant runs build with the same coverage
+flags, but their data is not merged.
 
 The figures cover every file under ``rtl/`` except the macro simulation
 models in ``rtl/common/macro_models``. Counts are summed over instances,
@@ -1714,6 +1715,101 @@ minutes of CPU time (``/usr/bin/time``), and its largest process took
 repacking, on four to six cores shared with layout and simulation jobs,
 passed in 50 minutes with 161 minutes of CPU time. The time on eight idle
 cores was not measured for that commit.
+
+Five changes made later shorten CI:
+
+- Every Verilator build compiles its C++ through ccache, with the cache in
+  ``build/ccache``, and ``.ci/run`` installs ccache when it is missing.
+  The unit testbenches share the objects of Verilator's run-time library,
+  the further seeds of a unit test reuse its build, and a mutant copy
+  compiles again only the files that its changed line alters.
+- The small top-level testbench is compiled at -O1 instead of the default
+  -Os, and the unit testbenches at -O0. The large top-level testbench and
+  the ``emem_vpu`` unit testbench were already at -O0 (their file lists).
+- Mutants are built with the flags of ``make test``, coverage counters
+  included, so that their unchanged files hit the cache. Each still runs
+  its unit test on the baseline seed, and only a failing test or the
+  testbench's cycle watchdog kills it.
+- ``dv/model/compiler.py`` keeps every table that it compiles in
+  ``build/tables`` when ``LBP_TABLE_CACHE`` names that folder, which
+  ``run_tests.sh`` does. A table is named by a hash of the compiler's
+  arguments and of the model sources, and a second case that needs it
+  reads it, or waits while another job compiles it. A case and its layered
+  variant use one table, as do the cases of the ``single_error``,
+  ``framing`` and ``framing_one_beat`` families. The generated case
+  directories are the same with and without the cache.
+- ``run_tests.sh`` starts the longest jobs first, by the CPU time of each
+  job in the last run (``build/job_seconds.txt``) or else in
+  ``dv/tests/job_seconds.txt``, and runs as many jobs at once as the machine
+  has cores, at most one for each 1.5 GB of available memory. Each
+  top-level build uses the same number of compile jobs. ``.ci/run`` runs
+  ``make lint`` and ``make elab`` at once and prints the wall and CPU time
+  of every target.
+
+The following table lists the CPU time (user and system, from
+``/usr/bin/time``) of the steps that changed, before and after the
+changes. They were measured on the shared 8-core development machine under
+a load average of 20 to 30, so no wall time is given. Each "after" build
+started from an empty cache, except in the mutant row, where the cache held
+the unit builds of ``make test``, as it does in CI.
+
+==========================================  ==============  ==============
+Step                                        Before          After
+==========================================  ==============  ==============
+Small top-level build, instrumented         23.9 min        6.0 min
+Large top-level build, instrumented, -O0    13.6 min        14.2 min
+regress_small_flooding_alder run (small)    6.2 s           9.3 s
+ring_wait_latency run (small)               29.6 s          41.9 s
+swap_at_window_boundary run (small)         5.7 s           6.5 s
+Host unit test, one seed, build and run     73.7 s          52.9 s
+Mutant M01 (host), build and run            48.8 s          7.8 s
+Mutant M14 (emem_vpu), build and run        104.3 s         70.5 s
+Mutant M24 (engine_ctrl), build and run     140.5 s         31.9 s
+zero_syndrome and layered, generation       21.3 s          12.1 s
+==========================================  ==============  ==============
+
+The small build before the changes was measured in ``make test`` with
+``LBP_JOBS=2`` and ``LBP_BUILD_JOBS=2`` on the parent commit, and after
+them in the CI run below, as was the large build. The large build is
+unchanged, and its "before" figure is that of the earlier table. The small
+build was measured once more alone, with
+``LBP_BUILD_JOBS=2 bash dv/scripts/run_top.sh --build-only small``, and
+took 340 s. The three runs of the small testbench are among the longest of
+``make test``. Each ran the same case directory with the binary of each
+build, the two in turn. At -O1 they take 14% to 50% more CPU time. The
+small cases of the CI run took 2,158 s of CPU time in all, table
+generation included, so even 50% more on every one of them would cost
+at most 720 s against the 1,075 s that the build saves. The host row ran ``bash dv/scripts/run_unit.sh host baseline``
+in two copies of the tree, before with the scripts of the parent commit,
+after with an empty cache. In the CI run, where the unit builds share the
+objects of the run-time library, the host job took 29 s for its build and
+three seeds. The mutant rows ran the copies that ``dv/mutants/apply.py prepare``
+writes, each with ``bash dv/scripts/run_unit.sh <test> baseline``, before
+with ``LBP_COVERAGE=0`` and the scripts of the parent commit, after with a
+copy of the cache that the unit builds of the CI run below left. Both
+killed each mutant with the same failure. The case rows ran
+``python3 -m dv.model.cases <case> <folder>`` for the two cases in turn,
+without and with ``LBP_TABLE_CACHE``, and the case directories were
+compared equal. M14 gains less than the others because Verilator compiles
+the 35 MB of C++ of its unit testbench in eight grouped files, and the
+group that holds the mutated module compiles again.
+
+The "after" figures of ``make test`` and ``make mutants`` come from one run
+of ``env HOME=$(mktemp -d) CI=true bash .ci/run`` on a clean clone, with
+``LBP_JOBS=3`` and ``LBP_BUILD_JOBS=3`` and confined to three cores by
+``taskset``. It passed ``make lint`` and ``make elab`` (362 s of CPU time
+together), ``make test`` (142 of 142 jobs, 7,723 s), ``make coverage``
+(4 s) and ``make formal`` (311 s). Within ``make test`` the two top-level
+builds took 360 s and 853 s, the unit jobs 864 s, the four short
+performance runs 1,439 s, the eight large-build cases 2,009 s and the
+small cases 2,158 s, and the case jobs compiled 105 tables.
+``make mutants`` killed 27 mutants, and the two waived ones survived as
+before. It took 841 s of CPU time, and 824 of its 877 C++ compiles hit the
+cache. The whole run took 9,244 s of CPU time (``/usr/bin/time -v``), and
+its largest process 2.7 GB. That figure cannot be compared with the 150 and
+161 minutes above, which were measured on other commits and under a lighter
+load. The wall time of CI on two and on eight idle cores was not measured
+after the changes.
 
 10.2 Results
 ------------
