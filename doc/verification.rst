@@ -1479,7 +1479,10 @@ lbp_edge_mem             lbp_edge_mem, at most 64 segments in flight, each leavi
 lbp_loader               lbp_loader, AXI memory model of in-order bursts
 lbp_host                 lbp_host with the job queue (4 entries)
 lbp_commit               lbp_commit with its record FIFO
-lbp_ingest               lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS
+lbp_ingest_prove         lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS,
+                         one tracked push followed from acceptance to release
+lbp_ingest_cover         as above with R_D 8, W 32, C 1, zero data and a beat
+                         offered every cycle
 lbp_sched_prove          lbp_sched, L_IT of 1 to 256, L_CM up to 512 - L_IT, caps of
                          0 to 255, table descriptors, conflicts and check results
                          free, hazards of at most 3 cycles, one tracked segment
@@ -1489,7 +1492,35 @@ lbp_sched_emem_store     lbp_sched and lbp_edge_mem with RAM stubs under the reb
 lbp_sched_emem_hold,     lbp_sched and the rebuilt interlock, sizes as above, the
 _pass                    edge memory replaced by a free conflict input
 lbp_queue_bound          lbp_sched with every group at CN2 of at most 32 segments
+lbp_synd_check           lbp_synd_check at 4 lanes and 16 checks, otherwise the
+                         reduced build, table, decisions and syndrome free
+lbp_sol_select           lbp_sol_select, priors, candidate bits and unsatisfied
+                         counts free, sweeps of at most 16 steps, any number of
+                         legs
+lbp_leg_ctrl_window,     lbp_leg_ctrl with the LFSR lanes free and its neighbours
+_progress, _converged    as in section 4.1 of the Lynton-BPD Microarchitecture
+lbp_leg_ctrl_gamma_0     lbp_lfsr_lanes, 16 lanes a task
+to _48
+lbp_leg_ctrl_cover       as the window task with LEGS 2, SOL_TARGET 1, caps 1 and 2
+lbp_converged_sched      lbp_sched with the syndrome checker replaced by a model of
+                         its iteration result (a free failure per row, on record
+                         two cycles after RX), holds of at most 3 cycles,
+                         sections up to the full size
+lbp_converged_commit     lbp_commit with its record FIFO, selector values free
+lbp_converged_select     lbp_sol_select and lbp_commit together
 =======================  ===========================================================
+
+The converged flag is proved in four parts that meet at stated
+interfaces. The scheduler part shows that a layered run ends converged
+only on a clean check of its last iteration. The leg controller part
+assumes the scheduler's pass rules and shows that a leg is offered to the
+selector as satisfying only after a converged run (or with the
+unsatisfied count of its evaluation pass). The selector and commit parts
+assume one request a leg after a complete sweep and no second window end
+before its release, and show that a CONVERGED record comes from a window
+with a satisfying leg. The syndrome checker part shows that a count of 0
+means every row's parity is 0, which the other parts take as the meaning
+of a clean check.
 
 A proof in mode prove is complete. It uses abc pdr, or k-induction with
 smtbmc and yices at the depth given. Where the induction needed them, the
@@ -1504,87 +1535,194 @@ for three cycles in a row.
 
 The properties are listed in the following table with the bound checker
 assertions that state them again in concurrent SVA for every Verilator run
-of ``make test``. Every row passed in ``make formal``, which took 2 minutes
-on the shared eight-core machine with other jobs running (load average
-about 24), of which 115 seconds were the proofs, three at a time.
+of ``make test``. Every row passed. The times are the wall seconds of each
+task in one ``make formal`` of ``bash .ci/run`` on commit 584c50c, three
+tasks at a time on an otherwise idle eight-core machine, where the whole
+target took 216 seconds. Rows of one task share its time.
 
-=======================  ===============================================  =====  =====  ======  ================================
-Unit                     Property                                         Mode   Depth  Result  Checker assertion
-=======================  ===============================================  =====  =====  ======  ================================
-lbp_fifo (both stores)   Words leave in push order, none lost or          prove  pdr    pass    a_out_order, a_count_step,
-                         repeated, and OUT valid exactly while words                            a_no_pop_empty
-                         are held
-lbp_fifo (both stores)   IN ready rule, and a taken word frees the input  prove  pdr    pass    a_ready_rule, a_ready_drained
-lbp_fifo (both stores)   OUT valid and data held until ready              prove  pdr    pass    a_out_hold, a_out_stable
-lbp_reg_slice            Words leave in order, none lost or repeated      prove  pdr    pass    a_m_order, a_m_valid_held,
-                                                                                                a_held_range
-lbp_reg_slice            Input ready rule, output held until ready        prove  pdr    pass    a_ready_room, a_m_hold,
-                                                                                                a_m_stable
-lbp_reg_slice            An offered word waits at most 3 cycles under     prove  pdr    pass    a_ready_returns
-                         fair m_ready
-lbp_vpu_out_queue        Segments leave OUT in push (read) order, none    prove  pdr    pass    a_head_order
-                         lost or repeated
-lbp_vpu_out_queue        A stored segment reaches the head in one cycle   prove  pdr    pass    a_head_next
-lbp_cnp                  R' never takes -128                              prove  pdr    pass    a_r_in_range
-lbp_cnp                  Row min1 never above min2                        prove  pdr    pass    a_row_min_order
-lbp_vpu                  Q8 never takes -128                              prove  1      pass    a_q8_range
-lbp_vpu_bank             A written posterior never takes -2,048           prove  2      pass    a_post_range
-lbp_vpu_sweep_position   The swept posterior never takes -2,048           prove  4      pass    a_post_range
-lbp_vpu_interlock        No read passes HZ while a write of its entry     prove  3      pass    a_no_overtake, a_hazard_exact
-                         from an earlier layer is pending
-lbp_ctx_store            A swap happens only on a request with both       prove  3      pass    a_swap_cause, a_swap_pulse
-                         busy signals low, and swap_done marks it
-lbp_ctx_store            The loader's writes reach only the shadow        prove  3      pass    a_write_invalid_shadow,
-                         context (segment, descriptor, prior and                                a_swap_no_load
-                         observable RAMs, geometry)
-lbp_ctx_store            Engine and commit reads reach only the active    prove  3      pass    a_read_valid, a_obs_no_swap
-                         context
-lbp_edge_mem             The route queue pushes exactly the ITER reads    prove  5      pass    a_push_is_iter_read,
-                         at HZ, and the write routing used at WX is the                         a_route_order
-                         one pushed by the same segment
-lbp_loader               AR valid and fields held until ready, fixed      prove  4      pass    a_ar_hold, a_ar_fixed, a_ar_page
-                         size, burst and ID, no 4 KB crossing
-lbp_loader               AR waits at most 3 cycles under fair arready,    prove  4      pass    a_ar_hold, a_outstanding,
-                         at most 4 bursts outstanding, R always ready                           a_r_ready
-lbp_loader               Shadow writes fall strictly between inval and    prove  4      pass    a_write_in_load, a_set_in_load,
-                         set, one end per load                                                  a_write_busy, a_end_one
-lbp_host                 B and R held until ready, one request open on    prove  4      pass    a_b_hold, a_r_hold, a_one_aw,
-                         each channel, B after AW and W, R after AR                             a_one_w, a_one_ar,
-                                                                                                a_b_after_both, a_r_after_ar
-lbp_host                 B within 4 cycles of AW and W, R within 3 of     prove  4      pass    a_b_hold, a_r_hold
-                         AR, AR waits at most 4, under fair ready
-lbp_host                 Every queued descriptor starts one job, in       prove  4      pass    a_job_order, a_start_pulse
-                         push order
-lbp_commit               Result beat and TLAST held until TREADY, a wait  prove  4      pass    a_out_hold, a_out_stable,
-                         of at most 3 cycles under fair TREADY                                  a_stall_flag
-lbp_commit               No record beat is pushed into a full FIFO        prove  4      pass    a_push_room
-lbp_ingest               Ring never holds more than 64 beats, no beat     prove  4      pass    a_backlog_range, a_no_overflow,
-                         overwritten, TREADY rule, TREADY low in reset                          a_ready_rule, a_reset_ready
-lbp_ingest               The reader reads only stored beats, and the      prove  4      pass    a_read_stored, a_read_in_ring,
-                         tail never passes the newest beat                                      a_tail_forward
-lbp_sched                ITER reads at HZ walk addresses 0 to L_IT - 1    prove  2      pass    a_walk_range, a_read_in_sequence
-                         and wrap
-lbp_sched                Segments leave OUT in read order with their      prove  2      pass    a_out_ctl_order
-                         control word, none without a read
-lbp_sched                WB addresses and control words in read order     prove  2      pass    a_wb_order, a_wb_wrap
-lbp_sched                At most 64 segments between HZ and WB            prove  2      pass    a_flight_bound
-lbp_sched                An ITER pass writes as many segments as it       prove  2      pass    a_written_once
-                         reads
-lbp_sched, lbp_edge_mem  The message store is never read at an address    prove  2      pass    a_read_after_write
-                         that holds an edge before the earlier write
-                         there lands (a write in the same cycle counts
-                         as landed), outside passes cut short by a stop
-lbp_sched, interlock     A hold lasts at most 9 cycles at this size (3 +  prove  10     pass    a_hold_bound (69 cycles)
-                         1 + 2 + 2 + 1, section 5.7 of the Lynton-BPD
-                         Microarchitecture), within the 69 of the full
-                         size
-lbp_sched, interlock     No pass stays busy beyond 104 cycles at this     prove  2      pass    a_pass_length
-                         size, with the hold bound above
-lbp_sched (queue bound)  The OUT queue holds at most 34 segments and the  prove  3      pass    a_queue_bound, a_route_bound
-                         route queue at most 36 while every group has at
-                         most 32 segments (section 2.5 of the Lynton-BPD
-                         Microarchitecture)
-=======================  ===============================================  =====  =====  ======  ================================
+=========================  ===============================================  =====  =====  =========  ================================
+Task                       Property                                         Mode   Depth  Time (s)   Checker assertion
+=========================  ===============================================  =====  =====  =========  ================================
+lbp_fifo_flops, _ram       Words leave in push order, none lost or          prove  pdr    8 / 5      a_out_order, a_count_step,
+                           repeated, and OUT valid exactly while words are                           a_no_pop_empty
+                           held
+lbp_fifo_flops, _ram       IN ready rule, and a taken word frees the input  prove  pdr    8 / 5      a_ready_rule, a_ready_drained
+lbp_fifo_flops, _ram       OUT valid and data held until ready              prove  pdr    8 / 5      a_out_hold, a_out_stable
+lbp_reg_slice              Words leave in order, none lost or repeated      prove  pdr    <1         a_m_order, a_m_valid_held,
+                                                                                                     a_held_range
+lbp_reg_slice              Input ready rule, output held until ready        prove  pdr    <1         a_ready_room, a_m_hold,
+                                                                                                     a_m_stable
+lbp_reg_slice              An offered word waits at most 3 cycles under     prove  pdr    <1         a_ready_returns
+                           fair m_ready
+lbp_vpu_out_queue          Segments leave OUT in push (read) order, none    prove  pdr    6          a_head_order
+                           lost or repeated
+lbp_vpu_out_queue          A stored segment reaches the head in one cycle   prove  pdr    6          a_head_next
+lbp_cnp                    R' never takes -128                              prove  pdr    3          a_r_in_range
+lbp_cnp                    Row min1 never above min2                        prove  pdr    3          a_row_min_order
+lbp_vpu                    Q8 never takes -128                              prove  1      4          a_q8_range
+lbp_vpu_bank               A written posterior never takes -2,048           prove  2      2          a_post_range
+lbp_vpu_sweep_position     The swept posterior never takes -2,048           prove  4      1          a_post_range
+lbp_vpu_interlock          No read passes HZ while a write of its entry     prove  3      1          a_no_overtake, a_hazard_exact
+                           from an earlier layer is pending
+lbp_ctx_store              A swap happens only on a request with both busy  prove  3      2          a_swap_cause, a_swap_pulse
+                           signals low, and swap_done marks it
+lbp_ctx_store              The loader's writes reach only the shadow        prove  3      2          a_write_invalid_shadow,
+                           context (segment, descriptor, prior and                                   a_swap_no_load
+                           observable RAMs, geometry)
+lbp_ctx_store              Engine and commit reads reach only the active    prove  3      2          a_read_valid, a_obs_no_swap
+                           context
+lbp_edge_mem               The route queue pushes exactly the ITER reads    prove  5      19         a_push_is_iter_read,
+                           at HZ, and the write routing used at WX is the                            a_route_order
+                           one pushed by the same segment
+lbp_loader                 AR valid and fields held until ready, fixed      prove  4      1          a_ar_hold, a_ar_fixed, a_ar_page
+                           size, burst and ID, no 4 KB crossing
+lbp_loader                 AR waits at most 3 cycles under fair arready,    prove  4      1          a_ar_hold, a_outstanding,
+                           at most 4 bursts outstanding, R always ready                              a_r_ready
+lbp_loader                 Shadow writes fall strictly between inval and    prove  4      1          a_write_in_load, a_set_in_load,
+                           set, one end per load                                                     a_write_busy, a_end_one
+lbp_host                   B and R held until ready, one request open on    prove  4      4          a_b_hold, a_r_hold, a_one_aw,
+                           each channel, B after AW and W, R after AR                                a_one_w, a_one_ar,
+                                                                                                     a_b_after_both, a_r_after_ar
+lbp_host                   B within 4 cycles of AW and W, R within 3 of     prove  4      4          a_b_hold, a_r_hold
+                           AR, AR waits at most 4, under fair ready
+lbp_host                   Every queued descriptor starts one job, in push  prove  4      4          a_job_order, a_start_pulse
+                           order
+lbp_commit                 Result beat and TLAST held until TREADY, a wait  prove  4      2          a_out_hold, a_out_stable,
+                           of at most 3 cycles under fair TREADY                                     a_stall_flag
+lbp_commit                 No record beat is pushed into a full FIFO        prove  4      2          a_push_room
+lbp_ingest_prove           Ring never holds more than 64 beats, no beat     prove  4      19         a_backlog_range, a_no_overflow,
+                           overwritten, TREADY rule, TREADY low in reset                             a_ready_rule, a_reset_ready
+lbp_ingest_prove           The reader reads only stored beats, and the      prove  4      19         a_read_stored, a_read_in_ring,
+                           tail never passes the newest beat                                         a_tail_forward
+lbp_ingest_prove           Every ring read is at the reference place: the   prove  4      19         a_read_order
+                           first window at the oldest beat, each later
+                           window C rounds on, beats in order
+lbp_ingest_prove           A read returns the word pushed at that place,    prove  4      19         a_read_data
+                           and a pushed beat stays in the ring until the
+                           tail passes it, also when the ring is full
+lbp_ingest_prove           A beat leaves the ring unread only in a          prove  4      19         a_release_read, a_reader_stopped
+                           discard, and the reader is idle after a framing
+                           error and after the last window of a job
+lbp_sched_prove            ITER reads at HZ walk addresses 0 to L_IT - 1    prove  2      35         a_walk_range, a_read_in_sequence
+                           and wrap
+lbp_sched_prove            Segments leave OUT in read order with their      prove  2      35         a_out_ctl_order
+                           control word, none without a read
+lbp_sched_prove            WB addresses and control words in read order     prove  2      35         a_wb_order, a_wb_wrap
+lbp_sched_prove            At most 64 segments between HZ and WB            prove  2      35         a_flight_bound
+lbp_sched_prove            An ITER pass writes as many segments as it       prove  2      35         a_written_once
+                           reads
+lbp_sched_emem_store       The message store is never read at an address    prove  2      20         a_read_after_write
+                           that holds an edge before the earlier write
+                           there lands (a write in the same cycle counts
+                           as landed), outside passes cut short by a stop
+lbp_sched_emem_hold        A hold lasts at most 9 cycles at this size (3 +  prove  10     34         a_hold_bound (69 cycles)
+                           1 + 2 + 2 + 1, section 5.7 of the Lynton-BPD
+                           Microarchitecture), within the 69 of the full
+                           size
+lbp_sched_emem_pass        No pass stays busy beyond 104 cycles at this     prove  2      17         a_pass_length
+                           size, with the hold bound above
+lbp_queue_bound_prove      The OUT queue holds at most 34 segments and the  prove  3      2          a_queue_bound, a_route_bound
+                           route queue at most 36 while every group has at
+                           most 32 segments (section 2.5 of the Lynton-BPD
+                           Microarchitecture)
+lbp_synd_check_prove       After every row result, so after every layer     prove  2      2          a_unsat_exact
+                           and iteration, the unsatisfied count equals the
+                           number of rows since the clear whose parity
+                           (decision bits of the valid slots XOR the
+                           syndrome bit of the check) is 1, saturated at
+                           the check count
+lbp_synd_check_prove       A count of 0, a match and an early stop mean     prove  2      2          a_match_zero, a_stop_zero
+                           that every counted row had parity 0
+lbp_synd_check_prove       The OUTPUT-pass fold equals the XOR of the       prove  2      2          a_fold_exact
+                           decision parities of the rows into their
+                           checks, with several lanes on one check
+lbp_synd_check_prove       The iteration named is that of the latest row    prove  2      2          a_iter_exact, a_syn_bit
+                           result, its failure flag the OR over its rows,
+                           and the syndrome bit at RX that of the row's
+                           check
+lbp_sol_select_prove       The best weight is the exact sum of the priors   prove  3      23         a_weight_sum
+                           of the set candidate bits over the leg-end
+                           sweep
+lbp_sol_select_prove       A leg replaces the best exactly when it ranks    prove  3      23         a_flip_better, a_best_ranked
+                           strictly better by (unsatisfied count, weight),
+                           so a tie keeps the earlier leg
+lbp_sol_select_prove       With a satisfying leg the best is the lightest   prove  3      23         a_best_lightest, a_best_ranked
+                           satisfying one. An unsatisfying best holds only
+                           while no satisfying leg exists, ranked by
+                           unsatisfied count, then weight
+lbp_sol_select_prove       The found count equals the satisfying legs, and  prove  3      23         a_found_count, a_done_bound
+                           a decision comes within 5 cycles of a request
+lbp_sol_select_prove       A best with 0 unsatisfied checks means a         prove  3      23         a_converged_select
+                           satisfying leg of this window was decided
+lbp_leg_ctrl_window        At most LEGS selections a window, at most        prove  3      2          a_legs_within_limit,
+                           CAP[l] flooding ITER passes in leg l or one                               a_run_within_cap,
+                           layered run with that cap, and the reported                               a_legs_reported
+                           LEGS equals the selections
+lbp_leg_ctrl_window        A sweep starts in a leg only while fewer than    prove  3      2          a_sweeps_per_leg
+                           its ITER passes + 2 have started
+lbp_leg_ctrl_window        The report follows the decision that brings the  prove  3      2          a_stop_at_target,
+                           found count to SOL_TARGET, and none follows one                           a_continue_below_target
+                           below it while legs are left
+lbp_leg_ctrl_window        Exactly one report for every window taken, and   prove  3      2          a_done_in_window, a_pass_idle
+                           passes only while the scheduler is idle
+lbp_leg_ctrl_progress      Sweeps of at most 16 steps, and an open window   prove  pdr    8          a_sweep_length,
+                           with nothing pending never goes 8 cycles                                  a_sweep_next_step,
+                           without a request, sweep step or report                                   a_window_progress
+lbp_leg_ctrl_gamma_0 to    A drawn memory strength lies within the          prove  2      18 / 17 /  a_gamma_range
+_48                        programmed range (G_MIN when G_MAX is below                    18 / 18
+                           G_MIN), 16 lanes a task
+lbp_converged_sched_prove  A layered run ends converged only when the end   prove  3      23         a_converged_checked
+                           marker of its last iteration has passed the
+                           checker with no failed row of that iteration on
+                           record
+lbp_leg_ctrl_converged     A selection request without an evaluation pass   prove  pdr    8          a_converged_legs,
+                           follows a converged run and carries 0                                     a_eval_not_converged,
+                           unsatisfied checks, and an evaluation pass                                a_snap_converged
+                           follows only a run that did not converge
+lbp_converged_commit_prov  A record has CONVERGED set exactly when its      prove  3      2          a_converged_commit,
+e                          window had no error and the best unsatisfied                              a_converged_exact,
+                           count was 0 at the window end, and never on an                            a_converged_error,
+                           error record                                                              a_converged_fields
+lbp_converged_select_prov  A CONVERGED record comes from a window in which  prove  3      3          a_converged_select,
+e                          a satisfying leg was decided (selector and                                a_converged_commit
+                           commit unit together)
+=========================  ===============================================  =====  =====  =========  ================================
+
+
+A cover task of each proof harness shows that its behaviour is reachable
+under the same assumptions. Each is listed in the following table with its
+depth and what it reaches, and every cover statement of each task was
+reached in the same run.
+
+=============================  =============  =========  ============================================================
+Task                           Depth          Time (s)   Reached
+=============================  =============  =========  ============================================================
+lbp_sched_cover                22             25         A read at the wrap, a pass of two iterations written back
+                                                         and a tracked segment at WB, also in an aborted pass
+lbp_sched_emem_cover_store     15             45         A store read at address 0 right after a hold, with no write
+                                                         pending
+lbp_sched_emem_cover_progress  18             23         A hold of 9 cycles, the bound at this size, and a run
+                                                         draining after holds
+lbp_queue_bound_reach          44 (from 40)   4          Both queues at their bound
+lbp_ingest_cover               68 (from 65)   11         A read of a full ring, and of the tracked beat while the
+                                                         ring is full
+lbp_synd_check_cover           16             3          A fold of two rows onto one check, three failing rows
+                                                         counted, an iteration clean after a failing one, and a match
+                                                         during a stall
+lbp_sol_select_cover           16             6          A tie kept, a satisfying leg replacing an unsatisfying best,
+                                                         a decision at its latest cycle and a second satisfying leg
+                                                         without a flip
+lbp_leg_ctrl_cover             60             62         A framing report, a run abort, a snapshot capture, a
+                                                         converged window stopped at the target with a leg left and a
+                                                         finished evaluation pass
+lbp_converged_sched_cover      24             21         An early go past a held end marker, the end marker of i
+                                                         arriving while i + 1 is decided, and a converged end after
+                                                         it
+lbp_converged_commit_cover     30             40         Converged, failed and error records, and a converged window
+                                                         end
+lbp_converged_select_cover     34             54         Converged, failed and error records, and a converged record
+                                                         kept from an earlier leg
+=============================  =============  =========  ============================================================
 
 8.3 Properties Not Proved
 -------------------------
@@ -1603,8 +1741,20 @@ Store order in a pass cut short by a stop  The interlock is off after a stop, by
 Iteration count after a stop               A segment issued in the cycle of a stop can belong to
                                            the next iteration without being counted. It occurs
                                            only in aborted passes, which end in an error record
-Syndrome checker, leg controller,          Not set up
-selector, ring data
+Syndrome checker at 8 lanes                The induction did not finish in 200 seconds, also
+                                           with the count or the fold properties left out. It
+                                           is proved at 4 lanes, and every lane has the same
+                                           logic
+Syndrome checker in a pass cut short by a  The harness places no stop marks at RX. Such passes
+stop                                       end in an error record
+No evaluation pass aborts                  Argued in section 4.1 of the Lynton-BPD
+                                           Microarchitecture and assumed by the leg controller
+                                           proofs (a_eval_no_abort). A proof would need the
+                                           scheduler, edge memory, context store and interlock
+                                           pre-check over two passes
+Host settings in range and held for a job  Assumed by the leg controller proofs
+                                           (a_settings_range, a_settings_stable). The lbp_host
+                                           proof does not state them
 =========================================  ====================================================
 
 9. Gate-Level Simulation
@@ -2085,23 +2235,20 @@ OUT and route queues above their bound     Only a row group longer than 32 addre
                                            34 and 36 segments. No case loads such a table,
                                            and only the 64-entry depth is asserted for it
                                            (section 10.4)
-Leg controller clamps of LEGS and          Never taken, because the host interface clamps
-SOL_TARGET, evaluation pass abort          both. No evaluation pass aborts in any run
 Random codes with every row of weight 32   Met with one cycle of margin: the ``w32c12`` code
 and every column of weight 12              takes 127 cycles in RTL (``make perf``), because its
                                            groups stay 5 segments long under the plane rule
                                            and only the repacked wrap hold is shorter
                                            (section 6.4)
-Converged decision after an early go       A hold that keeps the end marker of iteration i at
-in layered order                           TF after a row of i failed lets the early start of
-                                           i + 1 issue its end marker first, and the marker of
-                                           i then decides i + 1. Found by a syndrome checker
-                                           proof. The RTL fix and its unit case are not yet in.
-                                           The layered_short cases make such early starts from
-                                           the ports and pass, the tightest with the end of
-                                           i + 1 leaving TF in the cycle in which that of i
-                                           reaches the checker. No run of the cycle model has
-                                           it leave earlier (section 3.4)
+Converged decision after an early go       Fixed in the scheduler (section 5.5 of the Lynton-BPD
+in layered order                           Microarchitecture) and proved (lbp_converged_sched).
+                                           The engine control unit case layered_short_section
+                                           fails on the earlier RTL. The layered_short cases
+                                           make such early starts from the ports and pass, the
+                                           tightest with the end of i + 1 leaving TF in the
+                                           cycle in which that of i reaches the checker. No run
+                                           of the cycle model has it leave earlier, so the fault
+                                           is not shown from the ports (section 3.4)
 Message store read at an address with      Not an RTL fault. Such an address reads no posterior
 no valid slot                              entry, so its store read of i + 1 can pass HZ before
                                            the write of i lands, and in the first window after
@@ -2121,6 +2268,6 @@ Load cases on the large build              Run by ``make loads-large``, not in `
                                            takes 4 to 10 minutes of simulation (section 3.7)
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)
-Formal proofs not closed                   The hold bound, the message store order, the end of a
-                                           pass and the scheduler beyond 16 cycles (section 8.3)
+Formal proofs not closed                   The syndrome checker at 8 lanes, passes cut short by
+                                           a stop and the evaluation pass abort (section 8.3)
 =========================================  ====================================================
