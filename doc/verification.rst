@@ -2033,10 +2033,10 @@ after the changes.
 10.2 Results
 ------------
 
-The figures of the following table come from ``make coverage`` in one run
-of ``bash .ci/run``, which merged the data of all 163 runs of its
-``make test``. Lines and branches are counted as hit over total, after the
-exclusions of section 10.3.
+The figures of the following table come from ``make coverage`` in the run
+of ``bash .ci/run`` on commit 584c50c (section 10.1), which merged the data
+of all 170 runs of its ``make test``. Lines and branches are counted as
+hit over total, after the exclusions of section 10.3.
 
 =================================  ===========  ======  ===========  ======
 File                                     Lines       %     Branches       %
@@ -2054,14 +2054,14 @@ rtl/core/lbp_ctx_store.v                 80/80   100.0        45/45   100.0
 rtl/core/lbp_edge_mem.v                  93/93   100.0        35/35   100.0
 rtl/core/lbp_host.v                    189/189   100.0        87/87   100.0
 rtl/core/lbp_host_axil.v                 34/34   100.0        21/21   100.0
-rtl/core/lbp_host_stats.v                96/96   100.0        29/29   100.0
+rtl/core/lbp_host_stats.v              103/103   100.0        33/33   100.0
 rtl/core/lbp_host_status.v               20/20   100.0          8/8   100.0
-rtl/core/lbp_ingest.v                  154/154   100.0        58/58   100.0
+rtl/core/lbp_ingest.v                  148/148   100.0        57/57   100.0
 rtl/core/lbp_ingest_window.v               4/4   100.0          4/4   100.0
-rtl/core/lbp_leg_ctrl.v                222/227    97.8      113/117    96.6
+rtl/core/lbp_leg_ctrl.v                217/217   100.0      105/106    99.1
 rtl/core/lbp_lfsr_lanes.v                26/26   100.0        11/11   100.0
 rtl/core/lbp_loader.v                  253/253   100.0        94/94   100.0
-rtl/core/lbp_sched.v                   212/212   100.0        72/72   100.0
+rtl/core/lbp_sched.v                   217/217   100.0        75/75   100.0
 rtl/core/lbp_sol_select.v                83/83   100.0        31/31   100.0
 rtl/core/lbp_synd_check.v                87/87   100.0        33/33   100.0
 rtl/core/lbp_vpu.v                       66/66   100.0        42/42   100.0
@@ -2069,12 +2069,17 @@ rtl/core/lbp_vpu_bank.v                  59/59   100.0        39/39   100.0
 rtl/core/lbp_vpu_out_queue.v             17/17   100.0          9/9   100.0
 rtl/core/lbp_vpu_sweep.v                 29/29   100.0          2/2   100.0
 rtl/core/lbp_vpu_sweep_position.v        20/20   100.0          9/9   100.0
-rtl/ (macro models excluded)         2120/2125    99.8      908/912    99.6
+rtl/ (macro models excluded)       2,121/2,121   100.0      906/907    99.9
 =================================  ===========  ======  ===========  ======
 
 Files that hold only declarations, continuous assignments and instances
 (``lbp_top``, ``lbp_vpu_plane``, ``lbp_vpu_rx_slot``, ``lbp_vpu_wx_bank``
 and ``lbp_cnp_array``) have no line or branch points and are not listed.
+
+The one branch not taken is the wait of the leg controller's preparation
+state while the sweeper or the scheduler is still busy
+(``rtl/core/lbp_leg_ctrl.v``, line 309). No run starts a window's
+preparation before both are idle.
 
 10.3 Exclusions
 ---------------
@@ -2106,20 +2111,20 @@ listed in the following table, from the same data as section 10.2.
 =============================================  ===========================================================================  ============
 Point                                          Event                                                                        Count
 =============================================  ===========================================================================  ============
-lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     367
-lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            9,166
-lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           15,208
-lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   427,327
-lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      13,931
+lbp_ingest_checker.c_zero_syndrome             A window taken with an all-zero syndrome                                     414
+lbp_cnp_array_checker.c_row_weight_1           A row of weight 1                                                            9,225
+lbp_cnp_array_checker.c_row_weight_32          A row of weight 32                                                           15,380
+lbp_cnp_array_checker.c_equal_minima           Equal min1 and min2, below 127, read at FN                                   447,484
+lbp_top_checker.c_prior_zero                   A zero prior read by an init sweep step                                      16,432
 lbp_top_checker.c_prior_saturated              A prior of +127 or -127 read by an init sweep step                           5,790
-lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    406
+lbp_sol_select_checker.c_unsatisfiable         A window that ends with no satisfying leg                                    475
 lbp_top_checker.c_swap_in_flight_backpressure  A swap pending while a window is in flight and the result stream is stalled  4
 lbp_sched_checker.c_abort_conflict             A pass aborted with code 1 (bank conflict)                                   48
 lbp_sched_checker.c_abort_watchdog             A pass aborted with code 2 (watchdog)                                        6
 lbp_ingest_checker.c_framing_window            A window taken with a framing error (code 3)                                 1,614
 lbp_host_checker.c_err_conflict                ERR_STATUS.CONFLICT raised                                                   6
 lbp_host_checker.c_err_watchdog                ERR_STATUS.WATCHDOG raised                                                   3
-lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    14
+lbp_host_checker.c_err_framing                 ERR_STATUS.FRAMING raised                                                    17
 lbp_host_checker.c_err_queue_full              ERR_STATUS.QUEUE_FULL raised                                                 8
 lbp_host_checker.c_err_bad_descriptor          ERR_STATUS.BAD_DESCRIPTOR raised                                             13
 lbp_host_checker.c_err_header                  ERR_STATUS.HEADER raised                                                     45
@@ -2133,30 +2138,35 @@ lbp_sched_checker.c_conflict_commit            A bank conflict in the pass over 
 lbp_edge_mem_checker.c_conflict                A conflict flagged with a segment at PC                                      207
 lbp_top_checker.c_sixteen_legs                 A window that runs 16 legs                                                   2
 lbp_top_checker.c_stop_on_solutions            A window that ends before its last leg on the solution count                 203
-lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     2,631
-lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              129,845
-lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         9,979
-lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               30,119
+lbp_sol_select_checker.c_satisfied             A window that ends with a satisfying leg                                     2,809
+lbp_sched_checker.c_hold_layer_boundary        An interlock hold of the first group of a layer                              137,305
+lbp_sched_checker.c_hold_iteration_wrap        An interlock hold of the first group of an iteration                         11,693
+lbp_vpu_checker.c_shared_read_one_layer        A read of a variable that a read of the same layer still holds               32,380
 lbp_sched_checker.c_flight_limit               The flight limit of 64 segments reached in a pass                            450
 lbp_vpu_checker.c_out_queue_max                The OUT queue holds 34 segments, its bound                                   3,015
 lbp_edge_mem_checker.c_route_queue_max         The route queue holds 36 segments, its bound                                 2,822
 lbp_cnp_array_checker.c_segq_full              The segment queue of a lane full                                             24,976
-lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   115,937
+lbp_ingest_checker.c_ring_full                 The syndrome ring full with a beat offered                                   117,269
 lbp_host_checker.c_job_queue_full              The job queue holds 4 descriptors                                            2,588
-lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           954
-lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          20
-lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          617
+lbp_host_checker.c_irq_job_done                IRQ cause JOB_DONE                                                           977
+lbp_host_checker.c_irq_job_error               IRQ cause JOB_ERROR                                                          26
+lbp_host_checker.c_irq_load_done               IRQ cause LOAD_DONE                                                          624
 lbp_host_checker.c_irq_load_error              IRQ cause LOAD_ERROR                                                         284
-lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          554
+lbp_host_checker.c_irq_swap_done               IRQ cause SWAP_DONE                                                          561
 lbp_top_checker.c_load_during_decode           A load started while a job decodes                                           128
 lbp_top_checker.c_swap_window_boundary         A swap taken between windows of a running job                                72
 lbp_ctx_store_checker.c_swap_waited            A swap that waited for the readers and was then taken                        138
-lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 945,336
-lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       794,192
-lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        6,616
+lbp_cnp_array_checker.c_fn_and_first_merge     FN of a row in the cycle the next row merges                                 972,256
+lbp_cnp_array_checker.c_row_pop_after_fn       A row popped at OUT right after its FN                                       818,600
+lbp_loader_checker.c_full_burst                A 256-beat read burst                                                        6,654
 lbp_loader_checker.c_page_split                A burst shortened at a 4 KB boundary                                         203
-lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 1,503,279
+lbp_loader_checker.c_four_outstanding          Four read bursts outstanding                                                 1,510,913
 lbp_loader_checker.c_rresp_error               A read beat with an error response                                           145
+lbp_ingest_checker.c_read_ring_full            A ring read while the ring holds 64 beats                                    12,478
+lbp_leg_ctrl_checker.c_converged_leg           A selection request after a converged run, with no evaluation pass           2,576
+lbp_leg_ctrl_checker.c_eval_done               An evaluation pass finished                                                  708
+lbp_leg_ctrl_checker.c_gamma_draw              A memory-mixing sweep step with G_MIN below G_MAX                            15,328
+lbp_leg_ctrl_checker.c_stop_before_last_leg    A window stopped at SOL_TARGET with legs left                                252
 =============================================  ===========================================================================  ============
 
 Every point has been reached, and no point is waived. The counts of
