@@ -905,6 +905,19 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
                                when they choose a tile
 ``GDS_ALLOW_EMPTY``            ``fake.*``, because the fakeram and fakeregfile macros have no
                                GDS
+``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array and lbp_commit, whose
+                               inputs mostly load their own registers directly. Their port
+                               delays are timed from the clock pin of one of their own
+                               registers, so that the neighbouring registers launch at the
+                               clock tree's insertion delay as in the whole design. Timed
+                               from the clock port, their hold repair ran out of buffers
+``CORE_UTILIZATION`` per run   10% for lbp_commit, whose 4,447 port bits need more pin
+                               positions than a 40% die has. 30% for lbp_edge_mem and 25%
+                               for lbp_ctx_store, to hold the wider macro halos
+``MACRO_PLACE_HALO`` per run   8 um by 2 um for lbp_edge_mem, so that no row between two
+                               register files is too short for tap cells, and 3 um for
+                               lbp_ctx_store, so that the power grid can strap every channel
+                               between its 199 macros
 =============================  ===============================================================
 
 The small build is laid out unit by unit. lbp_vpu is laid out by its
