@@ -203,3 +203,89 @@ The reviewer did not work a reset in mid-pass through the text beyond
 finding 1. Section 5.1 now states that COUNT, OPEN, TAG, SNAP and the WB
 enable registers are reset, and that P, D and the WB entry and step
 registers are not.
+
+7. Iteration Decision, Padding and Leg Controller Review
+========================================================
+
+The iteration decision after an early go (Microarchitecture, section 5.5),
+the read-after-write rule of the message store at an address whose every
+lane is padding (section 5.3) and the leg controller without clamps or an
+abort path for the evaluation pass (section 4.1) were reviewed by a
+reviewer who read only the requirements and sections 4 and 5 of the
+Microarchitecture. The RTL, the tests and the Interface Specification were
+not read, so the host's clamps and the row-group rule that the text cites
+were taken as stated. Concrete table shapes, holds, caps and aborts were
+worked through the text cycle by cycle. The findings are listed in the
+following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     The decision takes the checker's state two      Minor      Section 5.5 names the cycle in which each of    Open
+      cycles after an ITER_END at RX, and the rows               end_iters_q and chk_iter_fail is loaded, and
+      that close at the ITER_END address set                     states that the decision reads the flag with
+      chk_iter_fail two cycles after RX too. The                 the results of the rows closing at ITER_END
+      text does not say whether the take sees that               already in it.
+      set. Read as registers (end_iters_q loaded one
+      cycle after RX, chk_iter_fail two cycles after
+      RX), it does not. With L_IT = 8 and the only
+      unsatisfied check in a row that ends at
+      address 7, the run then ends converged with
+      that check unsatisfied.
+2     The read-after-write rule of section 5.3 at     Minor      State the rule up to sch_pass_abort, and let    Open
+      addresses with a valid slot is stated without              the bound checker and the proof drop it from
+      the abort. L_IT = 8, one layer, cap 2,                     the abort to sch_pass_done. The stale R only
+      addresses 0 to 3 form one group, and a row at              moves D, the window ends in its error record,
+      address 0 fails in iteration 1. Its result is              and the next INIT rewrites P and D.
+      on record before ITER_END (address 7) issues
+      in cycle X, so address 0 of iteration 2 issues
+      at X + 1. Address 7 conflicts and aborts at PC
+      at X + 2, and with the interlock off address 0
+      of iteration 2 passes HZ at X + 4, before the
+      write of iteration 1 at address 0 lands at
+      X + 6. A bound checker or proof written in the
+      stated form fails in this abort case.
+3     The controller has no abort path for the EVAL   Minor      Assert in the scheduler's bound checker, and    Open
+      pass, and its proof assumes that no                        prove as a scheduler property, that
+      sch_pass_abort comes with one (Scheduler row               sch_pass_abort never ends an EVAL pass.
+      of the table in section 4.1). The text names a             Section 4.1 names the check beside the host's.
+      bound checker for the host's terms but no
+      check of this one, so the argument of section
+      4.1 is run nowhere. If an abort did come, the
+      controller would request selection with the
+      count of a partial pass, and a leg stopped
+      before its unsatisfied rows would be selected
+      as satisfying.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The iteration decision survived L_IT of 1, 4, 5 and 6 with and without
+holds at HZ, caps of 1, 2 and 255, early goes in two iterations in a row
+and into the cap iteration, a run that converges after an early go, a
+conflict at ITER_END without an early go (the abort comes at PC before the
+take), a new run after an EVAL pass and after a window boundary, a reset in
+mid-run and ITER_END on an all-padding address. The count needs no width
+beyond that of the cap, because only iterations i and i + 1 can be
+uncounted at once and the iteration being decided never passes the cap.
+The wait adds nothing to the budget of section 5.7 in a random code,
+because it overlaps the hold at the iteration wrap, and about six cycles
+an iteration in a windowed code without holds.
+
+The padding rule survived an all-padding address 0 that carries ITER_START
+and LAYER_START (it clears OPEN and advances the tag in order, and the next
+segment of its group holds on OPEN clear), an all-padding ITER_END address,
+two all-padding addresses at the start of a group, an address with one
+valid lane (the read of that lane's variable waits for the write of the
+address through the first read of the variable in its layer), a read and a
+write of one address in the same cycle, the first window after reset and
+after a swap to a table with a longer L_IT, the hold bound of section 5.7
+with the reader one address later, and flooding order, whose passes drain
+between iterations.
+
+The leg controller survived LEGS and SOL_TARGET of 1 and 16, SOL_TARGET
+above LEGS, caps of 1 and 255, register writes during a job, jobs back to
+back from the queue with new settings, a job ended by an error (the
+controller is idle before ``cmt_job_done``) and a job started in the first
+cycle after reset. Neither cause of an abort can reach the EVAL pass. A
+layered run with a cap of 1 still walks the whole iteration section in the
+same context, the interlock is not checked for EVAL segments, and at most
+seven of them are in flight against the limit of 64.
