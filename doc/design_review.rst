@@ -186,7 +186,6 @@ budget. The findings are listed in the following table.
       the write-back path, because the entries'                  WB entry and step registers, with a             structures and large:lbp_vpu (section 6.6).
       worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are  The large entries fall to 19.2 ps, so one
       register, and the rows of section 6.3 do not               marked as measured with one adder per entry,    adder per entry is kept
-      register, and the rows of section 6.3 do not               marked as measured with one adder per entry,
       say which structure they measured.                         and section 6.6 names the text that applies
                                                                  when the rule rejects the change.
 4     The routing ORs the entries of a conflicting    Minor      No fault: the ORed entry number is carried      Assertions a_count_no_underflow, unqualified,
@@ -221,21 +220,21 @@ following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     The decision takes the checker's state two      Minor      Section 5.5 names the cycle in which each of    Open
-      cycles after an ITER_END at RX, and the rows               end_iters_q and chk_iter_fail is loaded, and
-      that close at the ITER_END address set                     states that the decision reads the flag with
-      chk_iter_fail two cycles after RX too. The                 the results of the rows closing at ITER_END
-      text does not say whether the take sees that               already in it.
-      set. Read as registers (end_iters_q loaded one
+1     The decision takes the checker's state two      Minor      Section 5.5 names the cycle in which each of    Section 5.5 names both cycles. Proof
+      cycles after an ITER_END at RX, and the rows               end_iters_q and chk_iter_fail is loaded, and    lbp_converged_sched_prove, whose checker
+      that close at the ITER_END address set                     states that the decision reads the flag with    model puts a result on record two cycles
+      chk_iter_fail two cycles after RX too. The                 the results of the rows closing at ITER_END     after RX, and the engine_ctrl unit test, which
+      text does not say whether the take sees that               already in it.                                  checks every row of the last decision of a
+      set. Read as registers (end_iters_q loaded one                                                             converged layered run
       cycle after RX, chk_iter_fail two cycles after
       RX), it does not. With L_IT = 8 and the only
       unsatisfied check in a row that ends at
       address 7, the run then ends converged with
       that check unsatisfied.
-2     The read-after-write rule of section 5.3 at     Minor      State the rule up to sch_pass_abort, and let    Open
-      addresses with a valid slot is stated without              the bound checker and the proof drop it from
-      the abort. L_IT = 8, one layer, cap 2,                     the abort to sch_pass_done. The stale R only
-      addresses 0 to 3 form one group, and a row at              moves D, the window ends in its error record,
+2     The read-after-write rule of section 5.3 at     Minor      State the rule up to sch_pass_abort, and let    Section 5.3 states the rule up to a stop.
+      addresses with a valid slot is stated without              the bound checker and the proof drop it from    lbp_sched_emem_store proves it outside passes
+      the abort. L_IT = 8, one layer, cap 2,                     the abort to sch_pass_done. The stale R only    cut short by a stop (Verification Plan,
+      addresses 0 to 3 form one group, and a row at              moves D, the window ends in its error record,   section 8.3)
       address 0 fails in iteration 1. Its result is              and the next INIT rewrites P and D.
       on record before ITER_END (address 7) issues
       in cycle X, so address 0 of iteration 2 issues
@@ -245,10 +244,10 @@ following table.
       write of iteration 1 at address 0 lands at
       X + 6. A bound checker or proof written in the
       stated form fails in this abort case.
-3     The controller has no abort path for the EVAL   Minor      Assert in the scheduler's bound checker, and    Open
-      pass, and its proof assumes that no                        prove as a scheduler property, that
-      sch_pass_abort comes with one (Scheduler row               sch_pass_abort never ends an EVAL pass.
-      of the table in section 4.1). The text names a             Section 4.1 names the check beside the host's.
+3     The controller has no abort path for the EVAL   Minor      Asserted by a_eval_no_abort in the leg          a_eval_no_abort of the leg controller checker,
+      pass, and its proof assumes that no                        controller's bound checker, which section 4.1   named in section 4.1, in every run of make
+      sch_pass_abort comes with one (Scheduler row               names beside the host's terms. A scheduler      test. Not proved (Verification Plan, section
+      of the table in section 4.1). The text names a             proof of it is not set up.                      8.3)
       bound checker for the host's terms but no
       check of this one, so the argument of section
       4.1 is run nowhere. If an abort did come, the

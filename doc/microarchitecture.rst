@@ -307,6 +307,10 @@ has no abort path for it. The two causes of an abort cannot arise in it:
   cycles after RX, so at most seven are in flight against the limit of 64,
   and the issue is never throttled.
 
+The assertion a_eval_no_abort of the controller's bound checker checks in
+every simulation that no evaluation pass aborts, beside a_settings_range
+and a_settings_stable for the host's terms.
+
 The controller and its neighbours agree on the terms listed in the
 following table. The proofs of the controller assume the inputs and prove
 the outputs.
@@ -541,7 +545,9 @@ is harmless for the following reasons:
 
 The read-after-write rule of the store thus applies to the addresses that
 hold a valid slot, and the bound checker and the formal proof state it in
-that form.
+that form. It holds up to a stop. After a stop the interlock is off, a read
+may pass an earlier write, and the window ends in its error record, whose
+next INIT rewrites P and D.
 
 5.4 Interlock
 -------------
@@ -598,7 +604,9 @@ Only the ITER_END of iteration i can decide iteration i. The scheduler
 counts the ITER_END segments of the run one cycle after RX
 (``end_iters_q``, cleared at the pass request), and the checker's state
 two cycles after an ITER_END at RX is taken only when the count equals
-the iteration being decided. The count is needed because the early go
+the iteration being decided. The checker registers a row's result two
+cycles after the row's last segment passes RX, so the state taken in that
+cycle already holds the rows that close at the ITER_END address. The count is needed because the early go
 does not wait for ITER_END of i. A hold at HZ while ITER_END of i waits
 at TF can put a failed row of i on record before that ITER_END is
 issued, and with L_IT = 5 iteration i + 1 then issues its own ITER_END
