@@ -231,11 +231,11 @@ following table.
       unsatisfied check in a row that ends at
       address 7, the run then ends converged with
       that check unsatisfied.
-2     The read-after-write rule of section 5.3 at     Minor      State the rule up to sch_pass_abort, and let    Section 5.3 states the rule up to a stop.
-      addresses with a valid slot is stated without              the bound checker and the proof drop it from    lbp_sched_emem_store proves it outside passes
-      the abort. L_IT = 8, one layer, cap 2,                     the abort to sch_pass_done. The stale R only    cut short by a stop (Verification Plan,
-      addresses 0 to 3 form one group, and a row at              moves D, the window ends in its error record,   section 8.3)
-      address 0 fails in iteration 1. Its result is              and the next INIT rewrites P and D.
+2     The read-after-write rule of section 5.3 at     Minor      Section 5.3 states the rule up to a stop. The   Section 5.3 states the rule up to a stop.
+      addresses with a valid slot is stated without              stale R only moves D, the window ends in its    lbp_sched_emem_store proves it outside passes
+      the abort. L_IT = 8, one layer, cap 2,                     error record, and the next INIT rewrites P and  cut short by a stop (Verification Plan,
+      addresses 0 to 3 form one group, and a row at              D. The proof leaves out stopped passes, while   section 8.3)
+      address 0 fails in iteration 1. Its result is              a_read_after_write still checks them (README).
       on record before ITER_END (address 7) issues
       in cycle X, so address 0 of iteration 2 issues
       at X + 1. Address 7 conflicts and aborts at PC
