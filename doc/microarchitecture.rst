@@ -913,12 +913,13 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
                                when they choose a tile
 ``GDS_ALLOW_EMPTY``            ``fake.*``, because the fakeram and fakeregfile macros have no
                                GDS
-``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array and lbp_commit, whose
-                               inputs mostly load their own registers directly. Their port
-                               delays are timed from the clock pin of one of their own
-                               registers, so that the neighbouring registers launch at the
-                               clock tree's insertion delay as in the whole design. Timed
-                               from the clock port, their hold repair ran out of buffers
+``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array, lbp_commit and
+                               lbp_edge_mem, whose inputs mostly load their own registers
+                               directly. Their port delays are timed from the clock pin of
+                               one of their own registers, so that the neighbouring
+                               registers launch at the clock tree's insertion delay as in
+                               the whole design. Timed from the clock port, their hold
+                               repair ran out of buffers
 ``CORE_UTILIZATION`` per run   10% for lbp_commit, whose 4,447 port bits need more pin
                                positions than a 40% die has. 30% for lbp_edge_mem and 25%
                                for lbp_ctx_store, to hold the wider macro halos
