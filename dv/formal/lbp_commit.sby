@@ -20,4 +20,5 @@ prep -top lbp_commit_formal
 ../../rtl/common/lbp_ram_2p.v
 ../../rtl/core/lbp_commit_obs.v
 ../../rtl/core/lbp_commit.v
+lbp_commit_harness.svh
 lbp_commit_formal.sv

@@ -26,4 +26,6 @@ prep -top lbp_converged_commit_formal
 ../../rtl/common/lbp_ram_2p.v
 ../../rtl/core/lbp_commit_obs.v
 ../../rtl/core/lbp_commit.v
+lbp_commit_harness.svh
+lbp_converged_record.svh
 lbp_converged_commit_formal.sv

@@ -42,7 +42,6 @@ module lbp_converged_sched_formal (
   localparam int PTR_W = LBP_FLIGHT_W;
   localparam int FLIGHT = LBP_FLIGHT_DEPTH;
   localparam int TOTAL_W = 16;
-  localparam int HAZARD_MAX = 3;
 
   // Section lengths and caps. The proof takes every length of the
   // specification, and the cover task the five-address section in which
@@ -57,19 +56,6 @@ module lbp_converged_sched_formal (
   localparam int CAP_MAX = (1 << CAP_W) - 1;
 `endif
 
-  input logic clk;
-  input logic rst_n;
-  input logic host_cfg_flooding;
-  input logic [SECT_W-1:0] ctx_l_it;
-  input logic [SECT_W-1:0] ctx_l_cm;
-  input logic leg_pass_req;
-  input logic [1:0] leg_pass_mode;
-  input logic leg_pass_first_iter;
-  input logic [CAP_W-1:0] leg_pass_cap;
-  input logic cmt_pass_req;
-  input logic [LBP_DESC_W-1:0] ctx_desc_dec;
-  input logic emem_conflict;
-  input logic [LBP_PLANES-1:0] vpu_hazard_hz;
   input logic row_fail;
 
   logic chk_iter_fail;

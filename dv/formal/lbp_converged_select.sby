@@ -27,4 +27,7 @@ prep -top lbp_converged_select_formal
 ../../rtl/core/lbp_commit_obs.v
 ../../rtl/core/lbp_commit.v
 ../../rtl/core/lbp_sol_select.v
+lbp_sol_select_harness.svh
+lbp_commit_harness.svh
+lbp_converged_record.svh
 lbp_converged_select_formal.sv

@@ -2,9 +2,26 @@
 // lbp_sched_harness.svh : scheduler instance and its neighbours for formal
 // ============================================================================
 
-// Included in a formal harness that declares the scheduler's inputs and
-// the localparams SECT_W, ADDR_W, CTL_W, CODE_W, CAP_W, IT_MAX, SEG_MAX,
-// CAP_MAX and HAZARD_MAX.
+// Included in a formal harness that declares chk_iter_fail, chk_iter_id
+// and the localparams SECT_W, ADDR_W, CTL_W, CODE_W, CAP_W, IT_MAX,
+// SEG_MAX and CAP_MAX.
+
+  localparam int HAZARD_MAX = 3;
+
+  // Scheduler inputs
+  input logic clk;
+  input logic rst_n;
+  input logic host_cfg_flooding;
+  input logic [SECT_W-1:0] ctx_l_it;
+  input logic [SECT_W-1:0] ctx_l_cm;
+  input logic leg_pass_req;
+  input logic [1:0] leg_pass_mode;
+  input logic leg_pass_first_iter;
+  input logic [CAP_W-1:0] leg_pass_cap;
+  input logic cmt_pass_req;
+  input logic [LBP_DESC_W-1:0] ctx_desc_dec;
+  input logic emem_conflict;
+  input logic [LBP_PLANES-1:0] vpu_hazard_hz;
 
   // Scheduler outputs
   logic sch_ctx_rd_tf;

@@ -23,4 +23,5 @@ prep -top lbp_sol_select_formal
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sol_select.v
+lbp_sol_select_harness.svh
 lbp_sol_select_formal.sv

@@ -20,7 +20,6 @@ module lbp_sol_select_formal (
 
   localparam int POSITIONS = LBP_SWEEP_VARS;
   localparam int PRIOR_W = LBP_MSG_W;
-  localparam int WEIGHT_W = LBP_WEIGHT_W;
   localparam int UNSAT_W = LBP_UNSAT_W;
   localparam int LEG_W = LBP_LEG_W;
   localparam int STEPS = LBP_SWEEP_STEPS;
@@ -31,38 +30,9 @@ module lbp_sol_select_formal (
 
   input logic clk;
   input logic rst_n;
-  input logic leg_win_start;
-  input logic leg_sweep_valid_sw0;
-  input logic [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
-  input logic leg_sweep_last_sw0;
-  input logic [POSITIONS*PRIOR_W-1:0] ctx_prior_sw1;
-  input logic [POSITIONS-1:0] vpu_cand_sw1;
-  input logic leg_sel_req;
-  input logic [UNSAT_W-1:0] leg_sel_unsat;
 
-  logic sel_done;
-  logic sel_flip;
-  logic [LEG_W-1:0] sel_found;
-  logic [UNSAT_W-1:0] sel_best_unsat;
-  logic [WEIGHT_W-1:0] sel_best_weight;
-
-  lbp_sol_select dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .leg_win_start      (leg_win_start),
-      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
-      .leg_sweep_last_sw0 (leg_sweep_last_sw0),
-      .ctx_prior_sw1      (ctx_prior_sw1),
-      .vpu_cand_sw1       (vpu_cand_sw1),
-      .leg_sel_req        (leg_sel_req),
-      .leg_sel_unsat      (leg_sel_unsat),
-      .sel_done           (sel_done),
-      .sel_flip           (sel_flip),
-      .sel_found          (sel_found),
-      .sel_best_unsat     (sel_best_unsat),
-      .sel_best_weight    (sel_best_weight)
-  );
+  `define SELECT_INSTANCE dut
+  `include "lbp_sol_select_harness.svh"
 
   // Reset in the first cycle only
   logic started = 1'b0;

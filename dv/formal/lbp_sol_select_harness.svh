@@ -1,0 +1,43 @@
+// ============================================================================
+// lbp_sol_select_harness.svh : solution selector instance for formal
+// ============================================================================
+
+// Included in a formal harness that declares clk and rst_n and defines
+// SELECT_INSTANCE as the name of the instance.
+
+  // Selector inputs
+  input logic leg_win_start;
+  input logic leg_sweep_valid_sw0;
+  input logic [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
+  input logic leg_sweep_last_sw0;
+  input logic [LBP_SWEEP_VARS*LBP_MSG_W-1:0] ctx_prior_sw1;
+  input logic [LBP_SWEEP_VARS-1:0] vpu_cand_sw1;
+  input logic leg_sel_req;
+  input logic [LBP_UNSAT_W-1:0] leg_sel_unsat;
+
+  // Selector outputs
+  logic sel_done;
+  logic sel_flip;
+  logic [LBP_LEG_W-1:0] sel_found;
+  logic [LBP_UNSAT_W-1:0] sel_best_unsat;
+  logic [LBP_WEIGHT_W-1:0] sel_best_weight;
+
+  lbp_sol_select `SELECT_INSTANCE (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .leg_win_start      (leg_win_start),
+      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
+      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+      .leg_sweep_last_sw0 (leg_sweep_last_sw0),
+      .ctx_prior_sw1      (ctx_prior_sw1),
+      .vpu_cand_sw1       (vpu_cand_sw1),
+      .leg_sel_req        (leg_sel_req),
+      .leg_sel_unsat      (leg_sel_unsat),
+      .sel_done           (sel_done),
+      .sel_flip           (sel_flip),
+      .sel_found          (sel_found),
+      .sel_best_unsat     (sel_best_unsat),
+      .sel_best_weight    (sel_best_weight)
+  );
+
+  `undef SELECT_INSTANCE
