@@ -1915,11 +1915,8 @@ per-instance code of the variable planes. The line counters of the
 testbench and unit testbench files are turned off by
 ``dv/coverage/testbench.vlt``, and the bound checkers keep theirs because
 they hold the cover points. The two top-level builds start beside the
-unit tests. In one run of ``bash .ci/run`` on the 8-core development
-machine, shared with a layout run on 3 cores, lint and elab took 7
-minutes, the two instrumented top-level builds 20 minutes, ``make test``
-38 minutes in all, ``make coverage`` 5 seconds and ``make formal`` 37
-seconds. The figures of section 10.2 come from that run.
+unit tests. The figures of section 10.2 come from the eight-core run of
+CI at the end of this section.
 
 The time of CI on a machine of two cores was measured with one run of
 ``bash .ci/run`` on a clean clone with an empty ``HOME``, confined to two
@@ -2027,8 +2024,32 @@ before. It took 841 s of CPU time, and 824 of its 877 C++ compiles hit the
 cache. The whole run took 9,244 s of CPU time (``/usr/bin/time -v``), and
 its largest process 2.7 GB. That figure cannot be compared with the 150 and
 161 minutes above, which were measured on other commits and under a lighter
-load. The wall time of CI on two and on eight idle cores was not measured
-after the changes.
+load.
+
+The time of CI after these changes was measured on commit 584c50c, which
+also holds the proofs and cases added with it, by
+``env -i PATH=$PATH HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run``
+on a clean clone. The eight-core run had the machine to itself, because
+the layout jobs on it were stopped (SIGSTOP) for the run. The two-core run
+was confined to two cores by a cpuset that no other process used, while
+the other six cores ran layout jobs. The wall and CPU time of each target,
+as ``.ci/run`` prints them, are listed in the following table.
+
+================  ==============  ==============  ==============  ==============
+Target            8 cores, wall   8 cores, CPU    2 cores, wall   2 cores, CPU
+================  ==============  ==============  ==============  ==============
+make lint elab    166 s           352 s           162 s           306 s
+make test         1,131 s         8,728 s         4,208 s         8,269 s
+make coverage     5 s             5 s             5 s             5 s
+make formal       216 s           657 s           335 s           659 s
+make mutants      170 s           793 s           334 s           641 s
+bash .ci/run      28.2 min        10,538 s        84.1 min        9,883 s
+================  ==============  ==============  ==============  ==============
+
+Both runs passed, with 147 tests passed and none failed, 27 mutants killed
+and the 2 waived ones surviving. The eight-core run meets the aim of 30
+minutes, and the two-core run is below the limit of 100 minutes.
+
 
 10.2 Results
 ------------

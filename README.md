@@ -227,13 +227,26 @@ The OUT queue took 82 minutes and the reduced plane 50 minutes, each on one
 core, at most 3.3 GB. lbp_synd_check took 67 minutes and lbp_ingest 2.7
 hours on two cores of a heavily loaded machine.
 
-The other five units have not reached sign-off. lbp_cnp_array stopped in
-clock-tree synthesis on the same kind of hold repair from its ports as the
-OUT queue, lbp_edge_mem in detailed placement beside its register-file
-macros, and lbp_commit in pin placement, because its ports outnumber the
-pin positions of its die. lbp_leg_ctrl (46,629 cells) ran out of memory in
-the detailed router beside other layout runs, and lbp_ctx_store had not
-finished when this table was written.
+The other five units have not reached sign-off. Each run below gives its
+attempts and where the last one stopped.
+
+| Run | Cells (synthesis) | Attempts and where each stopped |
+|---|---|---|
+| small lbp_cnp_array | 21,522 | Clock-tree synthesis, hold repair from the ports out of buffers (RSZ-0060). With the port reference: through clock-tree synthesis and global routing, and still in the detailed router (third optimization pass, 328 violations left, falling) when this table was written |
+| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when this table was written |
+| small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run |
+| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). The port reference is now set for it in `syn/config.mk`, and that run has not been made |
+| small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left |
+
+Every attempt of this table used the settings of `syn/config.mk` that it
+names, and the last attempts were made on the current RTL except that of
+lbp_leg_ctrl, which was synthesized before the leg controller lost its
+clamps. The signed-off runs of lbp_sched and
+lbp_ingest were made before the scheduler's end-marker count and the
+removal of the ingest reader's stop flag, and have not been made again.
+The port delays of a unit run are timed from the clock port unless
+`LBP_PORT_REFERENCE` is set for it, and every run whose inputs load
+registers directly has so far needed it.
 
 ## Gate-level simulation
 
@@ -257,9 +270,11 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   that of i reaches the checker (Verification Plan, section 3.4).
 - Placement and routing have reached sign-off for eleven runs only
   (lbp_sol_select, lbp_loader, lbp_sched, lbp_host, lbp_synd_check,
-  lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_edge_mem,
-  lbp_commit and lbp_leg_ctrl stopped before the end of the flow, and
-  lbp_ctx_store had not finished (see Layout).
+  lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_leg_ctrl,
+  lbp_commit, lbp_edge_mem and lbp_ctx_store have not reached it after two
+  or more attempts each (see Layout, which gives where each stopped). The
+  signed-off lbp_sched and lbp_ingest runs are of the RTL before their
+  latest changes.
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
@@ -282,11 +297,11 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
   statistics counters.
-- `bash .ci/run` takes longer than the requirements' aim of half an hour
-  on a small machine. Confined to two cores, one run took 78 minutes, 56
-  of them in `make test` and 17 in `make mutants` (Verification Plan,
-  section 10.1). Most of the time goes into building the testbenches with
-  coverage counters and compiling the case tables.
+- `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
+  confined to two cores (Verification Plan, section 10.1). The two-core
+  time is within the 100-minute limit but far over the half-hour aim.
+  Most of it is `make test`, whose large-build and short performance runs
+  take the most time.
 - No legal table can raise the watchdog error, so no top-level case covers
   it. The scheduler's unit test raises it, and the host unit test checks
   the report of code 2 from a stand-in engine.
