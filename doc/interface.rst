@@ -566,7 +566,7 @@ Offset    Name            Access  Fields
 ========  ==============  ======  ======================================================
 0x000     ID              RO      0x4C425044
 0x004     BUILD           RO      [7:0] LANES, [15:8] VARS / 64, [23:16] CHECKS / 64,
-                                  [31:24] revision 1
+                                  [31:24] REVISION, 0x10 (release 1.0)
 0x008     CTRL            WO      [0] LOAD, [1] SWAP, [2] PUSH
 0x00C     STATUS          RO      [0] JOB_ACTIVE, [1] LOAD_BUSY, [2] SHADOW_VALID,
                                   [3] ACTIVE_VALID, [4] SWAP_PENDING, [7:5] QUEUE_COUNT

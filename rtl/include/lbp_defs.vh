@@ -150,7 +150,7 @@ localparam [11:0] LBP_REG_STAT_OUTST = 12'h0A4;
 localparam [11:0] LBP_REG_BACKLOG    = 12'h0B0;
 
 localparam [31:0] LBP_ID_VALUE       = 32'h4C42_5044;
-localparam [7:0]  LBP_REVISION       = 8'd1;
+localparam [7:0]  LBP_REVISION       = 8'h10;  // release 1.0
 
 // CTRL pulse bits
 localparam integer LBP_CTRL_LOAD     = 0;

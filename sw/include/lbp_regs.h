@@ -58,7 +58,7 @@
 #define LBP_BUILD_CHECKS64_MASK   0x00FF0000u
 #define LBP_BUILD_REVISION_SHIFT  24u
 #define LBP_BUILD_REVISION_MASK   0xFF000000u
-#define LBP_BUILD_REVISION_VALUE  1u
+#define LBP_BUILD_REVISION_VALUE  0x10u /* release 1.0 */
 
 /* --------------------------------------------------------------------------
  * CTRL (write only, requests taken in the order LOAD, SWAP, PUSH)

@@ -67,8 +67,8 @@ module tb_host;
   localparam int ERR_SWAP_REJ = 9;
   localparam int ERR_LOAD_REJ = 10;
 
-  // Small build: 8 lanes, 1024 variables, 256 checks, revision 1
-  localparam logic [31:0] BUILD_VALUE = 32'h0104_1008;
+  // Small build: 8 lanes, 1024 variables, 256 checks, revision 0x10 (release 1.0)
+  localparam logic [31:0] BUILD_VALUE = 32'h1004_1008;
 
   typedef struct {
     logic [11:0] addr;
