@@ -10,7 +10,9 @@ scheduler issues one segment address, and every lane reads the segment word
 of its own row at that address. A segment holds up to 8 edges, slot i
 holding a variable of plane i. The small build has 8 lanes and the large
 build 32. All build sizes come from ``lbp_build.vh``, one copy per build,
-selected by the build's file list. Shared fields come from ``lbp_defs.vh``.
+selected by the build's file list. A third copy and file list,
+``rtl/lbp_reduced.f``, serve only the layout runs of section 6.5. Shared
+fields come from ``lbp_defs.vh``.
 
 The units are listed in the following table.
 
@@ -32,8 +34,29 @@ Solution selector     lbp_sol_select   Candidate weight, ranking, best select, s
 Commit unit           lbp_commit       Fold pass, observable sweep, record, dump, result stream
 ====================  ===============  ==========================================================
 
+The submodules of the units are listed in the following table. Units not
+listed have none besides the RAM wrappers.
+
+==============  ====================================================================
+Unit            Submodules
+==============  ====================================================================
+lbp_host        lbp_host_axil (register slave), lbp_fifo (job queue),
+                lbp_host_stats, lbp_host_status
+lbp_loader      lbp_crc32
+lbp_ingest      lbp_ingest_window (window buffers and fold)
+lbp_vpu         lbp_vpu_sweep with one lbp_vpu_sweep_position per position,
+                lbp_vpu_plane with one lbp_vpu_bank per bank, lbp_vpu_rx_slot,
+                lbp_vpu_out_queue, lbp_vpu_wx_bank
+lbp_cnp_array   lbp_cnp (one per lane), lbp_fifo (segment and row queues)
+lbp_leg_ctrl    lbp_lfsr_lanes
+lbp_commit      lbp_commit_obs, lbp_fifo (result beats)
+==============  ====================================================================
+
 Shared blocks sit in ``rtl/common``: the two-port and single-port RAM
-wrappers, the reset synchronizer, a FIFO and a register slice.
+wrappers, the reset synchronizer (``lbp_top`` holds its one instance) and
+a FIFO. The file lists also carry a register slice, ``lbp_reg_slice``,
+which no module of the design instantiates. ``rtl/common/macro_models``
+holds simulation models of the platform macros for the gate-level run.
 
 2. Issue pipeline
 =================
@@ -64,26 +87,28 @@ WB     OUT+2     D += R' - R in the posterior bank, message store write
 2.2 Control from the scheduler
 ------------------------------
 
-The scheduler is the only owner of pipeline position. For each stage X it
-drives ``sch_valid_X`` and ``sch_ctl_X``, the control word of the segment in
-that stage, with the fields of ``lbp_defs.vh``: mode (ITER, EVAL, OUTPUT),
-FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END, FLOODING, ITER_START,
-ITER_END and LAYER_START. LAYER_END is the descriptor's LAYER_LAST bit,
-taken only on an address that also has GROUP_LAST. ITER_START and ITER_END
-mark addresses 0 and L_IT - 1 of an ITER pass, and LAYER_START marks
-ITER_START and every address after a LAYER_END (section 5.2). The
-group bits of ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``,
-and every later control word is registered. In a layered run PASS_LAST is
-set on the ITER_END address of every iteration, so the units that count
-per pass count per iteration. ``sch_addr_pc``, ``sch_addr_hz``,
-``sch_addr_wx`` and ``sch_addr_wb`` carry the segment address in PC, HZ, WX
-and WB.
+The scheduler is the only owner of pipeline position. For each stage X
+from DEC to WB it drives ``sch_valid_X`` and ``sch_ctl_X``, the control
+word of the segment in that stage, with the fields of ``lbp_defs.vh``: mode
+(ITER, EVAL, OUTPUT), FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END,
+FLOODING, ITER_START, ITER_END and LAYER_START. GRP_LAST is the
+descriptor's GROUP_LAST bit, and the last address of every walk carries it
+as well, so a table without a final GROUP_LAST still drains. LAYER_END is
+the descriptor's LAYER_LAST bit, taken only on an address whose descriptor
+also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
+L_IT - 1 of an ITER pass, and LAYER_START marks ITER_START and every
+address after a LAYER_END (section 5.2). The group bits of
+``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``, and every
+later control word is registered. In a layered run PASS_LAST is set on the
+ITER_END address of every iteration, so the units that count per pass
+count per iteration. ``sch_addr_pc``, ``sch_addr_hz``, ``sch_addr_wx`` and
+``sch_addr_wb`` carry the segment address in PC, HZ, WX and WB.
 
 Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
 CN2, FN, OUT, WX and WB are raised for ITER segments only. Bit-mode
 segments (EVAL and OUTPUT) end at RX, where the checker takes their bits.
 
-``sch_stall`` freezes TF, DEC, PC and HZ. The group at HZ then makes no
+``sch_stall`` freezes TF, DEC, PC and HZ. The segment at HZ then makes no
 read and RX receives a bubble. Registers in those stages hold while it is
 high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
 ``sch_stall`` low. In the flooding order ``sch_stall`` is always low.
@@ -92,8 +117,11 @@ high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
 segment. ``sch_valid_out`` pops the oldest segment from every OUT queue. The
 scheduler pops a segment only once its group has passed FN and every older
 segment has left, at most one a cycle, so write groups equal read groups
-and each bank sees at most one write a cycle. It never lets more than 64
-segments be between HZ and WB, so every unit's OUT queue is 64 entries.
+and each bank sees at most one write a cycle. The scheduler counts every
+segment from its issue at TF until it retires (at WB for ITER, two cycles
+after RX for the bit modes) and issues none while 64 are counted. No more
+than 64 segments are therefore ever between HZ and WB, so every queue of
+section 2.5 is 64 entries deep.
 
 A pass starts on ``leg_pass_req`` (mode ITER or EVAL over the iteration
 section) or ``cmt_pass_req`` (mode OUTPUT over the commit section).
@@ -104,8 +132,9 @@ bank conflict (``emem_conflict``) or a watchdog stops the issue, lets the
 issued segments finish, and ends the pass with ``sch_pass_abort`` and
 ``sch_abort_code``. In the cycle after the stop, the youngest issued
 segment is marked GRP_LAST and PASS_LAST, so a group cut short still
-reaches FN and drains. From the stop on, the interlock no longer stalls,
-so no issued segment can wait for a write that will never come.
+reaches FN and drains. From the cycle after the stop, the interlock no
+longer stalls, so no issued segment can wait for a write that will never
+come.
 
 2.3 Data between units
 ----------------------
@@ -119,13 +148,14 @@ Signal                         Stage   Meaning
 =============================  ======  =========================================================
 ctx_seg_dec, ctx_desc_dec      DEC     Segment words of every lane and the group descriptor,
                                        held while no read is issued
-emem_conflict                  PC      The group at PC breaks the bank rule
-emem_bank_rd_en/entry_pc       PC      Banks read by the group at PC, with entries
-emem_bank_rd_en/entry_hz       HZ      Banks read by the group at HZ, with entries
+emem_conflict                  PC      The segment at PC breaks the bank rule
+emem_bank_rd_en/entry_pc       PC      Banks read by the segment at PC, with entries
+emem_bank_rd_en/entry_hz       HZ      Banks read by the segment at HZ, with entries
 vpu_hazard_hz                  HZ      Registered plane terms of the interlock (layered only)
 emem_slot_valid_rx, _bank_rx   RX      Slot valid and bank of every slot
 emem_r_rx                      RX      Stored R of every slot, zero when FIRST_IT
-vpu_bit_rx                     RX      Snapshot (ITER), candidate (EVAL) or best (OUTPUT) bit
+vpu_bit_rx                     RX      Snapshot (layered ITER), sign of P (flooding ITER),
+                                       candidate (EVAL) or best (OUTPUT) bit
 chk_syn_bit_rx                 RX      Syndrome bit of each lane's row
 vpu_q8_cn1                     CN1     sat8(Q) of every slot, defined only while
                                        sch_valid_cn1 is high
@@ -133,8 +163,10 @@ cnp_r_out                      OUT     R' of every slot of the popped segment
 emem_bank_wr_en/lane/entry_wx  WX      Write routing of the segment in WX
 =============================  ======  =========================================================
 
-``chk_unsat`` and ``chk_fold`` are final when ``sch_pass_done`` pulses and
-hold until the next pass of the same kind starts.
+``chk_unsat`` and ``chk_fold`` are final when ``sch_pass_done`` pulses.
+They hold until the first segment of the next pass of the same kind
+reaches DEC, where ``chk_unsat`` is cleared by an ITER or EVAL pass and
+``chk_fold`` by an OUTPUT pass.
 
 2.4 Edge memory
 ---------------
@@ -199,11 +231,18 @@ each at most, so it holds at most 36.
 In an ITER pass every segment in flight is in the route queue, at DEC, PC
 or HZ, or at WX or WB, so a table within the group limit keeps at most
 36 + 3 + 2 = 41 segments in flight and never reaches the flight limit of
-64. The throttle
-acts, and the queues can fill, only with a group longer than 32 addresses.
-Such a table breaks the rules of section 5.4 of the specification, and
+64. The throttle acts, and the queues can fill, only with a group longer
+than 32 addresses. Such a table breaks the rules of section 5.4 of the specification, and
 the 64-entry depth still keeps the queues from overflowing. Both bounds
 are reached when two groups of 32 addresses issue back to back.
+
+Three more queues of the same depth hold a part of the same segments.
+The control queue of ``lbp_sched`` and the segment queue of
+``lbp_cnp_array`` are written at CN2 and pop on ``sch_valid_out``. The
+row queue of ``lbp_cnp_array`` is written at FN, one entry a group, and
+pops with the segment that carries GRP_LAST. Every segment in the first
+two is also in the OUT queue, and every group in the row queue still has
+its last segment there, so the bound of the OUT queue covers all three.
 
 3. Sweeps
 =========
@@ -220,7 +259,7 @@ following table.
 =========  ===================  ============================================================
 Op         Steps                Work
 =========  ===================  ============================================================
-INIT       STEPS, sweep order   P = lambda; clear D, pending, tags and snapshots
+INIT       STEPS, sweep order   P = lambda; clear D, COUNT, OPEN, TAG, SNAP and the current tag
 UPDATE     16, entry e          Every bank: P = sat12(P + D), D = 0
 CAPTURE    1                    Candidate bits (the non-best array) take the solution
 LEG_END    STEPS, sweep order   Weight; clear D; with mix, P = effective prior
@@ -238,16 +277,19 @@ on ``vpu_best_rd_data``.
 The host starts a job with ``host_job_start`` and the settings it latched.
 The ingest latches the geometry and window count, and raises
 ``ing_win_ready`` when a window's syndrome is complete and, for a window
-after the first, its fold has been applied. The leg controller takes it
-with ``leg_win_take`` (ready falls the next cycle), runs INIT, legs and
-selection, and reports ``leg_win_done`` with the window's summary. The
-commit unit runs the OUTPUT pass over the commit section (not for the last
-window, and not when L_CM is zero) and the observable sweep, then pulses
-``cmt_win_release``. The ingest frees the window buffer and, with
-``cmt_fold_apply``, XORs ``chk_fold`` into the next window. The leg
-controller may start the next window's INIT after the release. The record
-leaves on the result stream, and ``cmt_win_done`` pulses when its last beat
-is accepted. ``cmt_job_done`` ends the job after the last record.
+after the first, its fold has been applied. The leg controller runs the
+INIT sweep ahead of the window, takes it with ``leg_win_take`` (ready
+falls the next cycle), runs the legs and selection, and reports
+``leg_win_done`` with the window's summary. The commit unit starts the
+OUTPUT pass over the commit section (not for the last window, and not when
+L_CM is zero) and the observable sweep in the same cycle. Once both have
+ended and the record stage is free, it pulses ``cmt_win_release``. The
+ingest frees the window buffer and, with ``cmt_fold_apply``, XORs
+``chk_fold`` into the next window. After the
+release of a window that is not the job's last, the leg controller starts
+the next INIT sweep. The record leaves on the result stream, and
+``cmt_win_done`` pulses in the cycle after its last beat is accepted.
+``cmt_job_done`` ends the job after the last record.
 
 A window that arrives with ``ing_win_error`` is reported at once by an
 error record. A pass that ends with ``sch_pass_abort`` makes the leg
@@ -274,10 +316,13 @@ The leg controller and the commit unit raise ``leg_ctx_busy`` and
 ``cmt_ctx_busy`` in every cycle in which they, or a pass or sweep they
 started, may read the active context, from the cycle of the first read
 request, which for the observable table is a cycle ahead of the read.
-The context store swaps only in a cycle where ``host_swap_req`` is high and
-both are low, and the leg controller never starts a window while
-``host_swap_req`` is high. A CAPTURE waits while ``cmt_dump_busy`` is high,
-because the dump reads the array that the next capture would overwrite.
+The context store swaps only in a cycle where ``host_swap_req`` is high,
+both are low and the shadow context is valid. The leg controller never
+starts an INIT sweep or takes a window while ``host_swap_req`` is high,
+and a request that arrives after the INIT sweep of a window not yet taken
+makes it run the sweep again. A CAPTURE waits while ``cmt_dump_busy`` is
+high, because the dump reads the array that the next capture would
+overwrite.
 
 4.1 Leg controller
 ------------------
@@ -285,14 +330,13 @@ because the dump reads the array that the next capture would overwrite.
 The leg controller uses LEGS, SOL_TARGET and the caps as the host hands
 them over. The host holds LEGS and SOL_TARGET to 1 .. 16 and every cap to
 at least 1, copies the settings at the job start and keeps them until the
-job ends (Interface Specification, section 8.3). The controller therefore
-has no clamps of its own. A cap of 0 would let a flooding leg run 256
-iterations, until its 8-bit count wraps, so the bound checker asserts the
-range and the stability of the settings in every test that has the host
-or stands in for it.
+job ends (Interface Specification, section 8.3). A cap of 0 would let a
+flooding leg run 256 iterations, until its 8-bit count wraps, so the bound
+checker asserts the range and the stability of the settings in every test
+that has the host or stands in for it.
 
-An evaluation pass never ends with ``sch_pass_abort``, and the controller
-has no abort path for it. The two causes of an abort cannot arise in it:
+An evaluation pass never ends with ``sch_pass_abort``, because the two
+causes of an abort cannot arise in it:
 
 * The bank conflict check at PC depends only on the segment word that DEC
   read, never on the pass mode. The evaluation pass walks the iteration
@@ -357,7 +401,8 @@ Converged request (proved)             A leg without an EVAL pass had its last I
 The posterior banks are flip-flop arrays, so an entry can be read,
 folded and written back in one cycle while another entry of the bank takes
 a write-back. In layered order every posterior entry keeps the state listed
-in the following table. Flooding uses P, D, the tag and the snapshot only.
+in the following table. Flooding uses P and D only. TAG and SNAP still
+move on its reads, but no flooding result reads them.
 
 ==========  ====  ===========================================================
 Field       Bits  Use
@@ -387,9 +432,9 @@ enable is reset, and the entry and step registers are not.
 
 Every bank has one fold adder and one update adder, shared by its 16
 entries through a select on the entry number, and every entry has its own
-write-back adder. The adders are listed in the following table. COUNT keeps an incrementer and a decrementer in every
+write-back adder. COUNT keeps an incrementer and a decrementer in every
 entry, because a read and a write-back can move two entries of one bank in
-the same cycle.
+the same cycle. The adders are listed in the following table.
 
 ==========  =====  ==========================  ================  ==================
 Adder       Stage  Entry select                Result            Written to
@@ -422,8 +467,8 @@ passing HZ in layered order:
   the value and TAG the current tag.
 
 The bit sent to the checker is SNAP when TAG is current and the sign of
-the value otherwise. In flooding order the value is always P, no fold is
-made and COUNT and OPEN do not move.
+the value otherwise. In flooding order the value is always P, the bit is
+the sign of P, no fold is made and COUNT and OPEN do not move.
 
 The current tag and every TAG are set to 0 by the INIT sweep. Each
 ITER_START that passes HZ advances the current tag through 1, 2, 3, 1 and
@@ -580,14 +625,16 @@ the scheduler issues the iteration section again and again with no drain
 between iterations or layers. Every segment carries its iteration's
 FIRST_IT bit (the first iteration of the leg), ITER_START on address 0,
 ITER_END on address L_IT - 1 and LAYER_START as above. The write-back
-address counter wraps at L_IT - 1.
+address counter wraps at L_IT - 1. A cap of 0 on ``leg_pass_cap`` is taken
+as 1.
 
 The syndrome checker keeps ``chk_iter_fail`` and ``chk_iter_id``. Every
 row result carries the parity of its iteration within the run, taken from
 the ITER_START segments that have passed RX. Two cycles after RX, a result
 of the iteration named by ``chk_iter_id`` sets ``chk_iter_fail`` when the
-row's snapshot parity is not 0, and a result of the next iteration replaces
-both, so the set and the change of iteration happen in the same stage.
+parity of the row's bits differs from its syndrome bit, and a result of the
+next iteration replaces both, so the set and the change of iteration happen
+in the same stage.
 ``sch_pass_start`` clears ``chk_iter_fail`` and sets ``chk_iter_id`` to
 name no iteration of the new run, so the result of an earlier run, EVAL
 pass or window is never charged to the new one. When the scheduler has
@@ -602,12 +649,13 @@ issued ITER_END of iteration i:
 
 Only the ITER_END of iteration i can decide iteration i. The scheduler
 counts the ITER_END segments of the run one cycle after RX
-(``end_iters_q``, cleared at the pass request), and the checker's state
-two cycles after an ITER_END at RX is taken only when the count equals
-the iteration being decided. The checker registers a row's result two
-cycles after the row's last segment passes RX, so the state taken in that
-cycle already holds the rows that close at the ITER_END address. The count is needed because the early go
-does not wait for ITER_END of i. A hold at HZ while ITER_END of i waits
+(``end_iters_q``, cleared when the scheduler accepts a pass request), and
+the checker's state two cycles after an ITER_END at RX is taken only when
+the count equals the iteration being decided. The checker registers a
+row's result two cycles after the row's last segment passes RX, so the
+state taken in that cycle already holds the rows that close at the
+ITER_END address. The count is needed because the early go does not wait
+for ITER_END of i. A hold at HZ while ITER_END of i waits
 at TF can put a failed row of i on record before that ITER_END is
 issued, and with L_IT = 5 iteration i + 1 then issues its own ITER_END
 before that of i has passed the checker. Taken at that point, the
@@ -864,8 +912,8 @@ Unit            Net                                            Copies
 lbp_ctx_store   Observable read enable and address             One per group RAM (section 7.3)
 lbp_ctx_store   Context select of the segment and prior RAMs   One per lane RAM and one for priors
 lbp_ctx_store   Segment write address and data                 One per pair of lanes
-lbp_edge_mem    Message store read and write address, enable   One per lane (section 2.4)
-lbp_edge_mem    Route queue push and pop                       One per plane (section 2.4)
+lbp_edge_mem    Message store read and write address           One per lane (section 2.4)
+lbp_edge_mem    Route queue write and read enable              One per plane (section 2.4)
 ==============  =============================================  ==================================
 
 The observable tables of both contexts sit in fakeregfile tiles (section
@@ -957,7 +1005,7 @@ and step registers of lbp_vpu. With one adder per entry that path ends at
 the D flip-flops, and with one adder per bank at the interlock term
 (``vpu_hazard_hz``) through the pre-check's write term. The path from those
 registers into D then has 1,233.0 ps of slack in the small build, 970.0 ps
-after the clock edge, within the budget of section 5.3 (``report_checks``
+after the clock edge, within the rule above (``report_checks``
 from the WB registers to D on the netlist of the same run).
 
 =====================  =====  ==============  ==================  ==================  ===================  ==================
