@@ -44,9 +44,10 @@ lbp_host        lbp_host_axil (register slave), lbp_fifo (job queue),
                 lbp_host_stats, lbp_host_status
 lbp_loader      lbp_crc32
 lbp_ingest      lbp_ingest_window (window buffers and fold)
-lbp_vpu         lbp_vpu_sweep with one lbp_vpu_sweep_position per position,
-                lbp_vpu_plane with one lbp_vpu_bank per bank, lbp_vpu_rx_slot,
-                lbp_vpu_out_queue, lbp_vpu_wx_bank
+lbp_vpu         lbp_vpu_sweep (one lbp_vpu_sweep_position per position),
+                lbp_vpu_plane per plane (one lbp_vpu_bank per bank),
+                lbp_vpu_rx_slot per slot, lbp_vpu_out_queue, lbp_vpu_wx_bank
+                per bank
 lbp_cnp_array   lbp_cnp (one per lane), lbp_fifo (segment and row queues)
 lbp_leg_ctrl    lbp_lfsr_lanes
 lbp_commit      lbp_commit_obs, lbp_fifo (result beats)
@@ -67,9 +68,9 @@ holds simulation models of the platform macros for the gate-level run.
 The stages are listed in the following table, with cycle numbers for a
 segment issued at TF in cycle 0 and never held.
 
-=====  ========  =====================================================================
+=====  ========  ==========================================================================
 Stage  Cycle     Work
-=====  ========  =====================================================================
+=====  ========  ==========================================================================
 TF     0         Segment table and descriptor read (``sch_ctx_rd_tf``, ``sch_addr_tf``)
 DEC    1         Segment words valid (``ctx_seg_dec``), bank routing, conflict check,
                  syndrome-bit lookup
@@ -78,11 +79,11 @@ HZ     3         Hold decision, posterior bank read, message store read
 RX     4         Read crossbar, R from the store, bits for parity, Q = P - R
 CN1    5         Q8 saturation, first min-tree levels
 CN2    6         Last tree level, merge into the lane's row state
-FN     row       Cycle after CN2 of the group's last segment: normalization, parity
+FN     row       Cycle after CN2 of the group's last segment: normalization, row queue push
 OUT    >= FN+1   R' and R' - R for one segment, in read order
 WX     OUT+1     Write crossbar
 WB     OUT+2     D += R' - R in the posterior bank, message store write
-=====  ========  =====================================================================
+=====  ========  ==========================================================================
 
 2.2 Control from the scheduler
 ------------------------------
@@ -256,14 +257,14 @@ step's 64 positions on ``vpu_cand_sw1`` in the same cycle. Every write of a
 step has been made four cycles after SW0. The operations are listed in the
 following table.
 
-=========  ===================  ============================================================
+=========  ===================  ===============================================================
 Op         Steps                Work
-=========  ===================  ============================================================
+=========  ===================  ===============================================================
 INIT       STEPS, sweep order   P = lambda; clear D, COUNT, OPEN, TAG, SNAP and the current tag
 UPDATE     16, entry e          Every bank: P = sat12(P + D), D = 0
 CAPTURE    1                    Candidate bits (the non-best array) take the solution
 LEG_END    STEPS, sweep order   Weight; clear D; with mix, P = effective prior
-=========  ===================  ============================================================
+=========  ===================  ===============================================================
 
 The posterior unit keeps two arrays of solution bits and a select bit that
 names the best one. ``sel_flip`` toggles the select bit. The commit unit
@@ -687,10 +688,12 @@ sums that no read has folded; the CAPTURE, which takes SNAP where TAG is
 current and the sign of P elsewhere after a converged run, and the sign of
 P everywhere after a run that reached its cap; then the EVAL pass (after a
 capped run only) and the LEG_END sweep, which start in the same cycle; and
-selection once both have finished, as in flooding. The iteration
-count and ITERATIONS take ``sch_run_iters``. ``leg_ctx_busy`` stays high
-from the take of the window to its report, so a swap cannot land between
-the run and LEG_END.
+selection, as in flooding. The selection request goes out once the EVAL
+pass has ended and the LEG_END sweep has issued its last step, because the
+selector drains its own weight pipeline. The leg's iteration count takes
+``sch_run_iters``, and the window's ITERATIONS adds it. ``leg_ctx_busy``
+stays high from the take of the window to its report, so a swap cannot
+land between the run and LEG_END.
 
 5.7 Hold bound and watchdog
 ---------------------------
