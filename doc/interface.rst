@@ -129,10 +129,15 @@ engine and never drops or reorders a record.
 2.4 AXI4-Lite slave
 -------------------
 
-The register port takes one write and one read at a time. A write completes
-when both AW and W have been accepted, in either order. Partial strobes
-update only the enabled bytes. Unmapped addresses read as zero and ignore
-writes. Both responses are always OKAY.
+The register port takes one write and one read at a time, and a write and
+a read can be in progress together. AW and W are accepted in either order,
+and neither channel accepts again until the B response has been taken. The
+write takes effect at the clock edge at which BVALID rises. A read returns
+the register value of the cycle in which its address is accepted, and
+RVALID rises in the next cycle. Address bits 1:0 are ignored. Partial
+strobes update only the enabled bytes, and a CTRL write acts only when
+WSTRB[0] is set. Unmapped addresses read as zero and ignore writes. Both
+responses are always OKAY.
 
 2.5 AXI4 read master
 --------------------
@@ -140,26 +145,37 @@ writes. Both responses are always OKAY.
 The loader reads a table image of LOAD_WORDS 64-bit words from LOAD_ADDR.
 It issues INCR bursts of ARSIZE 3 with at most 256 beats, never crossing a
 4 KB boundary, with at most 4 bursts outstanding and ARID 0. Data must
-return in order. Any RRESP other than OKAY fails the load, and the loader
-still accepts every outstanding beat before it reports the failure.
+return in order. RREADY is high whenever the block is out of reset, and a
+beat that arrives while no load runs is accepted and dropped. Any RRESP
+other than OKAY fails the load, and the loader still accepts every
+outstanding beat before it reports the failure.
 
 2.6 Reset
 ---------
 
 ``rst_n`` is asserted asynchronously and released synchronously through a
-two-flop synchronizer inside the block. While ``rst_n`` is low and for at
-most four cycles after it rises, s_syn_tready, s_axil_awready,
-s_axil_wready, s_axil_arready and m_axi_rready are low, and m_res_tvalid,
-s_axil_bvalid, s_axil_rvalid, m_axi_arvalid and irq are low. No port accepts
-or offers a transfer in that time. A transfer offered in the first cycle
-after ``rst_n`` rises is held by the master and accepted once the ready
-rises.
+two-flop synchronizer inside the block, which releases the logic at the
+second rising edge of ``clk`` after ``rst_n`` rises (the third when
+``rst_n`` rises too close to an edge). While ``rst_n`` is low and until
+that edge, s_syn_tready, s_axil_awready, s_axil_wready, s_axil_arready and
+m_axi_rready are low, and m_res_tvalid, s_axil_bvalid, s_axil_rvalid,
+m_axi_arvalid and irq are low. No port accepts or offers a transfer in that
+time. The readies rise just after that edge, so a transfer offered in the
+first cycle after ``rst_n`` rises is held by the master and accepted at
+most four cycles after the rise.
 
 Reset returns every register to its reset value, empties the job queue, the
 syndrome ring and the result path, invalidates both contexts and abandons a
 load in flight. A burst in flight on the read master is not completed. The
 memory system must be reset with the block. RAM contents are not cleared,
 and nothing reads a RAM word that has not been written since reset.
+
+A reset in mid-traffic cuts every transfer in flight. A record whose last
+beat has not been accepted is never completed, so the result sink must drop
+a partial record. Beats held in the syndrome ring are lost, and the source
+must start again with the first beat of a job (TUSER set). A register write
+or read that has not received its response gets none, and the host must
+reset its AXI4-Lite master with the block.
 
 3. Number formats
 =================
@@ -256,9 +272,9 @@ the update of the converged iteration.
 4.4 Legs
 --------
 
-A window runs legs l = 0, 1, ... up to LEGS. Leg l runs iterations, in the order set by DEC_MODE.ORDER, until it
-converges or until it has run CAP[l] iterations (a cap of 0 counts as 1).
-The leg's candidate is:
+A window runs legs l = 0, 1, ... up to LEGS. Leg l runs iterations, in the
+order set by DEC_MODE.ORDER, until it converges or until it has run CAP[l]
+iterations (a cap of 0 counts as 1). The leg's candidate is:
 
 * on convergence, the converged decision (section 4.2 in flooding order,
   the snapshots of section 4.3 in layered order), with an unsatisfied
@@ -272,12 +288,13 @@ The candidate weight is the sum of lambda_v over every variable whose
 candidate bit is 1 (the original prior, not the effective prior). A
 candidate with an unsatisfied count of 0 is a satisfying solution.
 
-Leg 0 starts with P_v = lambda_v. When l + 1 < LEGS, leg l + 1 starts with
-the effective prior P_v = sat12(lambda_v + rnd(g_v x (M_v - lambda_v) / 128)),
+Leg 0 starts with P_v = lambda_v. When l + 1 < LEGS, leg l + 1 starts
+with the effective prior
+P_v = sat12(lambda_v + rnd(g_v x (M_v - lambda_v) / 128)),
 where M_v is P_v at the end of leg l (after its last update; in flooding
 order a converged iteration leaves P unchanged, and in layered order it
-completes its layer updates) and g_v is the memory strength drawn for v (section 4.6).
-Messages restart from 0 in every leg.
+completes its layer updates) and g_v is the memory strength drawn for v
+(section 4.6). Messages restart from 0 in every leg.
 
 4.5 Selection
 -------------
@@ -344,13 +361,14 @@ STEPS is VARS / 64. The trailer holds in bits 31:0 the CRC-32 of every
 earlier word, taken over the image bytes in order (the IEEE 802.3 CRC with
 reflected input and output, polynomial 0x04C11DB7, initial value 0xFFFFFFFF
 and final XOR 0xFFFFFFFF, the same as zlib's crc32). Bits 63:32 of the
-trailer are zero.
+trailer are written as zero and are ignored.
 
 5.3 Header
 ----------
 
-The header words are listed in the following table. Reserved bits are
-written as zero and are ignored.
+The header words are listed in the following table. Words 4 to 7 and
+every bit not listed are reserved. Reserved bits are written as zero and
+are ignored, but the CRC covers them.
 
 =====  =======  ===========  ===============================================
 Word   Bits     Field        Rule
@@ -382,15 +400,15 @@ the 128-bit segment word of each lane k in order. Addresses 0 .. L_IT - 1
 form the iteration section, and the rest form the commit section.
 
 The descriptor word holds GROUP_FIRST (bit 0), GROUP_LAST (bit 1) and
-LAYER_LAST (bit 2). A row group is a run of consecutive addresses from one
-GROUP_FIRST to the next GROUP_LAST, 1 to 32 addresses long, and holds one
-row per lane. All rows of a group start and end together, and shorter rows
-are padded with empty segments. Every section starts with GROUP_FIRST and
-ends with GROUP_LAST. LAYER_LAST is set on the last address of each layer
-and on the last address of the iteration section. A layer therefore holds
-whole row groups. The block ignores LAYER_LAST on an address without
-GROUP_LAST, and always ends a layer at the last address of the iteration
-section.
+LAYER_LAST (bit 2), and its other bits are ignored. A row group is a run of
+consecutive addresses from one GROUP_FIRST to the next GROUP_LAST, 1 to 32
+addresses long, and holds one row per lane. All rows of a group start and
+end together, and shorter rows are padded with empty segments. Every
+section starts with GROUP_FIRST and ends with GROUP_LAST. LAYER_LAST is set
+on the last address of each layer and on the last address of the iteration
+section. A layer therefore holds whole row groups. The block ignores
+LAYER_LAST on an address without GROUP_LAST, and always ends a layer at the
+last address of the iteration section.
 
 The 128-bit segment word has the fields in the following table.
 
@@ -403,6 +421,10 @@ Bits         Field      Meaning
 105:96       CHECK      Check index (iteration), fold target (commit)
 111          ROW_VALID  The lane holds a row in this group
 ===========  =========  ====================================================
+
+The loader reads only the low log2(BANKS) bits of BANK_i and the low
+log2(CHECKS) bits of CHECK, so the small build reads bits 12i+6:12i+4 and
+103:96. Every other bit of the segment word is ignored.
 
 Slot i of every segment holds a variable of plane i. A row therefore needs
 at least as many segments as its most crowded plane. Within one segment
@@ -457,13 +479,13 @@ so its buffer region is committed too.
 6.2 Sequencing
 --------------
 
-A job starts when the job queue is not empty, no job is running, no swap
-is pending and the active context is valid. Its descriptor is popped and the decoder settings
-(section 8.3) are latched. For each window the block assembles the
-syndrome, initializes P from the priors, runs legs, selects, commits and
-emits the record. The next window's syndrome is assembled while the current
-one decodes. The job ends with the record of its last window or with an
-error record.
+A job starts when the job queue is not empty, no job is running, no swap is
+pending and the active context is valid. Its descriptor is popped and the
+decoder settings (section 8.3) are latched. For each window the block
+assembles the syndrome, initializes P from the priors, runs legs, selects,
+commits and emits the record. The next window's syndrome is assembled while
+the current one decodes. The job ends with the record of its last window or
+with an error record.
 
 6.3 Context swap
 ----------------
@@ -473,10 +495,12 @@ next window boundary, after the current window's record has been produced
 and before the next window reads the context. When a job is running and
 the shadow's R_D, W or C differ from the active context's, the swap waits
 for the end of the job. After the swap the new context is active and the
-old one becomes the shadow, marked invalid. A swap request while the shadow
-is invalid or a swap is already pending is rejected with a SWAP_REJECTED
-error. A swap completes with the SWAP_DONE interrupt. A swap with no job
-running takes effect within a few cycles.
+old one becomes the shadow, marked invalid. A swap request is rejected
+with a SWAP_REJECTED error while STATUS.SHADOW_VALID reads 0 (the shadow
+is invalid or a load is running), while a swap is already pending, and
+when a load is accepted in the same CTRL write. A swap completes with the
+SWAP_DONE interrupt, which is set in the cycle in which SWAP_PENDING
+clears. A swap with no job running takes effect within a few cycles.
 
 7. Result record
 ================
@@ -539,17 +563,18 @@ CODE   Error           Raised when
 
 A legal table never holds a read for more than 69 cycles, so the watchdog
 is raised only by a table outside the rules of section 5.4. On a bank
-conflict or watchdog error, the segments already issued finish,
-no later segment is issued, and the record of the window being decoded is
-an error record. This holds for the pass over the commit section as well.
-A conflict found there replaces the record of the window being committed,
-although its legs ended normally, and its fold is not applied. On a framing error, windows whose syndrome was complete
-before the error are decoded and reported normally, and the window whose
-rounds were arriving gets the error record instead. An error record has
-ERROR, LAST and CODE set, JOB_ID and WINDOW filled in, and every other field
-zero, and it never has dump beats. The job ends, the matching ERR_STATUS
-bit is set, and JOB_DONE and JOB_ERROR are both raised. Remaining rounds of the job are
-discarded as in section 2.2. The next job starts from a clean state.
+conflict or watchdog error, the segments already issued finish, no later
+segment is issued, and the record of the window being decoded is an error
+record. This holds for the pass over the commit section as well. A conflict
+found there replaces the record of the window being committed, although its
+legs ended normally, and its fold is not applied. On a framing error,
+windows whose syndrome was complete before the error are decoded and
+reported normally, and the window whose rounds were arriving gets the error
+record instead. An error record has ERROR, LAST and CODE set, JOB_ID and
+WINDOW filled in, and every other field zero, and it never has dump beats.
+The job ends, the matching ERR_STATUS bit is set, and JOB_DONE and
+JOB_ERROR are both raised. Remaining rounds of the job are discarded as in
+section 2.2. The next job starts from a clean state.
 
 8. Registers
 ============
@@ -573,10 +598,7 @@ Offset    Name            Access  Fields
 0x010     IRQ_STATUS      W1C     [0] JOB_DONE, [1] JOB_ERROR, [2] LOAD_DONE,
                                   [3] LOAD_ERROR, [4] SWAP_DONE
 0x014     IRQ_ENABLE      RW      Same bits as IRQ_STATUS, reset 0
-0x018     ERR_STATUS      W1C     [0] CONFLICT, [1] WATCHDOG, [2] FRAMING,
-                                  [3] QUEUE_FULL, [4] BAD_DESCRIPTOR, [5] HEADER,
-                                  [6] PRIOR, [7] CRC, [8] RRESP, [9] SWAP_REJECTED,
-                                  [10] LOAD_REJECTED
+0x018     ERR_STATUS      W1C     [10:0] sticky error bits (section 8.2)
 0x01C     ERR_FIRST       RO      [3:0] bit index plus one of the first error
 0x020     LOAD_ADDR       RW      [31:3] image byte address, [2:0] read as zero
 0x024     LOAD_WORDS      RW      [19:0] image length in words
@@ -606,23 +628,55 @@ Offset    Name            Access  Fields
 0x0B0     BACKLOG         RO      [6:0] beats waiting in the syndrome ring (live)
 ========  ==============  ======  ======================================================
 
-Registers reset to zero unless the table says otherwise. SOL_TARGET values
-of 0 count as 1 and values above 16 count as 16.
+Registers reset to zero unless the table says otherwise. Writable fields
+read back as written. SOL_TARGET values of 0 count as 1 and values above
+16 count as 16. BUILD reads 0x10041008 in the small build and 0x10104020
+in the large build. SHADOW_VALID reads 0 while LOAD_BUSY is set. The STAT
+counters saturate at 0xFFFFFFFF.
 
 8.2 Interrupt and errors
 ------------------------
 
-``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. A cause
-sets its IRQ_STATUS bit in the cycle it occurs. JOB_DONE is raised when any
-job ends, and JOB_ERROR as well when the job ended with an error. A W1C
-write that meets a new event of the same bit in the same cycle leaves the
-bit set. ERR_STATUS
-bits are sticky and cleared only by writing 1. ERR_FIRST holds the code of
-the first error raised while ERR_STATUS was all zero. A write that clears
-every bit still set makes ERR_STATUS count as all zero in its own cycle,
-so ERR_FIRST then takes the code of an error raised in that cycle, or zero
-when there is none. Two errors raised in the same cycle while ERR_STATUS
-is zero record the lower bit index.
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+JOB_DONE is raised when any job ends, and JOB_ERROR as well when the job
+ended with an error. Both are set in the cycle in which JOB_ACTIVE clears
+and the STAT registers take the job's values (section 9). LOAD_DONE or
+LOAD_ERROR is set in the cycle in which LOAD_BUSY clears and, after a load
+that passes, SHADOW_VALID sets. A W1C write that meets a new event of the
+same bit in the same cycle leaves the bit set.
+
+The ERR_STATUS bits are listed in the following table. ERR_FIRST reports a
+bit as its index plus one.
+
+===  ==============  ================================================  ==========
+Bit  Name            Raised when                                       Interrupt
+===  ==============  ================================================  ==========
+0    CONFLICT        A job ends with a bank-conflict error record      JOB_ERROR
+1    WATCHDOG        A job ends with a watchdog error record           JOB_ERROR
+2    FRAMING         A job ends with a framing error record            JOB_ERROR
+3    QUEUE_FULL      A push finds the job queue full                   None
+4    BAD_DESCRIPTOR  A push finds JOB_WINDOWS zero or no valid active  None
+                     context
+5    HEADER          A load breaks a header rule (section 5.3)         LOAD_ERROR
+6    PRIOR           A load meets a prior of -128                      LOAD_ERROR
+7    CRC             A load's trailer does not match its CRC           LOAD_ERROR
+8    RRESP           A load receives an error response                 LOAD_ERROR
+9    SWAP_REJECTED   A swap request is rejected (section 6.3)          None
+10   LOAD_REJECTED   A load request is rejected (section 8.5)          None
+===  ==============  ================================================  ==========
+
+A job error bit is set two cycles before JOB_DONE and JOB_ERROR, and a
+load error bit in the same cycle as LOAD_ERROR. A rejected request sets
+its bit in the cycle in which BVALID of its CTRL write rises and has no
+other effect. ERR_STATUS bits are sticky and cleared only by writing 1.
+
+ERR_FIRST holds the code of the first error raised while ERR_STATUS was
+all zero. A write that clears only some of the bits still set leaves
+ERR_FIRST unchanged, even when it clears the bit that ERR_FIRST names. A
+write that clears every bit still set makes ERR_STATUS count as all zero
+in its own cycle, so ERR_FIRST then takes the code of an error raised in
+that cycle, or zero when there is none. Two errors raised in the same
+cycle while ERR_STATUS is zero record the lower bit index.
 
 8.3 Decoder settings
 --------------------
@@ -638,8 +692,9 @@ JOB_ID, JOB_WINDOWS, JOB_SEED and JOB_FLAGS stage a descriptor. Writing 1
 to CTRL.PUSH copies it into a 4-entry queue. A push is rejected, leaving the
 queue unchanged, when the queue is full (QUEUE_FULL error) or when
 JOB_WINDOWS is zero or no active context is valid (BAD_DESCRIPTOR error).
-Staging registers can be rewritten at any time, and a push takes their
-values in the cycle of the write.
+A push that meets both conditions raises both errors. Staging registers
+can be rewritten at any time, and a push takes their values in the cycle
+of the write.
 
 8.5 Loads
 ---------
@@ -671,28 +726,43 @@ failed or not.
 8.6 Simultaneous requests
 -------------------------
 
-The outcomes where two requests meet are listed in the following table.
+A CTRL request is judged on the values that STATUS shows in the cycle in
+which its write takes effect, together with the other requests of the
+same write. The outcomes where two requests meet are listed in the
+following table.
 
 =========================================  ==============================================
 Case                                       Outcome
 =========================================  ==============================================
 PUSH and a job start in one cycle          The start pops first, so a full queue takes
                                            the push
-PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH
+PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH, so an
+                                           accepted LOAD makes the SWAP rejected
 SWAP while a load runs                     The swap is rejected (the shadow is invalid)
+SWAP as a load passes                      The swap is accepted from the cycle in which
+                                           LOAD_DONE is set, and rejected before it
 SWAP after a failed load                   The swap is rejected until a load passes
                                            (section 8.5)
 LOAD while a swap is pending               The load is rejected
-W1C write and a new event on one bit       The bit stays set
-Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code
+SWAP and a job start in one cycle          The job starts on the old context, and the
+                                           swap then waits as in section 6.3
 SWAP and PUSH with no active context       The push is rejected (BAD_DESCRIPTOR) and the
                                            swap proceeds, because the swap has not yet
                                            made the shadow active
-Register write while a job runs            Staging and settings registers take the value;
-                                           the running job keeps its copy
-Statistics read while a job ends           The read returns the old or the new value of
-                                           each register, never a mix within a register
-Syndrome beats for a job not yet pushed    Held in the ring; TREADY drops when it is full
+SWAP while a record waits under result     The swap can complete before the record
+backpressure                               leaves. The record belongs to the old context
+                                           and the next window decodes on the new one
+W1C write and a new event on one bit       The bit stays set
+Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code
+Read and write of one register             The read returns the value of the cycle in
+                                           which its address is accepted (section 2.4)
+Register write while a job runs            Staging and settings registers take the value,
+                                           and the running job keeps its copy
+Statistics read while a job ends           Every STAT register changes in the same cycle,
+                                           so a read returns the values of the previous
+                                           job or of the ending job, never a mix
+Syndrome beats for a job not yet pushed    Held in the ring, and TREADY drops when it is
+                                           full
 Result backpressure at a window boundary   The next window's first leg capture waits until
                                            the record, dump included, has left
 Framing error while a window decodes       The decoding window finishes normally
@@ -703,7 +773,9 @@ Framing error while a window decodes       The decoding window finishes normally
 
 Statistics count over the job and are copied into the STAT registers when
 a job ends (normally or with an error). A job ends in the cycle in which
-the last beat of its last record is accepted.
+the last beat of its last record is accepted. The STAT registers,
+JOB_ACTIVE and JOB_DONE show the end five cycles later, all in the same
+cycle, and the next job can start in that cycle.
 
 STAT_OUT_STALL counts the cycles in which a record of the job is offered
 and not accepted. STAT_IN_STALL counts the cycles with s_syn_tvalid high
