@@ -557,7 +557,8 @@ The errors that end a job are listed in the following table.
 CODE   Error           Raised when
 =====  ==============  ======================================================
 1      Bank conflict   An issued segment address breaks the bank rule
-2      Watchdog        An interlock hold lasts longer than 128 cycles
+2      Watchdog        Segment issue is held (by the interlock or a full
+                       pipeline) for more than 128 consecutive cycles
 3      Framing         Section 2.2
 =====  ==============  ======================================================
 
