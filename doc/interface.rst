@@ -500,7 +500,8 @@ with a SWAP_REJECTED error while STATUS.SHADOW_VALID reads 0 (the shadow
 is invalid or a load is running), while a swap is already pending, and
 when a load is accepted in the same CTRL write. A swap completes with the
 SWAP_DONE interrupt, which is set in the cycle in which SWAP_PENDING
-clears. A swap with no job running takes effect within a few cycles.
+clears. With no job running, SWAP_DONE is set two cycles after BVALID of
+the CTRL write rises.
 
 7. Result record
 ================
