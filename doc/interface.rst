@@ -34,9 +34,8 @@ Segment addresses (iteration)      256         256
 Segment addresses (total)          512         512
 =================================  ==========  ==========
 
-Row and column weight limits are the specification's, and a table that
-exceeds them is decoded as written but is outside the figures given in the
-README.
+Row and column weight limits are the specification's. Section 10 gives
+what a table beyond them does.
 
 2. Ports
 ========
@@ -802,6 +801,14 @@ The host must keep the table consistent with section 5.4. A bank conflict
 is detected. CHECK values outside the window, or section markers that do
 not match the header lengths, are not detected and give undefined records,
 but never hang the block.
+
+The loader does not check the row and column weights. A variable can carry
+at most 15 edges, because the interlock counts the pending reads of each
+variable in 4 bits. A table with column weights of 13 to 15 is decoded as
+written but is outside the figures of the README. A variable with more
+than 15 edges wraps its count, and the records of such a table are
+undefined, as is whether its jobs end. Records of a table with rows over
+weight 32 are not specified.
 
 11. Status
 ==========
