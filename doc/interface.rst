@@ -804,11 +804,10 @@ but never hang the block.
 
 The loader does not check the row and column weights. A variable can carry
 at most 15 edges, because the interlock counts the pending reads of each
-variable in 4 bits. A table with column weights of 13 to 15 is decoded as
-written but is outside the figures of the README. A variable with more
-than 15 edges wraps its count, and the records of such a table are
-undefined, as is whether its jobs end. Records of a table with rows over
-weight 32 are not specified.
+variable in 4 bits. A variable with more than 15 edges wraps its count,
+and the records of such a table are undefined, as is whether its jobs end.
+Tables with column weights of 13 to 15, or with rows over weight 32, are
+outside the specification and no test loads them.
 
 11. Status
 ==========
