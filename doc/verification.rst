@@ -35,8 +35,15 @@ gf2check.py     H e = s, unsatisfied count, weight and observable flips of
                 every reported solution (galois, SciPy sparse)
 cases.py        Top-level case directories from ``dv/tests/cases`` and
                 their order variants
-cases_layered   Case families of the layered order
+cases_layered   Case families of the layered order (``cases_layered.py``)
+cases_errors    Case families of errors, requests that meet, resets and
+                swaps (``cases_errors.py``)
+cases_loads     Case families of interrupted and failed loads
+                (``cases_loads.py``)
+regress.py      Random regression seeds and the RTL accuracy chunks
 accuracy.py     Fixed-point against float64 logical failure counts
+perf.py         Iteration period and window latency runs on the large
+                build
 selftest.py     Fast self-checks of the models
 ==============  ============================================================
 
@@ -55,6 +62,42 @@ own arithmetic.
 
 The specification does not say what a LAYER_LAST inside a row group means.
 The model ends the layer with that group. No compiled table places one there.
+
+1.1 Unit Testbenches
+--------------------
+
+The units that are hardest to reach from the ports have testbenches of
+their own in ``dv/unit``, which bind the checkers of their units.
+``make test`` runs each of them with ``dv/scripts/run_unit.sh`` on every seed
+name of its ``seeds.txt`` (``baseline`` alone when it has none) and on
+every file-list variant named in its ``variants.txt``, 36 runs in all.
+They are listed in the following table.
+
+================  ============================================================  =====
+Test              Units                                                         Seeds
+================  ============================================================  =====
+cnp_array         lbp_cnp_array and lbp_cnp                                     5
+commit            lbp_commit and lbp_commit_obs                                 4
+common_fifo       lbp_fifo                                                      1
+common_ram        lbp_ram_1p and lbp_ram_2p, behavioural and on the macro       1
+                  models (variant ``macros``)
+common_reg_slice  lbp_reg_slice                                                 1
+common_rst_sync   lbp_rst_sync                                                  1
+emem_vpu          lbp_edge_mem and lbp_vpu with its submodules                  5
+engine_ctrl       lbp_sched, lbp_synd_check, lbp_lfsr_lanes, lbp_leg_ctrl and   3
+                  lbp_sol_select
+host              lbp_host with lbp_host_axil, lbp_host_status and              3
+                  lbp_host_stats
+ingest            lbp_ingest and lbp_ingest_window                              4
+loader            lbp_loader and lbp_ctx_store, behavioural and on the macro    3
+                  models (variant ``macros``)
+regmap            The register header ``sw/include/lbp_regs.h`` against the     1
+                  register map of lbp_host
+================  ============================================================  =====
+
+A variant runs the seeds of its test. The file list
+``dv/unit/engine_ctrl/files_large.f`` (large build) is not run by
+``make test`` or by any other target.
 
 2. Case Generation
 ==================
@@ -207,10 +250,10 @@ compiler's cycle model (section 7.2).
 3. Top-Level Cases
 ==================
 
-Every case runs on the top-level testbench and matches the model's records
-exactly. The review column names the finding of the Lynton-BPD Design Review
-that a case covers, as 1.n for row n of the first review and 2.n for row n
-of the second.
+Every generated case runs on the top-level testbench and matches the model's
+records exactly. The review column names the finding of the Lynton-BPD
+Design Review that a case covers, as 1.n for row n of the first review and
+2.n for row n of the second.
 
 3.1 Decoding
 ------------
@@ -326,9 +369,10 @@ large_smoke                    Large build, 4,096 variables and 1,024 checks, on
 3.4 Layered Order
 -----------------
 
-Every decoding case of sections 3.1 and 3.2 also runs in layered order as a
-variant (section 2), on the compiler's default layering of one layer for each
-row group. The variants in ``dv/tests/top_cases.txt`` are the following:
+Every decoding case of sections 3.1 and 3.2 except sixteen_legs, and
+bank_conflict_abort, swap_in_flight and large_smoke of section 3.3, also
+runs in layered order as a variant (section 2), on the compiler's default
+layering. The variants in ``dv/tests/top_cases.txt`` are the following:
 zero_syndrome, single_error_commit, single_error_buffer, single_error_fold,
 single_error_last_buffer, single_error_last_buffer_one, phenom_random_a,
 phenom_random_b, phenom_random_hgp, phenom_random_sparse, fold_job,
@@ -336,7 +380,9 @@ backpressure, flooding_sequence, multi_leg_strengths, cap_satisfying,
 cap_one_capture, dense_observables, unsatisfiable, row_weight_1_32,
 row_weight_single_group, weight_limit_rows, mixed_segments,
 shared_variable_group, equal_minima, prior_zero_saturated,
-posterior_saturation, swap_in_flight and large_smoke (large build).
+posterior_saturation, queue_depth, bank_conflict_abort, swap_in_flight and
+large_smoke (large build). The variants of the two large-build cases of
+section 7.5 are listed there.
 
 The directed cases of the layered order are listed in the following table.
 All use the small build, the first six the [[72,12,6]] code and the
@@ -358,8 +404,8 @@ layered_boundary_wrap          Two-group layers whose last group shares variable
                                the group at address 0, so the iteration wrap is a
                                dependent layer boundary, in legs of more than one
                                iteration
-layered_one_group              The compiler's layering made explicit, one layer for each   ..
-                               row group, with three legs and SOL_TARGET of 2
+layered_one_group              One layer for each row group (``layers="groups"``), with    ..
+                               three legs and SOL_TARGET of 2
 layered_single_layer           One layer for the whole iteration. One-leg records equal    ..
                                those of the flooding order, and a three-leg job, in which
                                a converged leg is followed by another, differs from
@@ -532,24 +578,22 @@ After every run the case checks every record, STATUS, the statistics,
 IRQ_STATUS, ERR_STATUS, ERR_FIRST and the irq pin against the model.
 
 The seeds of ``make test`` are the ``regress_*`` entries of
-``dv/tests/cases/regress.json``, listed in ``dv/tests/top_cases.txt`` in
-one block per order. The layered block writes ORDER = 0 to DEC_MODE. The seeds run 331
-windows in the small build (16 seeds) and 12 in the large build (2
-seeds), and two more seeds keep a failure of the long regression. The 35
-top-level cases of sections 3.4 and 3.6 took 1 minute 54 seconds on 8
-parallel jobs (4 minutes 35 seconds of CPU), generation included and both
-testbenches already built, when run through ``dv/scripts/run_case.sh``.
-The two large-build seeds are the longest, at 55 and 30 seconds.
+``dv/tests/cases/regress.json``, listed in ``dv/tests/top_cases.txt`` in one
+block per order. The layered block writes ORDER = 0 to DEC_MODE. The seeds
+run 331 windows in the small build (16 seeds) and 13 in the large build (2
+seeds), as their generators count them, and two more seeds keep a failure
+of the long regression.
 
-``make regress-long`` runs 200 seeds of 24 windows (``REGRESS_SEEDS``)
-through ``dv/scripts/run_regress.sh``, alternating the orders, and prints
-the windows run. Every seed runs the testbench with the seed name
+``make regress-long`` runs 200 seeds (``REGRESS_SEEDS``) of at least 24
+windows each through ``dv/scripts/run_regress.sh``, alternating the orders,
+and prints the windows run. Every seed runs the testbench with the seed name
 ``baseline``, because with other names the random initial state can leave
 the internal reset low without a falling edge, and the ingest checker's
 reset assertion then fails at the first edge of the power-on reset. A
 failing seed becomes a named entry of ``regress.json`` and of
-``top_cases.txt``, with a note of what it found. One run of ``make regress-long REGRESS_SEEDS=60`` ran 1,494 windows in 5
-minutes 16 seconds with 3 parallel cases. 58 seeds passed. Seeds
+``top_cases.txt``, with a note of what it found. One run of
+``make regress-long REGRESS_SEEDS=60``, with three cases at a time, ran
+1,494 windows in 5 minutes 16 seconds, and 58 seeds passed. Seeds
 ``long_small_layered_35`` and ``long_small_flooding_28`` found one framing
 fault, which regress_small_layered_first_beat_framing,
 regress_small_flooding_first_beat_framing and
@@ -581,14 +625,12 @@ random priors and flags, and every mask is redrawn. A word at a window
 column enters the flips only when the decoded solution sets that column,
 so these words are seen far less often than the others.
 
-The cases are listed in the following table. All use the small build, and
-the times are those of one run through ``dv/scripts/run_case.sh``,
-generation included, with two cases at a time on a shared machine.
+The cases are listed in the following table. All use the small build.
 
-=====================  ==========================================================  ======
-Case                   Checks                                                      Time
-=====================  ==========================================================  ======
-load_stop_sections     111 loads stopped by an RRESP error at every prior word of  36 s
+=====================  ==========================================================
+Case                   Checks
+=====================  ==========================================================
+load_stop_sections     111 loads stopped by an RRESP error at every prior word of
                        steps 0, 1 and 15, every mask and the flags of step 2, the
                        last three masks and the flags of steps 0, 1, 8 and 15,
                        the first two masks of steps 1 and 15, the last segment
@@ -599,7 +641,7 @@ load_stop_sections     111 loads stopped by an RRESP error at every prior word o
                        untouched, and a good load of another table follows.
                        Three good tables rotate, so a context never receives the
                        table it held before
-swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320     34 s
+swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320
                        cycles (every cycle) after the held first record of a
                        2-window job is released, on two decorated tables that
                        share the window's priors. The last window must report
@@ -607,7 +649,7 @@ swap_last_window       SWAP written 40 to 184 cycles (every 16) and 200 to 320  
                        The steps from 200 on must show irq, with only JOB_DONE
                        enabled, low after the write began and then high, so the
                        sweep crosses the end of the job
-load_end_last_window   The job and tables of swap_last_window. The first record    21 s
+load_end_last_window   The job and tables of swap_last_window. The first record
                        is held while a load of the other table runs up to the
                        flags word of its last step, so the last window runs its
                        legs up to the capture. The last two beats are released
@@ -616,17 +658,17 @@ load_end_last_window   The job and tables of swap_last_window. The first record 
                        job, after a swap, with the loaded one. The steps must
                        show irq, with only JOB_DONE enabled, low after the
                        release and then high
-loads_while_decoding   Three rounds of a 90-window job on a decorated table,       8 s
+loads_while_decoding   Three rounds of a 90-window job on a decorated table,
                        during which the shadow receives a good load, a load
                        stopped in the observables and a second good load, back
                        to back. STATUS must still show the job running when the
                        last load ends, and the next round decodes on the table
                        loaded last
-observable_positions   Eleven weight-1 tables, table t with negative priors where  5 s
+observable_positions   Eleven weight-1 tables, table t with negative priors where
                        bit t of the sweep index s x 64 + k is set, and the last
                        with every prior negative. A word at a wrong position or
                        step changes the set that one of the tables flips
-=====================  ==========================================================  ======
+=====================  ==========================================================
 
 The case of ``dv/tests/cases/failed_loads.json`` checks the outcome of a
 failed load that the Lynton-BPD Interface Specification, section 8.5, gives.
@@ -645,21 +687,21 @@ the failed table's priors, masks and flags under the weight-1 rows would
 change the records of every job that follows a failure. The failures are
 listed in the following table.
 
-========================  =======================================================  ======
-Case                      Failed loads                                             Time
-========================  =======================================================  ======
-failed_load_then_smaller  HEADER: MAGIC changed, C above W, L_IT of zero, WORDS    40 s
+========================  =======================================================
+Case                      Failed loads
+========================  =======================================================
+failed_load_then_smaller  HEADER: MAGIC changed, C above W, L_IT of zero, WORDS
                           one above the image, LOAD_WORDS one short. PRIOR: -128
                           in the first prior word, in step 7 and in the last
                           byte of the last prior word. CRC: one bit flipped in a
                           reserved header word, a segment word, a prior word, a
                           mask of step 4, the flags word of the last step and
                           the trailer
-========================  =======================================================  ======
+========================  =======================================================
 
 Three large-build forms are defined in the same files and are not listed in
-``dv/tests/top_cases.txt``, because the large testbench simulates about
-400 cycles a second on a shared machine and each takes several minutes.
+``dv/tests/top_cases.txt``, because each takes several minutes of
+large-build simulation.
 observable_positions_large loads thirteen weight-1 tables, one for each bit
 of the 4,096 sweep indices and one with every prior negative.
 load_stop_large stops 20 loads by RRESP errors in the priors of step 63,
@@ -669,9 +711,9 @@ CRC error. failed_load_then_smaller_large fails the decorated table six
 times on the large build: WORDS one above the image, LOAD_WORDS one short,
 -128 in the last prior byte, and CRC errors in a segment word, the flags
 word of the last step and the trailer. ``make loads-large`` runs the three
-outside CI. One run of each of the first two passed, in 219 and 608 seconds
-with the two at once. One run of the third passed in 31 minutes of wall
-time and 9.5 minutes of CPU, on a machine loaded about threefold.
+outside CI. Each of the three passed in one run of
+``dv/scripts/run_case.sh``, the first two at once. No run of
+``make loads-large`` as a whole is recorded.
 
 The fine ranges are placed from the current RTL. Its job ends about 258
 cycles after the release in swap_last_window, where the legs of the last
@@ -727,12 +769,40 @@ under result backpressure      variant,                         under 85 % sink 
                                                                 while a record is held at the sink
 =============================  ===============================  ==============================================
 
+3.9 Hand-Written Cases
+----------------------
+
+Three cases of ``dv/tests/top_cases.txt`` are scripts written by hand
+under ``dv/tests/cases/tb_selftest``, without the model, and
+``dv/scripts/run_case.sh`` copies them instead of generating them. They
+are listed in the following table. All use the small build.
+
+==============================  ============================================================
+Case                            Checks
+==============================  ============================================================
+tb_selftest/reg_reset           Reset values of the registers and the irq pin, settings
+                                written away from reset, a reset followed by an access in
+                                the first cycle after it, and a one-cycle reset
+tb_selftest/reg_access          Unmapped offsets read as zero and ignore writes, CTRL reads
+                                as zero, read-only registers ignore writes, read-write
+                                fields, partial strobes, and no interrupt with every cause
+                                enabled
+tb_selftest/load_header_error   A table header with a wrong magic number, placed 128 bytes
+                                below a 4 KB boundary, gives the HEADER error, LOAD_ERROR
+                                and the irq pin, which W1C writes then clear
+==============================  ============================================================
+
+The expected BUILD value of reg_reset is typed into its script with
+revision 0x01. The RTL reports revision 0x10, and the case fails at that
+read when run with ``dv/scripts/run_case.sh``.
+
 4. Model Self-Checks
 ====================
 
-``PYTHONPATH=. python3 -m dv.model.selftest`` runs in about 30 seconds and
-ends with a line of the form ``N passed, M failed``. It exits non-zero on any
-failure. Its checks are listed in the following table.
+``PYTHONPATH=. python3 -m dv.model.selftest`` is the job model/selftest of
+``make test`` (also run alone by ``make test-model``). It ends with a line of
+the form ``N passed, M failed`` and exits non-zero on any failure. Its 22
+checks are listed in the following table.
 
 ===========================================  ============================================================
 Check                                        Method
@@ -743,6 +813,11 @@ check_node_against_brute_force               Every R' against the minimum over t
                                              against the scanning rule, for weights 1 to 32 with ties
 lfsr_and_strength_mapping                    LFSR draws against a scalar reference, G_MAX < G_MIN
 settings_registers_and_latching              Register packing, SOL_TARGET and CAP rules
+codes_commute_and_count_logicals             The X and Z checks and logicals of the [[72,12,6]] and
+                                             [[144,12,12]] codes commute and each encodes 12 qubits,
+                                             a hypergraph product has n - rank(H_X) - rank(H_Z)
+                                             logical operators, and the observables of a random
+                                             sparse code are independent of its checks
 flooding_legs_selection_against_scalar       Whole windows against a scalar integer reference of
                                              flooding, legs, strengths and selection
 layered_legs_selection_against_scalar        Whole windows in layered order against a scalar per-row
@@ -808,8 +883,9 @@ unquantized LLRs as priors. The error rates are 0.01, 0.015 and 0.02.
 
 ``make accuracy`` runs 20,000 jobs at each rate, with the same instances for
 every order and model. ``python3 -m dv.model.accuracy --small`` runs 300
-jobs at each rate for CI, and its verdict is not the target's measurement.
-The counts do not depend on the number of worker processes.
+jobs at each rate as a quick check. Neither CI nor any make target runs
+it, and its verdict is not the target's measurement. The counts do not
+depend on the number of worker processes.
 
 The counts of one run of the ``make accuracy`` command are given in the
 following table. Every rate meets the target in both orders.
@@ -842,20 +918,19 @@ the jobs a rate (500 by default). Each chunk is one case of
 Each order was run once, with ``make accuracy-rtl ACCURACY_ORDERS=flooding``
 and ``make accuracy-rtl ACCURACY_ORDERS=layered``. The results are listed in
 the following table. Every record of the 4,500 windows of each order matched
-the model, so the RTL's logical failures equal the model's. The float64
-column of the flooding rows comes from ``accuracy.run_chunk`` on the same
-jobs, and was not taken for the layered rows.
+the model, so the RTL's logical failures equal the model's. The command
+does not run the float64 model, so the table has no float64 count.
 
-=========  =========  ====  ================  =============  ===============
-Order      p = q      Jobs  Records matched   Fixed failed   Float64 failed
-=========  =========  ====  ================  =============  ===============
-Flooding   0.010      500   1,500 of 1,500    9              9
-Flooding   0.015      500   1,500 of 1,500    42             41
-Flooding   0.020      500   1,500 of 1,500    102            100
-Layered    0.010      500   1,500 of 1,500    7              not taken
-Layered    0.015      500   1,500 of 1,500    30             not taken
-Layered    0.020      500   1,500 of 1,500    76             not taken
-=========  =========  ====  ================  =============  ===============
+=========  =========  ====  ================  =============
+Order      p = q      Jobs  Records matched   Fixed failed
+=========  =========  ====  ================  =============
+Flooding   0.010      500   1,500 of 1,500    9
+Flooding   0.015      500   1,500 of 1,500    42
+Flooding   0.020      500   1,500 of 1,500    102
+Layered    0.010      500   1,500 of 1,500    7
+Layered    0.015      500   1,500 of 1,500    30
+Layered    0.020      500   1,500 of 1,500    76
+=========  =========  ====  ================  =============
 
 The flooding run took 2 minutes 45 seconds and the layered run 1 minute
 26 seconds.
@@ -872,10 +947,8 @@ greedy pass and moves columns out of the most crowded plane of each row.
 It then refines the planes by exchanges. A column in the most crowded
 plane of a row above ceil(weight / 8) is swapped with the best of about a
 hundred columns drawn from a plane that the row has room in, every
-candidate scored at once, so the plane loads stay as they are. On the
-random codes with spread weights at the large build's limits the
-refinement brings the rows above their target from about 720 to 98 to 117
-of 1,024.
+candidate scored at once, so the plane loads stay as they are. The rows
+that stay above their target are counted in section 6.4.
 
 A large table without plane hints gets a second attempt. Its second
 refinement asks the target only of the rows that meet it and of the
@@ -1045,11 +1118,10 @@ are the hardest to place, because a row fits 4 segments only when each of
 its planes holds exactly 4 of its variables, which few random rows allow.
 In the ``sparse`` codes nearly every row keeps 5 variables in one plane
 (750 to 760 of 768 in the large build), so every large group is 5 segments
-long and L_IT is 120. The repacking at the wrap (section 6.2) cuts the
-wrap hold from 11 to 7 cycles, so the model's period is 127 cycles, one
-below the target of 128. The ``limits`` codes keep 98 to 117 of their
-1,024 rows above ceil(weight / 8), and their periods are 120 to 122
-cycles. Before the repacking these periods were 131 and 124 to 126 cycles.
+long and L_IT is 120. With the repacking at the wrap (section 6.2) the
+wrap holds 7 cycles, so the model's period is 127 cycles, one below the
+target of 128. The ``limits`` codes keep 98 to 117 of their 1,024 rows
+above ceil(weight / 8), and their periods are 120 to 122 cycles.
 The small build has no period target, and its ``sparse`` tables take 127
 to 129 cycles.
 
@@ -1277,10 +1349,10 @@ mismatch of STAT_HOLDS.
 
 The commands are listed in the following table. ``make test`` runs the
 short form as one job a code (top/perf_short_random, top/perf_short_qc,
-top/perf_short_w32 and top/perf_short_hgp), started before the other
-tests because the w32 table takes longest to compile, and the others run
+top/perf_short_w32 and top/perf_short_hgp), placed by the longest-first
+job order of section 11 like every other job, and the other commands run
 outside it. The w32c12 code runs in ``make perf``, ``make perf-short`` and
-``make perf-model`` but not yet in ``make test``.
+``make perf-model`` but not in ``make test``.
 ``PERF_CODES`` picks the codes of each (for example ``PERF_CODES=w32,hgp``).
 The times of the random and qc codes were taken on a shared machine, those
 of the w32 and hgp codes on the same machine under a load of about 25 jobs
@@ -1357,20 +1429,22 @@ A flooding iteration of these tables takes 36 to 38 cycles more than its
 length, for the drain of the pipeline and the update sweep of 16 cycles
 that follow every flooding iteration. In the random, w32 and w32c12 tables
 every group shares variables with every other group, so the compiler keeps
-one layer and the tables hold only at the wrap. Before the repacking of
-section 6.2 the wrap held 11 cycles in the random table, 10 in the w32
-table and 11 in the large ``sparse`` tables of section 6.4, about 6 cycles
-plus the longest group of 5 segments. The
-repacking brings it to 7 cycles in the random and w32c12 tables and to 6
-in the w32 table, where 7 of the 24 groups are 4 segments long. The w32c12 table has 24 groups of 5 segments, so its period
+one layer and the tables hold only at the wrap. Without the repacking of
+section 6.2 the wrap would hold about 6 cycles plus the longest group of 5
+segments (section 6.3). With it the wrap holds 7 cycles in the random and
+w32c12 tables and 6 in the w32 table, where 7 of the 24 groups are 4
+segments long. The w32c12 table has 24 groups of 5 segments, so its period
 of 127 cycles is one below the target (section 6.4). The qc and hgp tables
 are cut into 32 one-group layers whose neighbours do not wait on each
 other's writes, and the model shows no hold.
 
-The short form of ``make perf-short`` was run once a code with the commands
-of ``make test`` (``--out build/perf_<code>``) on the same compiler, and
-every run passed with STAT_HOLDS matched. Its layered figures are listed in
-the following table, one period and the latency against 608 cycles.
+The short form was run once a code, with the command of the ``make test``
+job top/perf_short_<code> (``--out build/perf_<code>``) for the random, qc,
+w32 and hgp codes and the same command for the w32c12 code, which
+``make test`` does not run. It is the command of ``make perf-short`` with
+another output folder. Every run passed with STAT_HOLDS matched. The
+layered figures are listed in the following table, one period and the
+latency against 608 cycles.
 
 ======  ======  =====  =======
 Code    Period  Holds  Latency
@@ -1428,9 +1502,9 @@ large_phenom_qc      The balanced two-block code of section 7.2 in the same wind
 
 Both run one job of three windows at p = q = 0.004 with two legs of at most
 8 iterations, memory strengths and the dump. Their tables are compiled
-without hints. They share the large testbench build with large_smoke. Each
-simulation takes about 75 seconds, and generating each case, most of it
-the table compile, takes one to two minutes.
+without hints. They share the large testbench build with large_smoke.
+Their CPU and wall time in each run of ``make test`` is written to
+``build/job_seconds.txt``.
 
 8. Formal Proofs
 ================
@@ -1446,8 +1520,8 @@ missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices-smt2 or bitwuzla), on
 a task without a status file, on a time-out and on any status other than
 PASS.
 
-Each task reads one unit and a harness module (``<unit>_formal.sv``) with
-Yosys (read_slang). The harness instantiates the unit, drives its inputs
+Each task reads the unit or units named in the table below and a harness
+module (``<name>_formal.sv``) with Yosys (read_slang). The harness instantiates the unit, drives its inputs
 freely under assumptions that restate the rules of its neighbours, and
 states every property as an immediate assertion in a clocked block, the
 form that the Yosys front end takes. Reset is asserted in the first cycle
@@ -1523,7 +1597,7 @@ means every row's parity is 0, which the other parts take as the meaning
 of a clean check.
 
 A proof in mode prove is complete. It uses abc pdr, or k-induction with
-smtbmc and yices at the depth given. Where the induction needed them, the
+smtbmc (yices or bitwuzla, as the task's file names) at the depth given. Where the induction needed them, the
 harness adds invariants that tie the unit's state to the reference model,
 and these are proved like the properties. A proof in mode bmc holds for the
 number of cycles given after reset and says nothing beyond it. Where a
@@ -1535,10 +1609,13 @@ for three cycles in a row.
 
 The properties are listed in the following table with the bound checker
 assertions that state them again in concurrent SVA for every Verilator run
-of ``make test``. Every row passed. The times are the wall seconds of each
-task in one ``make formal`` of ``bash .ci/run`` on commit 584c50c, three
-tasks at a time on an otherwise idle eight-core machine, where the whole
-target took 216 seconds. Rows of one task share its time.
+of ``make test``. The bounded waits under a fair partner of the
+lbp_loader, lbp_host and lbp_commit rows are not restated, because the
+simulations do not assume a fair partner. The assertions named in those
+rows check only the hold and count parts. The verdicts and times are those
+of the ``make formal`` of the eight-core CI run (section 11), in wall seconds
+of each task, three tasks at a time. Rows of one task share its time.
+Every row passed in that run.
 
 =========================  ===============================================  =====  =====  =========  ================================
 Task                       Property                                         Mode   Depth  Time (s)   Checker assertion
@@ -1689,10 +1766,11 @@ e                          a satisfying leg was decided (selector and           
 =========================  ===============================================  =====  =====  =========  ================================
 
 
-A cover task of each proof harness shows that its behaviour is reachable
-under the same assumptions. Each is listed in the following table with its
-depth and what it reaches, and every cover statement of each task was
-reached in the same run.
+Ten of the 23 task files also hold cover tasks (eleven in all), which show
+that the behaviour of their harness is reachable under the same
+assumptions. The other thirteen files have none. Each cover task is listed in the following table with its depth and
+what it reaches, and every cover statement of each task was reached in the
+same run.
 
 =============================  =============  =========  ============================================================
 Task                           Depth          Time (s)   Reached
@@ -1833,9 +1911,9 @@ files, and the case has at least two records. The same bench first runs
 the case on the RTL with the macro models, which checks the bench and the
 case before the netlist run.
 
-The Verilator testbench of section 1 cannot be used for this test. Its
-build of the netlist had run for over 60 minutes at 5.1 GB without
-finishing.
+The Verilator testbench of section 1 is not used for this test, because
+the one attempt to build it on the netlist was stopped before it
+finished.
 
 9.3 Results
 -----------
@@ -1868,9 +1946,10 @@ Code coverage is taken from Verilator's line coverage
 (``--coverage-line``) and the cover points from its user coverage
 (``--coverage-user``), both built into the testbenches that ``make test``
 runs. Every unit run writes ``coverage/<seed>.dat`` in its build folder
-under ``build/unit``, and every top-level run, the short performance run
-included, writes ``coverage/<case>.<seed>.dat`` under ``build/top_small``
-or ``build/top_large``. ``make coverage`` runs ``make test``, merges the
+under ``build/unit``, and every top-level run, the short performance runs
+included, writes ``coverage/<folder>.<seed>.dat`` under ``build/top_small``
+or ``build/top_large``, named after its case folder under ``build`` (for
+example ``cases_zero_syndrome.baseline.dat``). ``make coverage`` runs ``make test``, merges the
 files with ``verilator_coverage --write`` and reads the merged file with
 ``dv/scripts/coverage.py``. Mutant runs build with the same coverage
 flags, but their data is not merged.
@@ -1896,167 +1975,18 @@ waived cover point has been hit. Exclusions and waivers are listed, each
 with its reason, in ``dv/coverage/exclusions.txt``, one line or one block
 of lines at a time.
 
-Instrumentation makes the builds and the runs of ``make test`` slower.
-The following table lists what was measured on the shared development
-machine (8 cores under a load average of about 20), in CPU time, with
-two build jobs.
-
-==============================  ==============  ==============
-Step                            Instrumented    Plain
-==============================  ==============  ==============
-Small top-level build           22.4 min        5.2 min
-Large top-level build           13.6 min        not measured
-Host unit test, build and run   67 s            60 s
-phenom_random_a run (small)     2.0 s           0.7 s
-==============================  ==============  ==============
-
-Most of the added build time is spent compiling the counters of the
-per-instance code of the variable planes. The line counters of the
-testbench and unit testbench files are turned off by
-``dv/coverage/testbench.vlt``, and the bound checkers keep theirs because
-they hold the cover points. The two top-level builds start beside the
-unit tests. The figures of section 10.2 come from the eight-core run of
-CI at the end of this section.
-
-The time of CI on a machine of two cores was measured with one run of
-``bash .ci/run`` on a clean clone with an empty ``HOME``, confined to two
-cores by a cpuset that no other process used, while the other six cores
-ran layout and simulation jobs. The commit was the one that added the
-queue bound and the host error checks, before the scheduler proofs and
-the wrap repacking. The run passed in 78 minutes, of which lint and elab
-took 4 minutes, ``make test`` 56 minutes, ``make coverage`` and
-``make formal`` 1 minute and ``make mutants`` 17 minutes. It used 150
-minutes of CPU time (``/usr/bin/time``), and its largest process took
-2.7 GB. A run of the commit that added the scheduler proofs and the wrap
-repacking, on four to six cores shared with layout and simulation jobs,
-passed in 50 minutes with 161 minutes of CPU time. The time on eight idle
-cores was not measured for that commit.
-
-Five changes made later shorten CI:
-
-- Every Verilator build compiles its C++ through ccache, with the cache in
-  ``build/ccache``, and ``.ci/run`` installs ccache when it is missing.
-  The unit testbenches share the objects of Verilator's run-time library,
-  the further seeds of a unit test reuse its build, and a mutant copy
-  compiles again only the files that its changed line alters.
-- The small top-level testbench is compiled at -O1 instead of the default
-  -Os, and the unit testbenches at -O0. The large top-level testbench and
-  the ``emem_vpu`` unit testbench were already at -O0 (their file lists).
-- Mutants are built with the flags of ``make test``, coverage counters
-  included, so that their unchanged files hit the cache. Each still runs
-  its unit test on the baseline seed, and only a failing test or the
-  testbench's cycle watchdog kills it.
-- ``dv/model/compiler.py`` keeps every table that it compiles in
-  ``build/tables`` when ``LBP_TABLE_CACHE`` names that folder, which
-  ``run_tests.sh`` does. A table is named by a hash of the compiler's
-  arguments and of the model sources, and a second case that needs it
-  reads it, or waits while another job compiles it. A case and its layered
-  variant use one table, as do the cases of the ``single_error``,
-  ``framing`` and ``framing_one_beat`` families. The generated case
-  directories are the same with and without the cache.
-- ``run_tests.sh`` starts the longest jobs first, by the CPU time of each
-  job in the last run (``build/job_seconds.txt``) or else in
-  ``dv/tests/job_seconds.txt``, and runs as many jobs at once as the machine
-  has cores, at most one for each 1.5 GB of available memory. Each
-  top-level build uses the same number of compile jobs. ``.ci/run`` runs
-  ``make lint`` and ``make elab`` at once and prints the wall and CPU time
-  of every target.
-
-The following table lists the CPU time (user and system, from
-``/usr/bin/time``) of the steps that changed, before and after the
-changes. They were measured on the shared 8-core development machine under
-a load average of 20 to 30, so no wall time is given. Each "after" build
-started from an empty cache, except in the mutant row, where the cache held
-the unit builds of ``make test``, as it does in CI.
-
-==========================================  ==============  ==============
-Step                                        Before          After
-==========================================  ==============  ==============
-Small top-level build, instrumented         23.9 min        6.0 min
-Large top-level build, instrumented, -O0    13.6 min        14.2 min
-regress_small_flooding_alder run (small)    6.2 s           9.3 s
-ring_wait_latency run (small)               29.6 s          41.9 s
-swap_at_window_boundary run (small)         5.7 s           6.5 s
-Host unit test, one seed, build and run     73.7 s          52.9 s
-Mutant M01 (host), build and run            48.8 s          7.8 s
-Mutant M14 (emem_vpu), build and run        104.3 s         70.5 s
-Mutant M24 (engine_ctrl), build and run     140.5 s         31.9 s
-zero_syndrome and layered, generation       21.3 s          12.1 s
-==========================================  ==============  ==============
-
-The small build before the changes was measured in ``make test`` with
-``LBP_JOBS=2`` and ``LBP_BUILD_JOBS=2`` on the parent commit, and after
-them in the CI run below, as was the large build. The large build is
-unchanged, and its "before" figure is that of the earlier table. The small
-build was measured once more alone, with
-``LBP_BUILD_JOBS=2 bash dv/scripts/run_top.sh --build-only small``, and
-took 340 s. The three runs of the small testbench are among the longest of
-``make test``. Each ran the same case directory with the binary of each
-build, the two in turn. At -O1 they take 14% to 50% more CPU time. The
-small cases of the CI run took 2,158 s of CPU time in all, table
-generation included, so even 50% more on every one of them would cost
-at most 720 s against the 1,075 s that the build saves. The host row ran ``bash dv/scripts/run_unit.sh host baseline``
-in two copies of the tree, before with the scripts of the parent commit,
-after with an empty cache. In the CI run, where the unit builds share the
-objects of the run-time library, the host job took 29 s for its build and
-three seeds. The mutant rows ran the copies that ``dv/mutants/apply.py prepare``
-writes, each with ``bash dv/scripts/run_unit.sh <test> baseline``, before
-with ``LBP_COVERAGE=0`` and the scripts of the parent commit, after with a
-copy of the cache that the unit builds of the CI run below left. Both
-killed each mutant with the same failure. The case rows ran
-``python3 -m dv.model.cases <case> <folder>`` for the two cases in turn,
-without and with ``LBP_TABLE_CACHE``, and the case directories were
-compared equal. M14 gains less than the others because Verilator compiles
-the 35 MB of C++ of its unit testbench in eight grouped files, and the
-group that holds the mutated module compiles again.
-
-The "after" figures of ``make test`` and ``make mutants`` come from one run
-of ``env HOME=$(mktemp -d) CI=true bash .ci/run`` on a clean clone, with
-``LBP_JOBS=3`` and ``LBP_BUILD_JOBS=3`` and confined to three cores by
-``taskset``. It passed ``make lint`` and ``make elab`` (362 s of CPU time
-together), ``make test`` (142 of 142 jobs, 7,723 s), ``make coverage``
-(4 s) and ``make formal`` (311 s). Within ``make test`` the two top-level
-builds took 360 s and 853 s, the unit jobs 864 s, the four short
-performance runs 1,439 s, the eight large-build cases 2,009 s and the
-small cases 2,158 s, and the case jobs compiled 105 tables.
-``make mutants`` killed 27 mutants, and the two waived ones survived as
-before. It took 841 s of CPU time, and 824 of its 877 C++ compiles hit the
-cache. The whole run took 9,244 s of CPU time (``/usr/bin/time -v``), and
-its largest process 2.7 GB. That figure cannot be compared with the 150 and
-161 minutes above, which were measured on other commits and under a lighter
-load.
-
-The time of CI after these changes was measured on commit 584c50c, which
-also holds the proofs and cases added with it, by
-``env -i PATH=$PATH HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run``
-on a clean clone. The eight-core run had the machine to itself, because
-the layout jobs on it were stopped (SIGSTOP) for the run. The two-core run
-was confined to two cores by a cpuset that no other process used, while
-the other six cores ran layout jobs. The wall and CPU time of each target,
-as ``.ci/run`` prints them, are listed in the following table.
-
-================  ==============  ==============  ==============  ==============
-Target            8 cores, wall   8 cores, CPU    2 cores, wall   2 cores, CPU
-================  ==============  ==============  ==============  ==============
-make lint elab    166 s           352 s           162 s           306 s
-make test         1,131 s         8,728 s         4,208 s         8,269 s
-make coverage     5 s             5 s             5 s             5 s
-make formal       216 s           657 s           335 s           659 s
-make mutants      170 s           793 s           334 s           641 s
-bash .ci/run      28.2 min        10,538 s        84.1 min        9,883 s
-================  ==============  ==============  ==============  ==============
-
-Both runs passed, with 147 tests passed and none failed, 27 mutants killed
-and the 2 waived ones surviving. The eight-core run meets the aim of 30
-minutes, and the two-core run is below the limit of 100 minutes.
+The line counters of the testbench and unit testbench files are turned off
+by ``dv/coverage/testbench.vlt``, and the bound checkers keep theirs
+because they hold the cover points. The figures of sections 10.2 and 10.4
+come from the ``make coverage`` of the eight-core CI run of section 11.
 
 
 10.2 Results
 ------------
 
-The figures of the following table come from ``make coverage`` in the run
-of ``bash .ci/run`` on commit 584c50c (section 10.1), which merged the data
-of all 170 runs of its ``make test``. Lines and branches are counted as
+The figures of the following table come from ``make coverage`` in the
+eight-core CI run of section 11, which merged the data of all 170 runs of
+its ``make test``. Lines and branches are counted as
 hit over total, after the exclusions of section 10.3.
 
 =================================  ===========  ======  ===========  ======
@@ -2123,11 +2053,13 @@ Counter saturation                 ``sat_add`` of ``lbp_host_stats``            
 10.4 Cover Points
 -----------------
 
-The cover points are written as cover properties in the bound checkers,
-in a group titled "Cover points" at the end of each. Points of
-``lbp_top_checker`` look across units and count in top-level runs only,
-while every other point counts in the unit runs as well. Their counts are
-listed in the following table, from the same data as section 10.2.
+The 56 cover points are written as cover properties in eleven bound
+checkers, in a group titled "Cover points" in nine of them and beside the
+assertions of their step in ``lbp_leg_ctrl_checker`` and
+``lbp_ctx_store_checker``. Points of ``lbp_top_checker`` look across units
+and count in top-level runs only, while every other point counts in the
+unit runs as well. Their counts are listed in the following table, from
+the same ``make coverage`` as section 10.2.
 
 =============================================  ===========================================================================  ============
 Point                                          Event                                                                        Count
@@ -2190,10 +2122,10 @@ lbp_leg_ctrl_checker.c_gamma_draw              A memory-mixing sweep step with G
 lbp_leg_ctrl_checker.c_stop_before_last_leg    A window stopped at SOL_TARGET with legs left                                252
 =============================================  ===========================================================================  ============
 
-Every point has been reached, and no point is waived. The counts of
-c_err_watchdog, c_out_queue_max and c_route_queue_max come from the runs
-named below (the three host unit runs, and the two queue_depth runs with
-the five emem_vpu unit runs), not from the run of section 10.2.
+Every point was reached in that run, and no point is waived. The points
+c_err_watchdog, c_out_queue_max and c_route_queue_max are reached by the
+runs named below (the three host unit runs, and the two queue_depth runs
+with the five emem_vpu unit runs).
 
 The OUT queue of ``lbp_vpu`` and the route queue of ``lbp_edge_mem`` are 64
 segments deep, but a table within the row-group limit of the Interface
@@ -2201,8 +2133,9 @@ Specification, section 5.4, fills them to at most 34 and 36 segments
 (Lynton-BPD Microarchitecture, section 2.5). Their points therefore count
 the bound, which is the reachable maximum, and not the depth. The case
 queue_depth reaches both bounds in flooding order and in its layered
-variant, with two row groups of 32 addresses that issue back to back (the
-OUT bound in 1,505 and 1,462 cycles, the route bound in 1,419 and 1,376).
+variant, with two row groups of 32 addresses that issue back to back. In
+the coverage files that ``make test`` writes for the two runs, the OUT
+point counts 1,505 and 1,462 cycles and the route point 1,419 and 1,376.
 The emem_vpu unit test also reaches both, with a group of 32 segments
 followed by groups of 1 and 2.
 
@@ -2229,12 +2162,10 @@ count equals the segments in the stages, the segments waiting for OUT equal
 the ready count, the group at FN, the open group and the segment at CN2,
 and every segment in flight belongs to the running pass. Task
 lbp_queue_bound_reach reaches both bounds at step 42 of one flooding pass
-over two groups of 32 addresses, so the bounds are exact. The two tasks
-took 3 seconds each on the shared machine under a load average of about 19
-(``FORMAL_JOBS=1 bash dv/formal/run_formal.sh lbp_queue_bound``). With a
+over two groups of 32 addresses, so the bounds are exact. With a
 group longer than 32 addresses, which breaks the specification's rule, the
 queues can hold up to 64 segments, and only their depth is asserted then
-(section 11).
+(section 12).
 
 The host unit test ends one job with each of the codes 1 to 3 from its
 stand-in engine, which, like the commit unit, holds the job's error flag
@@ -2245,19 +2176,77 @@ specification, and a following job without an error must raise none of
 them while the previous job's flag is still held. ERR_STATUS.WATCHDOG is
 raised once in each of its three runs. No legal table raises the watchdog
 error at the top level (Interface Specification, section 7.3), and the
-watchdog abort itself is counted in the scheduler unit test
-(``c_abort_watchdog``).
+watchdog abort itself is counted in the engine_ctrl unit test of
+``lbp_sched`` (``c_abort_watchdog``).
 
-11. Open Items
+11. CI Time
+===========
+
+``bash .ci/run`` runs ``make lint`` and ``make elab`` together, then
+``make test``, ``make coverage`` on the data of that ``make test``,
+``make formal`` and ``make mutants``, and prints the wall and CPU time of
+each target. The following measures keep it short:
+
+- Every Verilator build compiles its C++ through ccache, with the cache in
+  ``build/ccache``, and ``.ci/run`` installs ccache when it is missing.
+  The unit testbenches share the objects of Verilator's run-time library,
+  the further seeds of a unit test reuse its build, and a mutant copy
+  compiles again only the files that its changed line alters.
+- The small top-level testbench is compiled at -O1 instead of the default
+  -Os, and the unit testbenches at -O0. The large top-level testbench and
+  the ``emem_vpu`` unit testbench are compiled at -O0 by their file lists.
+- Mutants are built with the flags of ``make test``, coverage counters
+  included, so that their unchanged files hit the cache.
+- ``dv/model/compiler.py`` keeps every table that it compiles in
+  ``build/tables`` when ``LBP_TABLE_CACHE`` names that folder, which
+  ``run_tests.sh`` does. A table is named by a hash of the compiler's
+  arguments and of the model sources, and a second case that needs it
+  reads it, or waits while another job compiles it. A case and its layered
+  variant use one table, as do the cases of the ``single_error``,
+  ``framing`` and ``framing_one_beat`` families. The generated case
+  directories are the same with and without the cache.
+- ``run_tests.sh`` starts the two top-level builds beside the unit tests
+  and the longest jobs first, by the CPU time of each job in the last run
+  (``build/job_seconds.txt``) or else in ``dv/tests/job_seconds.txt``. It
+  runs as many jobs at once as the machine has cores, at most one for each
+  1.5 GB of available memory, and each top-level build uses the same
+  number of compile jobs.
+
+The time of CI was measured on commit 584c50c by
+``env -i PATH=$PATH HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run``
+on a clean clone, in two runs. The eight-core run had the machine to
+itself, because the layout jobs on it were stopped (SIGSTOP) for the run.
+The two-core run was confined to two cores by a cpuset that no other
+process used, while the other six cores ran layout jobs. The wall and CPU
+time of each target, as ``.ci/run`` prints them, are listed in the
+following table.
+
+================  ==============  ==============  ==============  ==============
+Target            8 cores, wall   8 cores, CPU    2 cores, wall   2 cores, CPU
+================  ==============  ==============  ==============  ==============
+make lint elab    166 s           352 s           162 s           306 s
+make test         1,131 s         8,728 s         4,208 s         8,269 s
+make coverage     5 s             5 s             5 s             5 s
+make formal       216 s           657 s           335 s           659 s
+make mutants      170 s           793 s           334 s           641 s
+bash .ci/run      28.2 min        10,538 s        84.1 min        9,883 s
+================  ==============  ==============  ==============  ==============
+
+Both runs passed, with 147 tests passed and none failed, 27 mutants killed
+and the 2 waived ones surviving. The eight-core run meets the aim of 30
+minutes, and the two-core run does not.
+
+12. Open Items
 ==============
 
-The following table lists what is not yet checked and why.
+The following table lists what is not checked, or is checked only in
+part, and why.
 
 =========================================  ====================================================
 Item                                       Reason
 =========================================  ====================================================
 Watchdog abort (code 2)                    A legal table holds a read for at most 69 cycles,
-                                           so no top-level case can raise it. The scheduler's
+                                           so no top-level case can raise it. The engine_ctrl
                                            unit test forces a 129-cycle hazard, and the host
                                            unit test ends a job with code 2 from its stand-in
                                            engine
@@ -2273,13 +2262,14 @@ and every column of weight 12              takes 127 cycles in RTL (``make perf`
                                            (section 6.4)
 Converged decision after an early go       Fixed in the scheduler (section 5.5 of the Lynton-BPD
 in layered order                           Microarchitecture) and proved (lbp_converged_sched).
-                                           The engine control unit case layered_short_section
-                                           fails on the earlier RTL. The layered_short cases
+                                           The layered_short_section case of the engine_ctrl
+                                           unit test failed on the RTL before the fix. The
+                                           layered_short cases
                                            make such early starts from the ports and pass, the
                                            tightest with the end of i + 1 leaving TF in the
                                            cycle in which that of i reaches the checker. No run
-                                           of the cycle model has it leave earlier, so the fault
-                                           is not shown from the ports (section 3.4)
+                                           of the cycle model has it leave earlier, so the
+                                           fault is not shown from the ports (section 3.4)
 Message store read at an address with      Not an RTL fault. Such an address reads no posterior
 no valid slot                              entry, so its store read of i + 1 can pass HZ before
                                            the write of i lands, and in the first window after
@@ -2291,14 +2281,19 @@ no valid slot                              entry, so its store read of i + 1 can
                                            after layered_padded_address had failed on both (the
                                            second with seed name birch). That the R is unused
                                            is argued from the RTL, and no assertion checks it
-Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.4); the
+Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.5). The
 SWAP and window boundary                   outcomes are checked, not the order
-Next capture waits for a held record       Internal; seen only as records that stay in order
-                                           under held and stalled sinks
-Load cases on the large build              Run by ``make loads-large``, not in ``make test``, because each
-                                           takes 4 to 10 minutes of simulation (section 3.7)
+Next capture waits for a held record       Internal, and seen only as records that stay in
+                                           order under held and stalled sinks
+Load cases on the large build              Run by ``make loads-large``, not by ``make test``,
+                                           because each takes several minutes of simulation
+                                           (section 3.7)
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)
 Formal proofs not closed                   The syndrome checker at 8 lanes, passes cut short by
                                            a stop and the evaluation pass abort (section 8.3)
+Bounded waits in simulation                Proved for lbp_loader, lbp_host and lbp_commit under
+                                           a fair partner (section 8.2), but not restated as
+                                           concurrent SVA, because the simulations do not
+                                           assume a fair partner
 =========================================  ====================================================
