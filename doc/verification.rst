@@ -1251,8 +1251,8 @@ Iteration   At most 128 cycles for one layered iteration               ``make pe
 Latency     At most 2,400 cycles for a window of one 16-iteration leg  ``make perf``
 ==========  =========================================================  =============
 
-The iteration period is counted in the RTL by ``lbp_perf_monitor``, which
-is bound into ``lbp_sched`` in both testbench builds. An iteration starts
+The iteration period is counted by ``lbp_perf_monitor``, a testbench
+module that is bound into ``lbp_sched`` in both testbench builds. An iteration starts
 in the cycle in which address 0 of the iteration section is read at HZ:
 ``sch_valid_hz`` high, ``sch_stall`` low, the mode field of ``sch_ctl_hz``
 ITER and ``sch_addr_hz`` zero. Its period runs to the same event of the
@@ -2218,8 +2218,8 @@ on a clean clone, in two runs. The eight-core run had the machine to
 itself, because the layout jobs on it were stopped (SIGSTOP) for the run.
 The two-core run was confined to two cores by a cpuset that no other
 process used, while the other six cores ran layout jobs. The wall and CPU
-time of each target, as ``.ci/run`` prints them, are listed in the
-following table.
+time of each target, as ``.ci/run`` prints them, and of the whole run, as
+``/usr/bin/time`` gives it, are listed in the following table.
 
 ================  ==============  ==============  ==============  ==============
 Target            8 cores, wall   8 cores, CPU    2 cores, wall   2 cores, CPU
