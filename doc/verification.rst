@@ -556,13 +556,13 @@ Draw                Values
 Code                Hypergraph products of random 3x6 to 5x10 classical codes,
                     two-block quasi-cyclic [[72,12,6]] (and [[144,12,12]] in the large
                     build), random sparse checks of 32x64 to 100x200 (2-beat rounds)
-Window              W from 1 or 2 to the build's limit, C from 1 to W - 1, 20 % of
-                    tables without measurement errors (C up to W)
-Tables              One or two per seed; the second is loaded while a run decodes,
+Window              W from 1 or 2 to the build's limit or 8, C from 1 to W - 1,
+                    20 % of tables without measurement errors (C up to W)
+Tables              One or two per seed. The second is loaded while a run decodes,
                     then swapped in with no job running
 Settings            ORDER from the seed, A 9..16 (20 %: 0..31), B 0..2 (20 %: 0..15),
-                    LEGS 1..6, caps 0..16, G_MIN and G_MAX (10 %: G_MAX < G_MIN),
-                    SOL_TARGET 1..LEGS (30 %: 0..17)
+                    LEGS 1, 2, 3, 4 or 6, caps 0..16, G_MIN and G_MAX (10 %:
+                    G_MAX < G_MIN), SOL_TARGET 1..LEGS (30 %: 0..17)
 Error rate          p = q of 0.001 to 0.015
 Runs                1 to 4 jobs of 1 to 5 windows, dump on 30 % of jobs, a framing
                     fault on 12 % of the jobs that are not last in their run
