@@ -298,7 +298,7 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   sweep, which run at elaboration only, and the saturation of the 32-bit
   statistics counters.
 - `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
-  confined to two cores (Verification Plan, section 10.1). The two-core
+  confined to two cores (Verification Plan, section 11). The two-core
   time is within the 100-minute limit but far over the half-hour aim.
   Most of it is `make test`, whose large-build and short performance runs
   take the most time.
