@@ -694,11 +694,6 @@ module tb_emem_vpu;
     tab_words[addr] = build_words(addr);
   endfunction
 
-  function automatic void random_sizes(output int sizes[$], input int groups);
-    sizes.delete();
-    for (int group = 0; group < groups; group++) sizes.push_back(seq_range(1, MAX_GROUP));
-  endfunction
-
   // ==========================================================================
   // Segment records
   // ==========================================================================

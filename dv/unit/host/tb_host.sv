@@ -317,12 +317,6 @@ module tb_host;
     $finish;
   endtask
 
-  task automatic check32(input string what, input logic [31:0] seen, input logic [31:0] expected);
-    if (seen !== expected) begin
-      fail($sformatf("%s = 0x%08h", what, expected), $sformatf("0x%08h", seen));
-    end
-  endtask
-
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
       fail($sformatf("completion within %0d cycles", WATCHDOG_CYCLES), "watchdog expired");
@@ -335,8 +329,6 @@ module tb_host;
   int aw_delay_max = 3;
   int w_delay_max = 3;
   int resp_delay_max = 3;
-  int last_aw_cycle;
-  int last_w_cycle;
 
   // The write and read sequences each run in one process, and the tasks
   // below only hand requests to them
@@ -357,7 +349,6 @@ module tb_host;
           awvalid <= 1'b1;
           awaddr  <= write_addr;
           do @(posedge clk); while (!awready);
-          last_aw_cycle = cycle;
           awvalid <= 1'b0;
           awaddr  <= 12'($urandom);
         end
@@ -367,7 +358,6 @@ module tb_host;
           wdata  <= write_data;
           wstrb  <= write_strb;
           do @(posedge clk); while (!wready);
-          last_w_cycle = cycle;
           wvalid <= 1'b0;
           wdata  <= $urandom;
         end
@@ -555,7 +545,6 @@ module tb_host;
   bit          eng_hold_end;
   int          eng_error_window = -1;
   logic [ 3:0] eng_error_code = 4'd1;
-  bit          eng_error_early;
   int          eng_ahead_max = 3;
   int          eng_rate = 30;
   int unsigned eng_windows;
@@ -1106,7 +1095,6 @@ module tb_host;
 
   // Job queue, bad descriptors and the same-cycle push and start
   task automatic test_queue();
-    logic [31:0] data;
     stimulus = "push without an active context";
     do_reset();
     stage_job(16'h0101, 16'd2, 32'h1234_5678, 1'b0);
@@ -1449,7 +1437,6 @@ module tb_host;
 
   // Loads, swaps and the CTRL request order
   task automatic test_load_swap();
-    logic [31:0] data;
     int loads_before;
     int starts_before;
     int swaps_before;
@@ -1574,7 +1561,6 @@ module tb_host;
 
   // Accesses in the first cycle after reset and reset in mid-traffic
   task automatic test_reset_traffic();
-    logic [31:0] data;
     stimulus = "access in the first cycle after reset";
     @(posedge clk);
     rst_n <= 1'b0;

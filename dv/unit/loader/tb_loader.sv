@@ -606,14 +606,6 @@ module tb_loader;
     end
   endtask
 
-  task automatic expect_load(input table_image img, input int words, input logic [3:0] expected);
-    logic [3:0] kind;
-    run_load(img, words, kind);
-    if (kind !== expected) fail($sformatf("load outcome %0d", expected), $sformatf("%0d", kind));
-    if (expected == KIND_NONE) shadow_img = img;
-    else shadow_img = null;
-  endtask
-
   task automatic do_swap(input int busy_cycles = 0);
     swap_req <= 1'b1;
     for (int index = 0; index < busy_cycles; index++) begin

@@ -280,14 +280,10 @@ module tb_regmap;
   endfunction
 
   int          starts;
-  logic [15:0] seen_job_id;
   int          loads;
 
   always @(posedge clk) begin
-    if (host_job_start) begin
-      starts <= starts + 1;
-      seen_job_id <= host_job_id;
-    end
+    if (host_job_start) starts <= starts + 1;
     if (host_load_start) loads <= loads + 1;
   end
 
