@@ -1077,6 +1077,7 @@ module tb_host;
         begin
           int handshake_cycle;
           axil_write_now(REG_ERR_STATUS, 32'h1 << ERR_PRIOR, handshake_cycle);
+          if (handshake_cycle != fire_cycle) fail("handshake at the next edge", "later");
         end
         begin
           while (cycle < fire_cycle + offset) @(posedge clk);
