@@ -620,7 +620,6 @@ def order_segments(result, reach=3):
     rule. The new order is kept only when the cycle model shows fewer holds.
     """
     count = result["iteration_groups"]
-    groups = result["groups"][:count]
     packed = result["packed"]
     variables = [set(np.unique(packed[g][packed[g] >= 0]).tolist()) for g in range(count)]
     ends = sorted(result["layer_last"])

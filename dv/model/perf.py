@@ -193,7 +193,7 @@ def measure(spec, order_name, cap, out, table, timeout):
     directory = os.path.join(out, "perf_%s_%s" % (spec.label, order_name))
     row = {"code": spec.label, "order": order_name, "cap": cap, "problems": []}
     start = time.time()
-    case, compiled, outcome = generate(spec, order_name, cap, directory, table)
+    _, compiled, outcome = generate(spec, order_name, cap, directory, table)
     print("  generated %s in %.0f s" % (os.path.basename(directory), time.time() - start), flush=True)
     timing = compiled.expected_holds(cap)
     row.update({"l_it": compiled.l_it, "layers": len(compiled.layer_sizes), "model_periods": timing["periods"],
