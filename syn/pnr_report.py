@@ -15,6 +15,8 @@ import re
 import sys
 from pathlib import Path
 
+from report import ReportError, read_text
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
@@ -26,19 +28,6 @@ SIGNOFF_LINES = [
     ("area", re.compile(r"^area core " + NUMBER + " cells " + NUMBER + " utilization " + NUMBER + "$")),
 ]
 VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
-
-
-class ReportError(Exception):
-    pass
-
-
-def read_text(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    text = path.read_text()
-    if not text.strip():
-        raise ReportError(f"empty report {path}")
-    return text
 
 
 # ----------------------------------------------------------------------------
