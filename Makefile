@@ -8,7 +8,7 @@ PYTHON ?= python3
 
 .PHONY: all lint test elab coverage test-unit test-model test-top accuracy \
         lengths perf perf-short perf-model mutants formal synth pnr gls clean regress-long \
-        accuracy-rtl loads-large
+        accuracy-rtl loads-large engine-large
 
 all: lint elab test
 
@@ -69,6 +69,10 @@ regress-long:
 
 accuracy-rtl:
 	@bash dv/scripts/run_regress.sh accuracy "$(ACCURACY_ORDERS)" $(ACCURACY_JOBS)
+
+# The engine control unit test at the large build's sizes
+engine-large:
+	@LBP_COVERAGE=0 bash dv/scripts/run_unit.sh engine_ctrl baseline large
 
 loads-large:
 	@set -e; for c in observable_positions_large load_stop_large failed_load_then_smaller_large; do \

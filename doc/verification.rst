@@ -95,9 +95,10 @@ regmap            The register header ``sw/include/lbp_regs.h`` against the     
                   register map of lbp_host
 ================  ============================================================  =====
 
-A variant runs the seeds of its test. The file list
-``dv/unit/engine_ctrl/files_large.f`` (large build) is not run by
-``make test`` or by any other target.
+A variant runs the seeds of its test. The engine control test at the
+large build's sizes (``dv/unit/engine_ctrl/files_large.f``) is run by
+``make engine-large``, outside ``make test`` and CI, because its build is
+long (section 11).
 
 2. Case Generation
 ==================

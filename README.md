@@ -80,6 +80,7 @@ make accuracy      # fixed-point against float64 model, 20,000 jobs a rate
 make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL
 make regress-long  # 200 random regression seeds, about 4,800 windows
 make loads-large   # the load and observable cases at the large build's size
+make engine-large  # the engine control unit test at the large build's size
 make lengths       # compiled table lengths at the weight limits
 make synth         # ORFS synthesis and slow-corner timing
 make pnr           # ORFS placement and routing, unit by unit
@@ -92,7 +93,8 @@ at once), `make test`, `make coverage`, `make formal` and `make mutants`,
 printing the wall and CPU time of each. `make coverage` reads the
 coverage data that the runs of `make test` write, so the simulations run
 once. `make test` includes the short form of the performance run. `make perf`,
-`make accuracy`, `make accuracy-rtl`, `make regress-long`, `make synth`,
+`make accuracy`, `make accuracy-rtl`, `make regress-long`,
+`make loads-large`, `make engine-large`, `make synth`,
 `make pnr` and `make gls` run outside CI. The last three need the OpenROAD
 flow in `$FLOW_HOME`, and `make gls` needs Icarus Verilog and the netlist
 of `make synth SYNTH_RUNS=small:lbp_top`.
@@ -311,5 +313,3 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   two-block code of `make perf` takes 96 cycles in RTL.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
-- The large-build variant of the engine control unit test builds in about
-  16 minutes and is not run by `make test`.
