@@ -5,12 +5,16 @@ Lynton-BPD Design Review
 1. Scope
 ========
 
-The plan was reviewed twice, and the layered order once more before its
-RTL, by reading the design against the requirements and working concrete
+The plan was reviewed twice, and each later change of the architecture once
+more, by reading the design against the requirements and working concrete
 cases through it. No case below was found by simulation.
 Each row gives the failing case, its severity, the fix taken and the test
-or run that covers it. A test named here exists in the repository and runs
-in ``make test``, and ``make perf`` and ``make synth`` run outside it.
+or run that covers it. A name in parentheses after a unit test is a phase,
+test or run of that testbench. Unit tests, top-level cases, model
+self-checks and assertions named here run in ``make test``, and proofs in
+``make formal``. ``make perf``, ``make lengths``, ``make synth`` and
+``make gls`` run outside it, and their figures are those of the README and
+the Lynton-BPD Verification Plan.
 
 2. First review
 ===============
@@ -20,39 +24,54 @@ The findings of the first review are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     A 4-segment group followed by a 1-segment       Critical   Segments leave OUT in read order, one group a   Unit tests emem_vpu and engine_ctrl (4 then 1,
-      group reach write-back together, so a bank and             cycle, each after its group passed FN. Write    4 then 3, 2 then 1, wrap); case
-      a message port take two writes and one R' is               groups equal read groups.                       mixed_segments; one-write-a-cycle assertions
-      lost. The iteration wrap does the same.                                                                    in the edge memory and posterior checkers
+1     A 4-segment group followed by a 1-segment       Critical   Segments leave OUT in read order, one group a   Unit tests emem_vpu (mixed groups) and
+      group reach write-back together, so a bank and             cycle, each after its group passed FN. Write    engine_ctrl (sched_modes, sched_drain). Case
+      a message port take two writes and one R' is               groups equal read groups.                       mixed_segments. Assertions a_bank_one_write,
+      lost. The iteration wrap does the same.                                                                    a_write_in_read_order and
+                                                                                                                 a_edges_once_per_pass
 2     An iteration shorter than the pipeline reads R  Critical   The message store is read at HZ after any       Case row_weight_single_group; unit test
       before the previous write, or reads                        hold, and a same-cycle write is bypassed. A     emem_vpu (same-cycle read and write)
       uninitialized RAM after reset.                             leg's first iteration makes no read.
-3     An abort leaves pending bits set, so every      Critical   Pending bits, tags and snapshots are reset      Case bank_conflict_abort (conflict, then a
-      later job holds on them.                                   state and every init sweep clears them. The     clean job); case reset_mid_traffic; the
-                                                                 issued segments finish before the window ends.  watchdog abort cannot be reached in flooding
-                                                                                                                 order
+3     An abort leaves pending bits set, so every      Critical   Pending bits, tags and snapshots are reset      Cases bank_conflict_abort and
+      later job holds on them.                                   state and every init sweep clears them. The     bank_conflict_abort:layered (conflict, then a
+                                                                 issued segments finish before the window ends.  clean job) and reset_mid_traffic. Unit tests
+                                                                                                                 emem_vpu (conflict abort) and engine_ctrl
+                                                                                                                 (sched_hold: the watchdog, then a clean
+                                                                                                                 pass). Assertion a_count_drained. No legal
+                                                                                                                 table raises the watchdog, so no case does
+                                                                                                                 (README known issues)
 4     Flooding with a zero syndrome skips the update  Critical   The init and leg-end sweeps clear D.            Case flooding_sequence
       sweep, so D keeps stale sums into the next
       window or leg.
 5     The last W - C rounds of a job are never        Critical   The last window of a job commits every          Cases single_error_last_buffer and
       committed, so an error there that flips an                 variable (commit flags are ignored) and has no  single_error_last_buffer_one
       observable is lost.                                        fold.
-6     Layered: a satisfying decision at iteration i   Serious    Snapshot and tag per variable. A full zero-     Case layered_flip_after_satisfying; unit test
-      is flipped at i + 1 and never seen.                        parity iteration stops the leg with the         engine_ctrl (wait at ITER_END); model
-                                                                 snapshots.                                      self-check of the same case
-7     Random (6,24) codes and dense-round windows     Serious    Holds are budgeted, and layers (second review,  make perf: 124 cycles (random code, one
-      cannot keep consecutive groups disjoint, so an             case 1) remove holds inside a layer.            layer) and 96 (windowed two-block code).
-      iteration passes 128 cycles.                                                                               Codes of all weight-32 rows stay over the
-                                                                                                                 target in the model (README known issues)
-8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Unit tests emem_vpu and engine_ctrl (terms and
-                                                                 plane, so HZ ORs 8 terms.                       holds against a pending-state model); timing
-                                                                                                                 in make synth, Microarchitecture section 6
-9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,437 ps,
-                                                                                                                 CN1 1,026 ps and CN2 1,219 ps (small build),
-                                                                                                                 RX 874 ps (large lbp_vpu), CN1 606 ps and CN2
-                                                                                                                 1,147 ps (large lbp_cnp_array)
-10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf: 2,209 and 1,814 cycles with every
-      pass.                                                      runs beside the leg-end sweep.                  step counted
+6     Layered: a satisfying decision at iteration i   Serious    Snapshot and tag per variable. A full zero-     Case layered_flip_after_satisfying. Unit
+      is flipped at i + 1 and never seen.                        parity iteration stops the leg with the         tests engine_ctrl (layered_runs) and emem_vpu
+                                                                 snapshots.                                      (layered tags). Model self-check
+                                                                                                                 decision_flip_after_satisfying_is_reported
+7     Random (6,24) codes and dense-round windows     Serious    Holds are budgeted, layers (second review,      make perf, worst period: 120 cycles (random),
+      cannot keep consecutive groups disjoint, so an             case 1) remove holds inside a layer, and the    119 (w32), 127 (w32c12) and 96 (qc and hgp).
+      iteration passes 128 cycles.                               compiler repacks the iteration wrap.            make lengths, compiler's cycle model: 124 for
+                                                                                                                 the (6,24) code of large_smoke, and 131 for
+                                                                                                                 the table of large_phenom_qc compiled without
+                                                                                                                 its layout hints, so the finding stands for
+                                                                                                                 that table (README known issues)
+8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Unit tests emem_vpu (layered runs, layered
+                                                                 plane, so HZ ORs 8 terms.                       boundaries) and engine_ctrl (layered_runs,
+                                                                                                                 layered_hold_bound), each against its own
+                                                                                                                 pending-state model. make synth: slack of the
+                                                                                                                 PC interlock terms 1,011.5 ps (small) and
+                                                                                                                 450.2 ps (large), Microarchitecture section
+                                                                                                                 6.3
+9     The RQ and CN stages exceed the period.         Serious    Split into RX, CN1 and CN2.                     make synth at 2,222 ps, slack of RX 1,436.9
+                                                                                                                 ps, CN1 1,025.6 ps and CN2 1,218.5 ps (small
+                                                                                                                 build), RX 873.9 ps (large lbp_vpu), CN1
+                                                                                                                 605.6 ps and CN2 1,146.6 ps (large
+                                                                                                                 lbp_cnp_array), Microarchitecture section 6.3
+10    The latency budget left out the evaluation      Serious    Booked in the budget. The evaluation pass now   make perf, layered order: 2,209 cycles
+      pass.                                                      runs beside the leg-end sweep.                  (random), 2,198 (w32), 2,333 (w32c12) and
+                                                                                                                 1,814 (qc and hgp) with every step counted
 ====  ==============================================  =========  ==============================================  ==============================================
 
 3. Second review
@@ -63,20 +82,22 @@ The findings of the second review are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     With row groups that each depend on the one     Serious    Layers in the table (LAYER_LAST). Rows of a     make perf: 32 layers of the two-block code
-      before, an iteration of 32 groups of 3                     layer read the posteriors left by earlier       in 96 cycles with no hold, 16 iterations in
-      segments takes 192 cycles, so 16 iterations                layers and may share variables. The interlock   1,814 cycles; cases layered_shared_rows and
-      take 3,072 cycles against the 2,400 limit.                 applies only between layers.                    layered_boundary_read
-2     A leg that ends at its cap is evaluated on      Critical   At the cap the last update is written, the      Unit test engine_ctrl (cap reached with EVAL);
-      candidate bits of an earlier leg, and with a               sign of P of every variable is captured, and    cases cap_satisfying and cap_one_capture
-      cap of 1 the candidate is the prior's sign.                only then the evaluation pass starts.
+1     With row groups that each depend on the one     Serious    Layers in the table (LAYER_LAST). Rows of a     make perf: 32 layers of the qc and hgp
+      before, an iteration of 32 groups of 3                     layer read the posteriors left by earlier       windows in 96 cycles with no hold, 16
+      segments takes 192 cycles, so 16 iterations                layers and may share variables. The interlock   iterations in 1,814 cycles. Cases
+      take 3,072 cycles against the 2,400 limit.                 applies only between layers.                    layered_shared_rows and layered_boundary_read
+2     A leg that ends at its cap is evaluated on      Critical   At the cap the last update is written, the      Unit test engine_ctrl (leg_converge,
+      candidate bits of an earlier leg, and with a               sign of P of every variable is captured, and    leg_layered). Cases cap_satisfying and
+      cap of 1 the candidate is the prior's sign.                only then the evaluation pass starts.           cap_one_capture
 3     Discarding by TLAST count after a framing       Critical   TUSER marks the first beat of a job. After a    Unit test ingest; cases framing_lost_tlast,
       error shifts every later job by a round when a             framing error the ingest discards up to the     framing_extra_tlast, framing_early_tuser and
       TLAST was lost.                                            next marked beat.                               framing_missing_tuser
-4     Fixed slot-to-plane wiring leaves legal codes   Critical   Rows may span 1 to 32 segments, and rows of     Cases row_weight_1_32 and weight_limit_rows;
-      with no loadable table, because a weight-32                one group may share variables. The iteration    compiled lengths in the Verification Plan,
-      row fits 4 segments only when perfectly                    section and the message store hold 256          section 6
-      balanced across planes.                                    addresses.
+4     Fixed slot-to-plane wiring leaves legal codes   Critical   Rows may span 1 to 32 segments, and rows of     Cases row_weight_1_32 and weight_limit_rows.
+      with no loadable table, because a weight-32                one group may share variables. The iteration    Model self-check
+      row fits 4 segments only when perfectly                    section and the message store hold 256          weight_limit_code_fits_the_small_build. make
+      balanced across planes.                                    addresses.                                      lengths: every table fits the 256 addresses,
+                                                                                                                 the weight-32 codes with L_IT of 120 to 122
+                                                                                                                 (Verification Plan, section 6.4)
 5     The observable matrix of 64 dense observables   Critical   Every variable carries a 64-bit observable      Unit test commit; case dense_observables
       does not fit in the output sections.                       mask and a commit flag. A sweep over the best
                                                                  bits XORs the masks. The commit section keeps
@@ -93,32 +114,33 @@ The findings are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     The first read of a new layer sees the OPEN     Critical   Reads of a LAYER_START segment use OPEN and     Unit test emem_vpu (layer start fold); case
+1     The first read of a new layer sees the OPEN     Critical   Reads of a LAYER_START segment use OPEN and     Unit test emem_vpu (layered boundaries). Case
       bit left by the layer before, so it neither                not LAYER_START for the value and the fold.     layered_single_layer
       folds nor sees that layer's update. With one
       layer an iteration, address 0 reads the prior
       forever.
-2     A conflict stops the issue inside a group, so   Critical   Already handled: the youngest issued segment    Unit test engine_ctrl (abort in a layered
-      the group never reaches FN and the pass never              closes its group and the pass, and the          run); case bank_conflict_abort:layered
+2     A conflict stops the issue inside a group, so   Critical   Already handled: the youngest issued segment    Unit test engine_ctrl (layered_abort). Case
+      the group never reaches FN and the pass never              closes its group and the pass, and the          bank_conflict_abort:layered
       ends. A conflicting segment leaves a COUNT                 interlock is off after the stop. Written into
       that never returns to 0.                                   section 2.2; the INIT sweep clears COUNT.
-3     LAYER_LAST inside a group makes the next        Serious    LAYER_LAST counts only with GROUP_LAST (also    Unit test engine_ctrl (LAYER_LAST inside a
-      segment wait for a write that needs the                    in the Interface Specification, section 5.4).   group)
-      segment itself.
-4     A table without LAYER_LAST on its last          Serious    The scheduler raises LAYER_START on address 0   Unit test engine_ctrl (wrap without
-      address makes the wrap no boundary, so R is                of every iteration.                             LAYER_LAST)
-      read before its write.
-5     The iteration flag of an earlier run is taken   Serious    sch_pass_start clears the flag and its          Unit test engine_ctrl (short run after a
-      for the first iteration of a short run, so a               iteration name.                                 failed run); case layered_flip_after_satisfy
-      satisfying iteration is passed over.
-6     A failure of iteration i - 1 set two cycles     Serious    Results carry their iteration, and the set and  Unit test engine_ctrl (late failure at the
-      after RX lands after the flag moved to                     the change of iteration happen in one stage.    wrap)
+3     LAYER_LAST inside a group makes the next        Serious    LAYER_LAST counts only with GROUP_LAST (also    Unit test engine_ctrl (layered_runs,
+      segment wait for a write that needs the                    in the Interface Specification, section 5.4).   LAYER_LAST inside a group). Assertion
+      segment itself.                                                                                            a_layer_end_group
+4     A table without LAYER_LAST on its last          Serious    The scheduler raises LAYER_START on address 0   Unit test engine_ctrl (layered_runs, wrap
+      address makes the wrap no boundary, so R is                of every iteration.                             without LAYER_LAST). Assertion
+      read before its write.                                                                                     a_wrap_layer_start
+5     The iteration flag of an earlier run is taken   Serious    sch_pass_start clears the flag and its          Unit test engine_ctrl (layered_flag, short
+      for the first iteration of a short run, so a               iteration name.                                 run after a failed run). Case
+      satisfying iteration is passed over.                                                                       layered_flip_after_satisfying
+6     A failure of iteration i - 1 set two cycles     Serious    Results carry their iteration, and the set and  Unit test engine_ctrl (layered_flag, late
+      after RX lands after the flag moved to                     the change of iteration happen in one stage.    failure at the wrap)
       iteration i.
-7     The tag origin is not defined, so a tag can     Serious    INIT sets every tag and the current tag to 0,   Unit test emem_vpu (tags across legs); case
+7     The tag origin is not defined, so a tag can     Serious    INIT sets every tag and the current tag to 0,   Unit test emem_vpu (layered tags). Case
       look current across legs or after INIT.                    and the current tag cycles 1 to 3.              multi_leg_strengths:layered
-8     At full size a random code allows only one to   Serious    Budget written into section 5.7. The compiler   make perf
-      three layers within 128 cycles.                            picks the layer count against it.
-9     Field names of section 2.2 and section 5        Minor      One set of names, listed in section 2.2.        Document only
+8     At full size a random code allows only one to   Serious    Budget written into section 5.7. The compiler   make perf: the random, w32 and w32c12 codes
+      three layers within 128 cycles.                            picks the layer count against it.               compile to one layer and take 120, 119 and
+                                                                                                                 127 cycles (Verification Plan, section 7.3)
+9     Field names of section 2.2 and section 5        Minor      One set of names, listed in section 2.2.        No test. The fix is to the text only
       differ.
 ====  ==============================================  =========  ==============================================  ==============================================
 
@@ -133,16 +155,16 @@ the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     The route queue push takes the ITER bit from    Serious    The push register carries the ITER bit with     Assertion a_push_is_iter_read; unit tests
-      DEC without its valid, so a bubble at an                   the HZ valid and the stall, so it equals an     engine_ctrl and emem_vpu; every top-level
-      ITER_END wait pushes stale routing and the                 HZ cycle of an ITER segment.                    case
+1     The route queue push takes the ITER bit from    Serious    The push register carries the ITER bit with     Proof lbp_edge_mem. Assertion
+      DEC without its valid, so a bubble at an                   the HZ valid and the stall, so it equals an     a_push_is_iter_read in the unit test emem_vpu
+      ITER_END wait pushes stale routing and the                 HZ cycle of an ITER segment.                    and every top-level case
       next update goes to other variables.
 2     Prior words written one 64-bit word at a time   Serious    None needed: the loader delivers a whole step   Case load_stop_sections (every prior word of
       into macros without a write mask overwrite                 of 512 prior bits in one write. Section 7.2     three steps)
       their neighbours.                                          now says so.
-3     cmt_ctx_busy rises at the first read, a cycle   Serious    Busy is high in the request cycle. Section 4    Assertion a_obs_no_swap; cases
-      after the observable request, so a swap in                 names the request as the start.                 swap_last_window and load_end_last_window
-      that cycle makes the last window read the new
+3     cmt_ctx_busy rises at the first read, a cycle   Serious    Busy is high in the request cycle. Section 4    Proof lbp_ctx_store and assertion
+      after the observable request, so a swap in                 names the request as the start.                 a_obs_no_swap. Cases swap_last_window and
+      that cycle makes the last window read the new                                                              load_end_last_window
       table's masks.
 4     Positions arriving out of order, or a load      Serious    The gather slot is named by the position, the   Cases load_stop_sections and
       stopped part way, shift the gathered words of              loader's parse counters restart at every load,  observable_positions
@@ -150,10 +172,10 @@ the following table.
                                                                  loader's guarantee.
 5     The encoding of the commit flags word is not    Minor      The flags are position 64 of the 7-bit          Case observable_positions
       given, so group 12 may never be written.                   position.
-6     The read and write enables of the lane RAMs     Minor      Every lane has its own enable registers and     make synth (large lbp_edge_mem, 387.2 ps)
-      still reach all 32 RAMs from one net.                      every plane of the route queue its own push
+6     The read and write enables of the lane RAMs     Minor      Every lane has its own enable registers and     make synth: slack of the large lbp_edge_mem
+      still reach all 32 RAMs from one net.                      every plane of the route queue its own push     387.2 ps, Microarchitecture section 6.4
                                                                  and pop registers.
-7     Section titles of sections 5 and 6 are broken.  Minor      Fixed.                                          Document only
+7     Section titles of sections 5 and 6 are broken.  Minor      Fixed.                                          No test. The fix is to the text only
 ====  ==============================================  =========  ==============================================  ==============================================
 
 6. One-Adder Posterior Bank Review
@@ -173,15 +195,15 @@ budget. The findings are listed in the following table.
       writes entry 3 of bank b with +5, and in cycle             sch_valid_wx) at WX with its entry and step     alternate banks, with gaps and holds). A copy
       t + 1 the next one writes bank c only. Bank b              registers. The enable is reset to 0 and         whose enable holds once set fails that test
       still holds (3, +5), so D takes 2 x 5 and                  reloaded at every WX, so a bank that no lane    at its first check of D. Assertions
-      COUNT wraps from 0 to 15. Every later layer                writes takes 0. Only the enable selects the     a_sum_still, a_sum_write, a_count_no_underflow
-      start holds on it until the watchdog aborts,               write terms and decrements COUNT. Section 5.3   and a_wb_valid. The netlist start from X was
-      and flooding corrupts D silently. An enable                now says so.                                    not run for this change
-      register without reset drives COUNT,
-      vpu_hazard_hz and sch_stall to X.
-2     The timing argument cites the posterior bank    Minor      The budget of the write-back path and its       make synth, paths from the WB entry and step
-      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack replace the claim (section       registers with one adder per bank: 1,219.7 ps
-      ends at RX. The write-back path ends at the                5.3).                                           (small) and 1,077.0 ps (large lbp_vpu),
-      entries, whose worst slack is 202.8 ps.                                                                    section 6.6
+      COUNT wraps from 0 to 15. Every later layer                writes takes 0. Only the enable selects the     a_sum_still, a_sum_write,
+      start holds on it until the watchdog aborts,               write terms and decrements COUNT. Section 5.3   a_count_no_underflow and a_wb_valid. make
+      and flooding corrupts D silently. An enable                now says so.                                    gls: a later netlist of the small build
+      register without reset drives COUNT,                                                                       leaves reset from X with every control output
+      vpu_hazard_hz and sch_stall to X.                                                                          known (Verification Plan, section 9.3)
+2     The timing argument cites the posterior bank    Minor      The write-back path (section 5.3) and its       make synth SYNTH_RUNS=small:lbp_vpu, paths
+      read (HZ to RX) at 1,021.8 ps, a path that                 measured slack (section 6.6) replace the        from the WB entry and step registers with one
+      ends at RX. The write-back path ends at the                claim.                                          adder per entry: 1,292.0 ps (section 6.6).
+      entries, whose worst slack is 202.8 ps.                                                                    Not measured in the large build
 3     The decision rule of section 6.6 cannot see     Minor      The rule takes the slack of the paths from the  make synth SYNTH_RUNS=small:lbp_vpu on both
       the write-back path, because the entries'                  WB entry and step registers, with a             structures and large:lbp_vpu (section 6.6).
       worst path starts at the UPDATE sweep's entry              tolerance. The lbp_vpu rows of section 6.3 are  The large entries fall to 19.2 ps, so one
@@ -220,21 +242,21 @@ following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     The decision takes the checker's state two      Minor      Section 5.5 names the cycle in which each of    Section 5.5 names both cycles. Proof
-      cycles after an ITER_END at RX, and the rows               end_iters_q and chk_iter_fail is loaded, and    lbp_converged_sched_prove, whose checker
-      that close at the ITER_END address set                     states that the decision reads the flag with    model puts a result on record two cycles
-      chk_iter_fail two cycles after RX too. The                 the results of the rows closing at ITER_END     after RX, and the engine_ctrl unit test, which
-      text does not say whether the take sees that               already in it.                                  checks every row of the last decision of a
-      set. Read as registers (end_iters_q loaded one                                                             converged layered run
-      cycle after RX, chk_iter_fail two cycles after
+1     The decision takes the checker's state two      Minor      Section 5.5 names the cycle in which each of    Proof lbp_converged_sched_prove, whose
+      cycles after an ITER_END at RX, and the rows               end_iters_q and chk_iter_fail is loaded, and    checker model puts a result on record two
+      that close at the ITER_END address set                     states that the decision reads the flag with    cycles after RX. Unit test engine_ctrl
+      chk_iter_fail two cycles after RX too. The                 the results of the rows closing at ITER_END     (layered_runs, layered_flag and
+      text does not say whether the take sees that               already in it.                                  layered_short_section), which checks every
+      set. Read as registers (end_iters_q loaded one                                                             row of the last decision of a converged
+      cycle after RX, chk_iter_fail two cycles after                                                             layered run
       RX), it does not. With L_IT = 8 and the only
       unsatisfied check in a row that ends at
       address 7, the run then ends converged with
       that check unsatisfied.
-2     The read-after-write rule of section 5.3 at     Minor      Section 5.3 states the rule up to a stop. The   Section 5.3 states the rule up to a stop.
-      addresses with a valid slot is stated without              stale R only moves D, the window ends in its    lbp_sched_emem_store proves it outside passes
-      the abort. L_IT = 8, one layer, cap 2,                     error record, and the next INIT rewrites P and  cut short by a stop (Verification Plan,
-      addresses 0 to 3 form one group, and a row at              D. The proof leaves out stopped passes, while   section 8.3)
+2     The read-after-write rule of section 5.3 at     Minor      Section 5.3 states the rule up to a stop. The   Proof lbp_sched_emem_store, outside passes
+      addresses with a valid slot is stated without              stale R only moves D, the window ends in its    cut short by a stop. No test makes the
+      the abort. L_IT = 8, one layer, cap 2,                     error record, and the next INIT rewrites P and  stopped pass of the failing case
+      addresses 0 to 3 form one group, and a row at              D. The proof leaves out stopped passes, while   (Verification Plan, section 8.3)
       address 0 fails in iteration 1. Its result is              a_read_after_write still checks them (README).
       on record before ITER_END (address 7) issues
       in cycle X, so address 0 of iteration 2 issues
@@ -244,10 +266,10 @@ following table.
       write of iteration 1 at address 0 lands at
       X + 6. A bound checker or proof written in the
       stated form fails in this abort case.
-3     The controller has no abort path for the EVAL   Minor      Asserted by a_eval_no_abort in the leg          a_eval_no_abort of the leg controller checker,
-      pass, and its proof assumes that no                        controller's bound checker, which section 4.1   named in section 4.1, in every run of make
-      sch_pass_abort comes with one (Scheduler row               names beside the host's terms. A scheduler      test. Not proved (Verification Plan, section
-      of the table in section 4.1). The text names a             proof of it is not set up.                      8.3)
+3     The controller has no abort path for the EVAL   Minor      Asserted by a_eval_no_abort in the leg          Assertion a_eval_no_abort in the unit test
+      pass, and its proof assumes that no                        controller's bound checker, which section 4.1   engine_ctrl and every top-level case. Not
+      sch_pass_abort comes with one (Scheduler row               names beside the host's terms. A scheduler      proved (Verification Plan, section 8.3)
+      of the table in section 4.1). The text names a             proof of it is not set up.
       bound checker for the host's terms but no
       check of this one, so the argument of section
       4.1 is run nowhere. If an abort did come, the
