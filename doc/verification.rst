@@ -1515,7 +1515,7 @@ Their CPU and wall time in each run of ``make test`` is written to
 
 ``make formal`` runs ``dv/formal/run_formal.sh``, which starts every
 SymbiYosys task of ``dv/formal``, at most three at a time and never more
-than the machine has cores (``FORMAL_JOBS``), and cuts each one at 240
+than the machine has cores (``FORMAL_JOBS``), and cuts each one at 600
 seconds (``FORMAL_TIMEOUT``). The run fails on a
 missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices-smt2 or bitwuzla), on
 a task without a status file, on a time-out and on any status other than

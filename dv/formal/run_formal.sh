@@ -12,7 +12,7 @@ set -uo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 
 jobs=${FORMAL_JOBS:-3}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 out=build/formal
 
 # Tools

@@ -301,11 +301,12 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   statistics counters.
 - `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
   confined to two cores (Verification Plan, section 11). The two-core
-  time is within the 100-minute limit but far over the half-hour aim.
+  time is far over the half-hour aim.
   Most of it is `make test`, whose large-build and short performance runs
   take the most time.
 - No legal table can raise the watchdog error, so no top-level case covers
-  it. The scheduler's unit test raises it, and the host unit test checks
+  it. The engine control unit test raises it (sched_hold and
+  sched_throttle), and the host unit test checks
   the report of code 2 from a stand-in engine.
 - The table of the large-build case large_phenom_qc, compiled without its
   layout hints, takes 131 cycles an iteration in the compiler's cycle
