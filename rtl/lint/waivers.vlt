@@ -4,7 +4,9 @@
 
 `verilator_config
 
-// The scheduler drives a control word for every stage and its segment
-// address in PC, HZ, WX and WB. The PC, FN and WX words and the HZ and WB
-// addresses have no reader in the design, only in the checkers.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v"
+// The scheduler's FN and WX control words and its HZ and WB addresses are
+// read only by the bound checkers and the proofs, so lbp_top leaves them open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_addr_hz'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_ctl_fn'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_ctl_wx'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_addr_wb'"
