@@ -4,7 +4,9 @@
 # ============================================================================
 
 import csv
+import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -12,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.csv")
 MAX_WAIVED = 2
+EQY_PREFIX = "Proved equivalent by eqy"
 
 
 def rows():
@@ -48,35 +51,64 @@ def prepare(out):
     return 0
 
 
-EQUIV_SCRIPT = """
-read_verilog -Irtl/include -Irtl/include/small {gold}
-hierarchy -top {module}
-rename {module} gold
-design -stash gold
-read_verilog -Irtl/include -Irtl/include/small {gate}
-hierarchy -top {module}
-rename {module} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-proc; opt_clean; memory -nomap; async2sync
-equiv_make gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert
+EQY_TIMEOUT = 900
+
+# Gold is the module as committed and gate its mutated copy, both read with
+# the include folders of the row's unit test. One partition keeps eqy to a
+# single Yosys run, in place of one for each matched net.
+EQY_CONFIG = """
+[gold]
+read_verilog {includes} {gold}
+prep -top {module}
+
+[gate]
+read_verilog {includes} {gate}
+prep -top {module}
+
+[partition *]
+merge *
+
+[strategy sat]
+use sat
+depth 10
 """
 
 
 def prove_equivalent(out, row):
-    """Prove a surviving mutant's module equal to the original in Yosys."""
+    """Return eqy's verdict on the row's module against its mutated copy."""
     module = Path(row["file"]).stem
-    script = out / f"{row['id']}_equiv.ys"
-    script.write_text(EQUIV_SCRIPT.format(
-        gold=row["file"], gate=out / row["id"] / row["file"], module=module))
-    result = subprocess.run(["yosys", "-q", "-l", str(out / f"{row['id']}_equiv.log"),
-                             "-s", str(script)], cwd=ROOT, capture_output=True)
-    return result.returncode == 0
+    file_list = ROOT / "dv" / "unit" / row["test"] / "files.f"
+    includes = " ".join("-I" + str(ROOT / line.strip()[len("+incdir+"):])
+                        for line in file_list.read_text().splitlines()
+                        if line.strip().startswith("+incdir+"))
+    out = out.resolve()
+    config = out / f"{row['id']}.eqy"
+    config.write_text(EQY_CONFIG.format(
+        includes=includes, module=module, gold=ROOT / row["file"],
+        gate=out / row["id"] / row["file"]))
+    workdir = out / f"{row['id']}_eqy"
+    # eqy runs its Yosys jobs through make, so a time-out ends the whole group
+    try:
+        process = subprocess.Popen(["eqy", "-f", "-d", str(workdir), str(config)],
+                                   cwd=out, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
+    except FileNotFoundError:
+        return "eqy_missing"
+    try:
+        output, _ = process.communicate(timeout=EQY_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return "eqy_timeout"
+    (out / f"{row['id']}_eqy.log").write_text(output)
+    if (process.returncode == 0 and (workdir / "PASS").is_file()
+            and "DONE (PASS, rc=0)" in output):
+        return "equivalent"
+    for status in ("FAIL", "UNKNOWN", "TIMEOUT", "ERROR"):
+        if (workdir / status).is_file():
+            return "eqy_" + status.lower()
+    return "eqy_error"
 
 
 def report(out):
@@ -85,31 +117,31 @@ def report(out):
         ident, result = line.split()
         status[ident] = result
     gone = set((out / "gone.txt").read_text().split())
-    failures = 0
-    waived = 0
+    table = rows()
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived",
+                            "build_error", "not_proved", "line_gone"), 0)
     print(f"{'id':5} {'unit':16} {'kind':8} {'result':12} test")
-    for row in rows():
+    for row in table:
         result = "line_gone" if row["id"] in gone else status.get(row["id"], "not_run")
         print(f"{row['id']:5} {row['unit']:16} {row['kind']:8} {result:12} {row['test']}")
-        if result == "killed":
-            continue
-        if result == "survived" and row.get("waiver", "").startswith("Proved equivalent"):
-            result = "equivalent" if prove_equivalent(out, row) else "proof_failed"
+        waiver = row.get("waiver", "")
+        if result == "survived" and waiver.startswith(EQY_PREFIX):
+            result = prove_equivalent(out, row)
             print(f"{'':5} {'':16} {'':8} {result}")
-            if result == "equivalent":
-                continue
-        elif result == "survived" and row.get("waiver"):
-            waived += 1
-            continue
-        if result != "line_gone":
-            failures += 1
-    killed = sum(1 for r in status.values() if r == "killed")
-    print(f"killed {killed}, waived {waived}, line gone {len(gone)}, "
-          f"not killed {failures}")
-    if waived > MAX_WAIVED:
-        print(f"more than {MAX_WAIVED} waived survivors")
+            if result != "equivalent":
+                result = "not_proved"
+        elif result == "survived" and waiver:
+            result = "waived"
+        counts[result] = counts.get(result, 0) + 1
+    print(", ".join(f"{name.replace('_', ' ')} {count}" for name, count in counts.items()))
+    failures = sum(count for name, count in counts.items()
+                   if name not in ("killed", "equivalent", "waived", "line_gone"))
+    waivers = sum(1 for row in table
+                  if row.get("waiver") and not row["waiver"].startswith(EQY_PREFIX))
+    if waivers > MAX_WAIVED:
+        print(f"{waivers} rows waived, more than {MAX_WAIVED}")
         failures += 1
-    print(f"{killed} passed, {failures} failed")
+    print(f"{counts['killed'] + counts['equivalent']} passed, {failures} failed")
     return 1 if failures else 0
 
 

@@ -5,8 +5,9 @@
 # The mutants in mutants.csv are deliberate test bugs. Each is applied to a
 # copy of the repository under build/mutants/, never to the tree itself.
 # A mutant is killed when its test fails after a clean build. A build error
-# is reported as such and counts as no kill. Survivors fail the run unless
-# the table's waiver column gives a reason (at most two).
+# is reported as such and counts as no kill. A survivor fails the run unless
+# eqy proves its module equivalent ("Proved equivalent by eqy" in the waiver
+# column) or the waiver column gives a reason, for at most two rows.
 
 set -u
 cd "$(dirname "$0")/../.."
