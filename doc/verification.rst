@@ -2248,6 +2248,93 @@ error at the top level (Interface Specification, section 7.3), and the
 watchdog abort itself is counted in the scheduler unit test
 (``c_abort_watchdog``).
 
+10.5 Mutants
+------------
+
+``make mutants`` runs ``dv/mutants/run_mutants.sh`` on the rows of
+``dv/mutants/mutants.csv``. The rows are deliberate test bugs, each one
+line of RTL with its old and new text, its kind (control or data) and the
+unit test that must catch it. They were drawn by ``dv/mutants/draw.py``
+with shuf from a named seed and one fault from a fixed list of operators
+for each line. A later draw only adds rows, and a row leaves the table only
+when it does not build or its line is gone. The table holds 30 rows, and
+in the RTL of commit 8f7d15c every row's line holds exactly its old text.
+
+Each mutant is applied to a copy of ``rtl/`` and ``dv/`` under
+``build/mutants/<id>``, and its unit test is built and run on the baseline
+seed with ``dv/scripts/run_unit.sh``. A mutant is killed when the test
+fails, by a check of the testbench, an assertion or the testbench's cycle
+watchdog. A build error is no kill. A mutant that survives fails the run
+unless its row is proved equivalent by eqy or waived with a reason, and
+at most two rows may be waived.
+
+For a row whose waiver column begins with "Proved equivalent by eqy",
+``dv/mutants/apply.py`` runs eqy on the module of the row's file, with the
+unmutated module as gold and the mutated copy as gate. Both are read with
+the include folders of the row's unit test (the small build) and compared
+as one partition by the sat strategy, which runs temporal induction to a
+depth of 10. The row counts as equivalent only when eqy reports PASS. A
+FAIL, an UNKNOWN, an error, a missing eqy or a run longer than 900 s fails
+``make mutants``.
+
+The rows that no test kills are listed in the following table.
+
+===  ================================  ==========================================  =====================================================
+Row  Line                              Mutation                                    Disposition
+===  ================================  ==========================================  =====================================================
+M18  ``lbp_vpu.v``, line 402           Load enable of the CN1 Q registers          Waived. The registers are also loaded in cycles
+                                       ``sch_valid_rx || rx_iter`` instead of      whose value no unit reads. ``lbp_cnp`` takes
+                                       ``&&``                                      ``vpu_q8_cn1`` only with ``sch_valid_cn1``, which
+                                                                                   the scheduler sets from RX valid and ITER mode one
+                                                                                   cycle before, and the OUT queue push keeps the
+                                                                                   unmutated condition
+M28  ``lbp_sol_select.v``, line 163    Sign fill of ``part`` STEP_W + PART_W bits  Proved equivalent by eqy. The wider fill is
+                                       wide instead of STEP_W - PART_W             truncated to STEP_W bits, so the value is
+                                                                                   unchanged
+M31  ``lbp_vpu_sweep.v``, line 106     Reset value of ``mix_sw1_q`` 1              Waived. ``mix_sw1_q`` acts only through the
+                                       instead of 0                                posterior write enable at SW3, which a bank uses
+                                                                                   only with its ``sw_en``. The reset value reaches
+                                                                                   that enable two cycles after reset together with a
+                                                                                   clear ``valid_sw3_q``, as the mix of any invalid
+                                                                                   step does
+===  ================================  ==========================================  =====================================================
+
+eqy was not run on M18 and M31. Each mutated module differs from the
+original at its own ports (``vpu_q8_cn1`` in cycles without
+``sch_valid_cn1``, ``sw_post_we_sw3`` in the second cycle after reset),
+and only the logic that reads those ports masks the difference, so a proof
+of the module alone cannot pass. The two reasons were checked by reading
+the mutated lines and every reader of the mutated signals, the bound
+checkers and the ``emem_vpu`` unit testbench included.
+
+Run outside ``make mutants`` on the mutant of M27, which the
+``engine_ctrl`` test kills, the same eqy configuration found no proof
+within 10 induction steps and reported FAIL after 946 s, so the check does
+not pass a mutant that changes the module. Within ``make mutants`` that
+run would have met the 900 s limit, which fails the run as well.
+
+The following table gives the result of one run of
+``nice -n 10 env LBP_JOBS=2 make mutants`` on commit 31abd6b, on the
+shared development machine (8 cores under a load average of 14 to 22),
+with the build cache that an earlier run had filled.
+
+==============================  ====  ============
+Result                          Rows  Rows listed
+==============================  ====  ============
+Killed                          27
+Proved equivalent by eqy        1     M28
+Waived                          2     M18, M31
+Survived without a waiver       0
+Build error                     0
+Line gone                       0
+==============================  ====  ============
+
+The run passed in 614 s of wall time and 452 s of CPU time
+(``/usr/bin/time``), and 871 of its 877 C++ compiles hit the cache. The
+eqy proof of M28 took 23 s (19 s of CPU time). The earlier run of the
+same command, started with an empty cache under a load average of 16 to
+40, gave the same result in 2,632 s of wall time and 1,380 s of CPU time.
+
 11. Open Items
 ==============
 
