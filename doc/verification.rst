@@ -2186,10 +2186,12 @@ watchdog abort itself is counted in the engine_ctrl unit test of
 ``make mutants`` runs ``dv/mutants/run_mutants.sh`` on the rows of
 ``dv/mutants/mutants.csv``. The rows are deliberate test bugs, each one
 line of RTL with its old and new text, its kind (control or data) and the
-unit test that must catch it. They were drawn by ``dv/mutants/draw.py``
-with shuf from a named seed and one fault from a fixed list of operators
-for each line. A later draw only adds rows, and a row leaves the table only
-when it does not build or its line is gone. The table holds 30 rows, and
+unit test that must catch it. They were drawn by ``dv/mutants/draw.py``,
+which picks the lines with shuf and one fault for each line from a fixed
+list of operators. The seed names and unit shares of the draws were not
+recorded, so the table cannot be drawn again from them. Rows whose lines
+moved were re-pointed by hand. A later draw only adds rows, and a row
+leaves the table only when it does not build or its line is gone. The table holds 30 rows, and
 in the RTL of commit 8f7d15c every row's line holds exactly its old text.
 
 Each mutant is applied to a copy of ``rtl/`` and ``dv/`` under
