@@ -3,7 +3,6 @@
 rtl/common/lbp_fifo.v
 rtl/common/lbp_ram_1p.v
 rtl/common/lbp_ram_2p.v
-rtl/common/lbp_reg_slice.v
 rtl/common/lbp_rst_sync.v
 rtl/core/lbp_cnp.v
 rtl/core/lbp_cnp_array.v

@@ -101,19 +101,6 @@ bind lbp_ram_1p lbp_ram_1p_checker #(
     .wdata(wdata)
   );
 
-bind lbp_reg_slice lbp_reg_slice_checker #(
-    .WIDTH(WIDTH)
-) u_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .s_valid(s_valid),
-    .s_ready(s_ready),
-    .s_data (s_data),
-    .m_valid(m_valid),
-    .m_ready(m_ready),
-    .m_data (m_data)
-  );
-
 bind lbp_rst_sync lbp_rst_sync_checker #(
     .STAGES(STAGES)
 ) u_checker (

@@ -10,7 +10,6 @@ dv/checkers/lbp_leg_ctrl_checker.sv
 dv/checkers/lbp_loader_checker.sv
 dv/checkers/lbp_ram_1p_checker.sv
 dv/checkers/lbp_ram_2p_checker.sv
-dv/checkers/lbp_reg_slice_checker.sv
 dv/checkers/lbp_rst_sync_checker.sv
 dv/checkers/lbp_sched_checker.sv
 dv/checkers/lbp_sol_select_checker.sv
