@@ -16,21 +16,28 @@ The RTL is Verilog-2005 and the testbench SystemVerilog.
                    v                                      +------+------+
   syndrome   +------------+  window  +--------------+  segments  |
   stream --->| lbp_ingest |--------->| lbp_leg_ctrl |<-----------+
-             +------------+          |  lbp_sched   |
-                   ^ fold            +------+-------+
-                   |                        | issue
-                   |     +-------------+----+-------+---------------+
-                   |     |lbp_edge_mem | lbp_vpu    | lbp_cnp_array |
-                   |     +-------------+------------+---------------+
-                   |            | bits                  |
-                   |     +--------------+    +----------------+
-                   |     |lbp_synd_check|    | lbp_sol_select |
-                   |     +------+-------+    +-------+--------+
-                   |            |                    |
-                   |          +-v--------------------v-+
-                   +----------|       lbp_commit       |---> result stream
-                              +------------------------+
+             +------------+          |  lbp_sched   |-------------------+
+                   ^                 +------+-------+     window end    |
+                   |                        | issue                     |
+                   |     +-------------+----+-------+---------------+   |
+                   |     |lbp_edge_mem | lbp_vpu    | lbp_cnp_array |   |
+                   |     +-------------+-+--------+-+---------------+   |
+                   |                     | bits   | candidates          |
+                   | fold   +------------v---+  +-v--------------+      |
+                   +--------| lbp_synd_check |  | lbp_sol_select |      |
+                            +----------------+  +-------+--------+      |
+                                                        | best          |
+                              +-------------------------v-+             |
+                              |        lbp_commit         |<------------+
+                              +-------------+-------------+
+                                            |
+                                            v
+                                      result stream
 ```
+
+Each box is one unit instance of `rtl/lbp_top.v` (`u_host` for lbp_host,
+and so on), and the arrows are the main data paths. The reset
+synchronizer `u_rst_sync` is not drawn.
 
 ## Features
 
@@ -56,26 +63,58 @@ The RTL is Verilog-2005 and the testbench SystemVerilog.
 - AXI4-Lite registers, a 4-entry job queue, level interrupt, sticky error
   status and per-job statistics.
 
-The specification is `doc/interface.rst`, the unit structure
-`doc/microarchitecture.rst`, the review findings `doc/design_review.rst`
-and the test plan `doc/verification.rst`. Software uses
+The block is specified in the Lynton-BPD Interface Specification
+(`doc/interface.rst`). Its units are described in the Lynton-BPD
+Microarchitecture (`doc/microarchitecture.rst`), the faults found by the
+review of the plan in the Lynton-BPD Design Review
+(`doc/design_review.rst`) and the tests in the Lynton-BPD Verification
+Plan (`doc/verification.rst`). Software includes the register header
 `sw/include/lbp_regs.h`.
 
 ## Building and testing
 
-The tools are Verilator 5.052, Verible, slang, Yosys with read_slang,
-SymbiYosys with Yices and Bitwuzla, and Python 3 with NumPy, SciPy and
-galois.
+The following tools must be on `PATH`. The versions are those of the
+machine on which the figures of this README were taken.
+
+| Tool | Version | Used by |
+|---|---|---|
+| Verilator | 5.052 | `make lint`, `make test`, `make coverage`, `make mutants` |
+| Verible (`verible-verilog-format`) | a head build, no release number | `make lint` |
+| slang | 11.0.0 | `make lint` |
+| Yosys with its built-in read_slang | 0.69 | `make elab`, `make formal`, `make synth` |
+| SymbiYosys with Yices and Bitwuzla | 0.68, 2.7.0 and 0.8.2 | `make formal` |
+| GNU make, git, flock, ccache and GNU time (`/usr/bin/time`) | make 4.4.1, ccache 4.11.2 | every target and `.ci/run` |
+| Python 3 with NumPy, SciPy and galois | 3.11, 2.4.6, 1.17.1 and 0.4.12 | the model, the case generator and `make perf` |
+| OpenROAD flow scripts with the ASAP7 platform, in `$FLOW_HOME` | 26Q2 | `make synth`, `make pnr`, `make gls` |
+| Icarus Verilog | 13.0 | `make gls` |
+
+The EDA tools and the OpenROAD flow are expected on the machine, and
+`.ci/run` and the scripts stop with a message naming a tool that is
+missing. `.ci/run` installs ccache and GNU time with apt-get where they are
+missing and the Python packages with pip, which can also be done by hand
+(as root):
+
+```
+apt-get update && apt-get install -y ccache time
+python3 -m pip install numpy scipy galois
+```
+
+The make targets are listed below. Every target writes under `build/`,
+and `make clean` removes it.
 
 ```
 make lint          # Verilator -Wall and slang on both builds
 make elab          # Yosys elaboration checks on both builds
 make test          # unit, model and top-level tests, both orders, both builds
-make coverage      # line, branch and cover point figures over make test
+make test-unit     # the unit testbenches of dv/unit only
+make test-model    # the self-check of the Python model only
+make test-top      # the top-level cases and the short performance runs only
+make coverage      # make test, then line, branch and cover point figures
 make formal        # SymbiYosys proofs at small sizes
 make mutants       # the deliberate one-line test bugs of dv/mutants/mutants.csv
 make perf          # throughput and latency at the large build's maximum size
-make perf-short    # the short form of make perf that make test runs
+make perf-short    # the short form of make perf (make test runs it without w32c12)
+make perf-model    # the compiler's cycle figures and hold model check, no RTL
 make accuracy      # fixed-point against float64 model, 20,000 jobs a rate
 make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL
 make regress-long  # 200 random regression seeds, about 4,800 windows
@@ -86,16 +125,44 @@ make pnr           # ORFS placement and routing, unit by unit
 make gls           # netlist reset from X and one top-level test on the netlist
 ```
 
-The test command used by continuous integration is `bash .ci/run`, which
-installs ccache and the Python packages and runs `make lint elab` (the two
-at once), `make test`, `make coverage`, `make formal` and `make mutants`,
-printing the wall and CPU time of each. `make coverage` reads the
-coverage data that the runs of `make test` write, so the simulations run
-once. `make test` includes the short form of the performance run. `make perf`,
-`make accuracy`, `make accuracy-rtl`, `make regress-long`, `make synth`,
-`make pnr` and `make gls` run outside CI. The last three need the OpenROAD
-flow in `$FLOW_HOME`, and `make gls` needs Icarus Verilog and the netlist
-of `make synth SYNTH_RUNS=small:lbp_top`.
+`make test` prints one line for each failed test and a summary, and fails
+when any test outside `dv/tests/known_failing.txt` fails. Logs are written
+to `build/results/`. One top-level case of `dv/tests/top_cases.txt` is run
+on its own with `bash dv/scripts/run_case.sh NAME [small|large]`, for
+example `bash dv/scripts/run_case.sh zero_syndrome small` or
+`bash dv/scripts/run_case.sh zero_syndrome:layered small` for the layered
+order. The first case builds the top-level testbench of its build, which
+takes several minutes, with as many compile jobs as `LBP_BUILD_JOBS` gives
+(every core by default). `LBP_COVERAGE=0` builds it without coverage,
+about four times faster (Verification Plan, section 10.1), and a later
+`make test` then builds it again. One
+unit test is run with `bash dv/scripts/run_unit.sh NAME`, where NAME is a
+folder of `dv/unit`.
+
+The following variables limit the load that the targets put on a shared
+machine.
+
+| Variable | Default | Effect |
+|---|---|---|
+| `LBP_JOBS` | every core, at most one per 1.5 GB of free memory | Tests run at once by `make test` and its parts, and mutants by `make mutants` (4 for `make regress-long` and `make accuracy-rtl`) |
+| `LBP_BUILD_JOBS` | `LBP_JOBS` in `make test`, every core in `run_case.sh` | Compile jobs of each top-level testbench build |
+| `FORMAL_JOBS` | 3, or fewer on a machine of fewer cores | Proofs run at once by `make formal` |
+| `SYNTH_JOBS`, `PNR_CORES` | 1 and 3 | Flows run at once by `make synth`, and cores of each `make pnr` run |
+| `PERF_CODES` | `random,qc,w32,hgp,w32c12` | Codes of `make perf`, `make perf-short` and `make perf-model` |
+| `SYNTH_RUNS`, `PNR_RUNS` | the runs of Synthesis and Layout below | Runs of `make synth` and `make pnr`, for example `small:lbp_loader` |
+
+The test command used by continuous integration is `bash .ci/run`. It
+installs the packages above and runs `make lint elab` (the two at once), `make test`,
+`make coverage`, `make formal` and `make mutants`, printing the wall and
+CPU time of each. It runs `make coverage` as `make -o test coverage`, so
+that the coverage figures are read from the data that its `make test`
+wrote and the simulations run once. `make test` includes the short form
+of the performance run. `make perf`, `make perf-model`, `make accuracy`,
+`make accuracy-rtl`, `make regress-long`, `make loads-large`,
+`make lengths`, `make synth`, `make pnr` and `make gls` run outside CI.
+The last three need the OpenROAD flow in `$FLOW_HOME`, and `make gls`
+needs Icarus Verilog and the netlist of
+`make synth SYNTH_RUNS=small:lbp_top`.
 
 ## Measured results
 
