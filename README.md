@@ -35,9 +35,10 @@ The RTL is Verilog-2005 and the testbench SystemVerilog.
                                       result stream
 ```
 
-Each box is one unit instance of `rtl/lbp_top.v` (`u_host` for lbp_host,
-and so on), and the arrows are the main data paths. The reset
-synchronizer `u_rst_sync` is not drawn.
+The boxes are the unit instances of `rtl/lbp_top.v`, named by module
+(`u_host` is lbp_host, and so on), with lbp_leg_ctrl and lbp_sched in one
+box. The arrows are the main data paths. The reset synchronizer
+`u_rst_sync` is not drawn.
 
 ## Features
 
@@ -73,8 +74,8 @@ Plan (`doc/verification.rst`). Software includes the register header
 
 ## Building and testing
 
-The following tools must be on `PATH`. The versions are those of the
-machine on which the figures of this README were taken.
+The following tools must be on `PATH`. The versions are those installed
+on the development machine.
 
 | Tool | Version | Used by |
 |---|---|---|
