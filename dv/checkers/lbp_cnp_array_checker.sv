@@ -4,11 +4,12 @@
 
 // Bound into every lbp_cnp instance of the array.
 module lbp_cnp_array_checker #(
-    parameter int SLOTS   = 8,
-    parameter int MSG_W   = 8,
-    parameter int MAG_W   = 7,
-    parameter int DEPTH   = 64,
-    parameter int COUNT_W = 7
+    parameter int SLOTS      = 8,
+    parameter int MSG_W      = 8,
+    parameter int MAG_W      = 7,
+    parameter int DEPTH      = 64,
+    parameter int COUNT_W    = 7,
+    parameter int EDGE_IDX_W = 8
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -28,7 +29,13 @@ module lbp_cnp_array_checker #(
     input logic [    COUNT_W-1:0] rowq_count,
     input logic [      MAG_W-1:0] row_min1,
     input logic [      MAG_W-1:0] row_min2,
-    input logic [SLOTS*MSG_W-1:0] r_out
+    input logic [SLOTS*MSG_W-1:0] r_out,
+    input logic                   grp_first_cn2,
+    input logic [      SLOTS-1:0] slot_valid_cn2,
+    input logic                   syn_bit_cn2,
+    input logic [ EDGE_IDX_W-1:0] row_edge,
+    input logic                   row_parity,
+    input logic [      SLOTS-1:0] slot_valid_out
 );
 
   localparam logic [MSG_W-1:0] MSG_MOST_NEGATIVE = {1'b1, {(MSG_W - 1) {1'b0}}};
@@ -59,6 +66,36 @@ module lbp_cnp_array_checker #(
     a_q8_in_range : assert property (@(posedge clk) disable iff (!rst_n)
         sch_valid_cn1 && slot_valid_cn1[slot] |-> q8_cn1[slot*MSG_W+:MSG_W] != MSG_MOST_NEGATIVE)
     else $error("Q8 of slot %0d is -128", slot);
+  end
+
+  // --------------------------------------------------------------------------
+  // Invalid slots
+  // --------------------------------------------------------------------------
+  // Q8 of an invalid slot comes from an R that may never have been written,
+  // such as that of an address whose every lane is padding. Such a slot
+  // must not move the row state, and its own R' is zero.
+  localparam logic [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+
+  logic seg_empty_cn2;
+
+  assign seg_empty_cn2 = sch_valid_cn2 && slot_valid_cn2 == '0;
+
+  a_empty_segment_row_kept : assert property (@(posedge clk) disable iff (!rst_n)
+      seg_empty_cn2 && !grp_first_cn2 |=>
+      row_min1 == $past(row_min1) && row_min2 == $past(row_min2) &&
+      row_edge == $past(row_edge) && row_parity == $past(row_parity))
+  else $error("a segment with no valid slot changed the row state");
+
+  a_empty_segment_row_start : assert property (@(posedge clk) disable iff (!rst_n)
+      seg_empty_cn2 && grp_first_cn2 |=>
+      row_min1 == MAG_MAX && row_min2 == MAG_MAX && row_parity == $past(syn_bit_cn2))
+  else $error("a row started by a segment with no valid slot holds min1 %0d, min2 %0d",
+              row_min1, row_min2);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_invalid_slot
+    a_invalid_slot_r_zero : assert property (@(posedge clk) disable iff (!rst_n)
+        sch_valid_out && !slot_valid_out[slot] |-> r_out[slot*MSG_W+:MSG_W] == '0)
+    else $error("R' of invalid slot %0d is not zero", slot);
   end
 
   // --------------------------------------------------------------------------

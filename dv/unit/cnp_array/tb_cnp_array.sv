@@ -145,11 +145,12 @@ module tb_cnp_array;
   // Checkers
   // --------------------------------------------------------------------------
   bind lbp_cnp lbp_cnp_array_checker #(
-      .SLOTS  (LBP_SLOTS),
-      .MSG_W  (LBP_MSG_W),
-      .MAG_W  (MAG_W),
-      .DEPTH  (LBP_FLIGHT_DEPTH),
-      .COUNT_W(COUNT_W)
+      .SLOTS     (LBP_SLOTS),
+      .MSG_W     (LBP_MSG_W),
+      .MAG_W     (MAG_W),
+      .DEPTH     (LBP_FLIGHT_DEPTH),
+      .COUNT_W   (COUNT_W),
+      .EDGE_IDX_W(EDGE_IDX_W)
   ) u_checker (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -169,7 +170,13 @@ module tb_cnp_array;
       .rowq_count      (cnp_rowq_count),
       .row_min1        (cnp_row_min1),
       .row_min2        (cnp_row_min2),
-      .r_out           (cnp_r_out)
+      .r_out           (cnp_r_out),
+      .grp_first_cn2   (sch_grp_first_cn2),
+      .slot_valid_cn2  (cnp_slot_valid_cn2),
+      .syn_bit_cn2     (cnp_syn_bit_cn2),
+      .row_edge        (cnp_row_edge),
+      .row_parity      (cnp_row_parity),
+      .slot_valid_out  (cnp_slot_valid_out)
   );
 
   bind lbp_fifo lbp_fifo_checker #(
