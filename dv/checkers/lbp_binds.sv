@@ -162,7 +162,8 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .route_entry_hz    (bank_entry_hz_q),
     .slot_valid_hz     (slot_valid_hz_q),
     .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
-    .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx)
+    .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx),
+    .sch_stopped       (lbp_top.u_sched.pass_abort_q)
   );
 
 bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(

@@ -35,7 +35,8 @@ module lbp_edge_mem_checker (
     route_entry_hz,
     slot_valid_hz,
     emem_bank_wr_lane_wx,
-    emem_bank_wr_entry_wx
+    emem_bank_wr_entry_wx,
+    sch_stopped
 );
 
 `include "lbp_build.vh"
@@ -77,6 +78,9 @@ module lbp_edge_mem_checker (
   input logic [LBP_LANE_SLOTS-1:0] slot_valid_hz;
   input logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
+  // The scheduler's stop, high from the cycle after a conflict or watchdog
+  // stop until the next pass request
+  input logic sch_stopped;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -179,15 +183,24 @@ module lbp_edge_mem_checker (
   route_t route_model[$];
   route_t route_expected;
   logic   route_expected_valid;
+  logic   padding_model[$];
+  logic   padding_wx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       route_model.delete();
+      padding_model.delete();
       route_expected_valid <= 1'b0;
+      padding_wx <= 1'b0;
     end else begin
       route_expected_valid <= route_pop && route_model.size() != 0;
+      padding_wx <= route_pop && padding_model.size() != 0 && padding_model[0];
       if (route_pop && route_model.size() != 0) route_expected <= route_model.pop_front();
-      if (route_push) route_model.push_back({route_en_hz, route_lane_hz, route_entry_hz});
+      if (route_pop && padding_model.size() != 0) void'(padding_model.pop_front());
+      if (route_push) begin
+        route_model.push_back({route_en_hz, route_lane_hz, route_entry_hz});
+        padding_model.push_back(slot_valid_hz == '0);
+      end
     end
   end
 
@@ -201,7 +214,9 @@ module lbp_edge_mem_checker (
   // Segments are written in read order, once each. A segment with a valid
   // slot is read only after the earlier write at its address has landed. A
   // segment with no valid slot is not held by the interlock and its R is
-  // never used, so it may overtake that write. Reads and writes are
+  // never used (checked below), so it may overtake that write. A read made
+  // after a stop is exempt too, because the interlock is off from the cycle
+  // after the stop to the end of the pass. Reads and writes are
   // counted per segment address and lane for every pass, and the counts are
   // compared when the last segment of the pass is written. A pass starts at
   // address 0 and walks the addresses in order. A pass cut short by an abort
@@ -314,7 +329,8 @@ module lbp_edge_mem_checker (
         if (addr_hz != 0 && (last_was_pass_last || int'(addr_hz) != last_addr + 1)) begin
           err_sequence = 1'b1;
         end
-        if (outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]] != 0 && slot_valid_hz != '0) begin
+        if (outstanding[addr_hz[LBP_ITER_ADDR_W-1:0]] != 0 && slot_valid_hz != '0 &&
+            !sch_stopped) begin
           err_read_busy = 1'b1;
         end
         if (addr_hz == 0 && !last_was_pass_last) begin
@@ -344,6 +360,31 @@ module lbp_edge_mem_checker (
   a_read_after_write : assert property (@(posedge clk) disable iff (!rst_n) !err_read_busy);
   a_flight_depth : assert property (@(posedge clk) disable iff (!rst_n) !err_flight);
   a_edges_once_per_pass : assert property (@(posedge clk) disable iff (!rst_n) !err_count);
+
+  // ==========================================================================
+  // R of a segment with no valid slot
+  // ==========================================================================
+  // The reads that a_read_after_write lets pass an earlier write are those
+  // of segments with no valid slot at HZ, such as an address whose every
+  // lane is padding. Their R goes to the posterior unit beside the slot
+  // valids, where Q = P - R feeds the check-node lanes and R' - R the write
+  // crossbar. Every slot must arrive at RX marked invalid, so that the
+  // check-node lanes leave it out of their rows, and no posterior bank may
+  // take the segment's write-back at WX.
+  logic padding_rx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      padding_rx <= 1'b0;
+    end else begin
+      padding_rx <= hz_go && hz_iter && slot_valid_hz == '0;
+    end
+  end
+
+  a_padding_invalid_rx : assert property (@(posedge clk) disable iff (!rst_n)
+      padding_rx |-> emem_slot_valid_rx == '0);
+  a_padding_no_write_back : assert property (@(posedge clk) disable iff (!rst_n)
+      padding_wx |-> emem_bank_wr_en_wx == '0);
 
   // ==========================================================================
   // Route queue occupancy
@@ -418,5 +459,7 @@ module lbp_edge_mem_checker (
   c_route_queue_max : cover property (@(posedge clk) disable iff (!rst_n)
       !long_group && !pops_off && route_held == ROUTE_BOUND);
   c_conflict : cover property (@(posedge clk) disable iff (!rst_n) emem_conflict && sch_valid_pc);
+  c_padding_read : cover property (@(posedge clk) disable iff (!rst_n)
+      padding_rx && msg_read_rx_q);
 
 endmodule

@@ -214,7 +214,10 @@ module tb_emem_vpu;
       .route_entry_hz    (bank_entry_hz_q),
       .slot_valid_hz     (slot_valid_hz_q),
       .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
-      .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx)
+      .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx),
+      // The stand-in scheduler drops the conflicting segment and every
+      // younger one, so no read follows a stop
+      .sch_stopped       (1'b0)
   );
 
   bind lbp_vpu_bank lbp_vpu_bank_checker #(
