@@ -1815,8 +1815,12 @@ Property                                   Reason
 Store order in a pass cut short by a stop  The interlock is off after a stop, by design, and
                                            the composition finds a read that overtakes a pending
                                            write when a conflict ends an iteration of at least
-                                           6 addresses. a_read_after_write would fire on such a
-                                           pass without an RTL fault. No case makes one
+                                           6 addresses. a_read_after_write exempts the reads
+                                           made while the scheduler's stop is set, from the
+                                           cycle after the stop to the next pass request,
+                                           because the interlock is off over exactly those
+                                           cycles. No case makes such a read, so the
+                                           exemption is not covered
 Iteration count after a stop               A segment issued in the cycle of a stop can belong to
                                            the next iteration without being counted. It occurs
                                            only in aborted passes, which end in an error record
@@ -2370,7 +2374,11 @@ no valid slot                              entry, so its store read of i + 1 can
                                            slot, and a_r_rx_range checks valid slots only,
                                            after layered_padded_address had failed on both (the
                                            second with seed name birch). That the R is unused
-                                           is argued from the RTL, and no assertion checks it
+                                           is checked by a_padding_invalid_rx,
+                                           a_padding_no_write_back, a_empty_segment_row_kept,
+                                           a_empty_segment_row_start and a_invalid_slot_r_zero
+                                           in the checkers of lbp_edge_mem and lbp_cnp_array.
+                                           Each fired on a one-line fault in a copy of the RTL
 Same-cycle order of PUSH and job start,    Not placeable from the ports (section 3.5). The
 SWAP and window boundary                   outcomes are checked, not the order
 Next capture waits for a held record       Internal, and seen only as records that stay in

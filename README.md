@@ -354,16 +354,14 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   build, because the induction at 8 lanes did not finish in 200 seconds.
   The proofs leave out passes cut short by a stop, where the interlock is
   off and the iteration count can miss a segment. Such passes end in an
-  error record. The assertion a_read_after_write would fire on such a pass
-  after a conflict in an iteration of at least 6 addresses, without an RTL
-  fault, and no case makes one. That no evaluation pass aborts is argued
+  error record. The assertion a_read_after_write exempts the reads made
+  after a stop, when the interlock is off, and no case makes a read that
+  passes an earlier write after a stop (a stop after a bank conflict in an
+  iteration of at least 6 addresses), so the exemption is not covered.
+  That no evaluation pass aborts is argued
   in the Lynton-BPD Microarchitecture, section 4.1, assumed by the leg
   controller proofs and asserted in simulation, but not proved
   (Verification Plan, section 8.3).
-- An address whose every lane is padding reads the message store without
-  waiting for its earlier write, which the read-after-write assertion
-  allows. That its R values are never used is argued from the RTL, and no
-  assertion checks it.
 - Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
