@@ -55,8 +55,7 @@ lbp_commit      lbp_commit_obs, lbp_fifo (result beats)
 
 Shared blocks sit in ``rtl/common``: the two-port and single-port RAM
 wrappers, the reset synchronizer (``lbp_top`` holds its one instance) and
-a FIFO. The file lists also carry a register slice, ``lbp_reg_slice``,
-which no module of the design instantiates. ``rtl/common/macro_models``
+a FIFO. ``rtl/common/macro_models``
 holds simulation models of the platform macros for the gate-level run.
 
 2. Issue pipeline

@@ -70,7 +70,7 @@ The units that are hardest to reach from the ports have testbenches of
 their own in ``dv/unit``, which bind the checkers of their units.
 ``make test`` runs each of them with ``dv/scripts/run_unit.sh`` on every seed
 name of its ``seeds.txt`` (``baseline`` alone when it has none) and on
-every file-list variant named in its ``variants.txt``, 36 runs in all.
+every file-list variant named in its ``variants.txt``, 35 runs in all.
 They are listed in the following table.
 
 ================  ============================================================  =====
@@ -81,7 +81,6 @@ commit            lbp_commit and lbp_commit_obs                                 
 common_fifo       lbp_fifo                                                      1
 common_ram        lbp_ram_1p and lbp_ram_2p, behavioural and on the macro       1
                   models (variant ``macros``)
-common_reg_slice  lbp_reg_slice                                                 1
 common_rst_sync   lbp_rst_sync                                                  1
 emem_vpu          lbp_edge_mem and lbp_vpu with its submodules                  5
 engine_ctrl       lbp_sched, lbp_synd_check, lbp_lfsr_lanes, lbp_leg_ctrl and   3
@@ -1537,7 +1536,6 @@ order as a wider one, because the control logic never looks at the data.
 Task                     Unit and sizes
 =======================  ===========================================================
 lbp_fifo_flops, _ram     lbp_fifo, WIDTH 3, DEPTH 4, flops and RAM storage
-lbp_reg_slice            lbp_reg_slice, WIDTH 3
 lbp_vpu_out_queue        lbp_vpu_out_queue, WIDTH 3, DEPTH 4
 lbp_cnp                  lbp_cnp (one lane), queue heads free at the ports
 lbp_vpu                  lbp_vpu with the posterior planes and the sweep left free
@@ -1626,12 +1624,6 @@ lbp_fifo_flops, _ram       Words leave in push order, none lost or          prov
                            held
 lbp_fifo_flops, _ram       IN ready rule, and a taken word frees the input  prove  pdr    8 / 5      a_ready_rule, a_ready_drained
 lbp_fifo_flops, _ram       OUT valid and data held until ready              prove  pdr    8 / 5      a_out_hold, a_out_stable
-lbp_reg_slice              Words leave in order, none lost or repeated      prove  pdr    <1         a_m_order, a_m_valid_held,
-                                                                                                     a_held_range
-lbp_reg_slice              Input ready rule, output held until ready        prove  pdr    <1         a_ready_room, a_m_hold,
-                                                                                                     a_m_stable
-lbp_reg_slice              An offered word waits at most 3 cycles under     prove  pdr    <1         a_ready_returns
-                           fair m_ready
 lbp_vpu_out_queue          Segments leave OUT in push (read) order, none    prove  pdr    6          a_head_order
                            lost or repeated
 lbp_vpu_out_queue          A stored segment reaches the head in one cycle   prove  pdr    6          a_head_next
@@ -1767,9 +1759,9 @@ e                          a satisfying leg was decided (selector and           
 =========================  ===============================================  =====  =====  =========  ================================
 
 
-Ten of the 23 task files also hold cover tasks (eleven in all), which show
+Ten of the 22 task files also hold cover tasks (eleven in all), which show
 that the behaviour of their harness is reachable under the same
-assumptions. The other thirteen files have none. Each cover task is listed in the following table with its depth and
+assumptions. The other twelve files have none. Each cover task is listed in the following table with its depth and
 what it reaches, and every cover statement of each task was reached in the
 same run.
 
@@ -2000,7 +1992,6 @@ File                                     Lines       %     Branches       %
 rtl/common/lbp_fifo.v                    37/37   100.0        18/18   100.0
 rtl/common/lbp_ram_1p.v                  18/18   100.0        10/10   100.0
 rtl/common/lbp_ram_2p.v                  24/24   100.0        16/16   100.0
-rtl/common/lbp_reg_slice.v               17/17   100.0          9/9   100.0
 rtl/common/lbp_rst_sync.v                  5/5   100.0          2/2   100.0
 rtl/core/lbp_cnp.v                       79/79   100.0        43/43   100.0
 rtl/core/lbp_commit.v                  156/156   100.0        57/57   100.0
