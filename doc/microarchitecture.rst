@@ -102,7 +102,10 @@ address after a LAYER_END (section 5.2). The group bits of
 later control word is registered. In a layered run PASS_LAST is set on the
 ITER_END address of every iteration, so the units that count per pass
 count per iteration. ``sch_addr_pc``, ``sch_addr_hz``, ``sch_addr_wx`` and
-``sch_addr_wb`` carry the segment address in PC, HZ, WX and WB.
+``sch_addr_wb`` carry the segment address in PC, HZ, WX and WB. The HZ
+and WB addresses and the FN and WX control words are read only by the
+bound checkers and the proofs. ``lbp_top`` leaves them open, and synthesis
+removes the two address registers.
 
 Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
 CN2, FN, OUT, WX and WB are raised for ITER segments only. Bit-mode
