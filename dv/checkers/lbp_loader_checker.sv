@@ -37,6 +37,7 @@ module lbp_loader_checker #(
   localparam int OUTSTANDING_MAX = 4;
   localparam int PAGE_BYTES = 4096;
   localparam int BEAT_BYTES = 8;
+  localparam int FAIR_LIMIT = 3;
 
   int outstanding;
   logic ar_fire;
@@ -90,6 +91,36 @@ module lbp_loader_checker #(
       $rose(m_axi_arvalid) |-> ldr_busy);
   a_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
       outstanding <= OUTSTANDING_MAX && outstanding >= 0);
+
+  // Address wait under a fair memory. The formal proof assumes ARREADY is
+  // never low for more than FAIR_LIMIT cycles in a row, and the testbench
+  // memory may stall longer, so the bound is claimed only for a request in
+  // whose wait every ARREADY-low run stayed within FAIR_LIMIT. The age runs
+  // from the first cycle of ARVALID to the handshake, so a request that is
+  // withdrawn keeps ageing while ARREADY is high.
+  int ar_low;
+  int ar_age;
+  int ar_low_peak;
+  logic ar_waiting;
+  logic ar_fair;
+
+  assign ar_waiting = (m_axi_arvalid || ar_age != 0) && !ar_fire;
+  assign ar_fair    = ar_low_peak <= FAIR_LIMIT && ar_low <= FAIR_LIMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_low      <= 0;
+      ar_age      <= 0;
+      ar_low_peak <= 0;
+    end else begin
+      ar_low      <= m_axi_arready ? 0 : ar_low + 1;
+      ar_age      <= ar_waiting ? ar_age + 1 : 0;
+      ar_low_peak <= ar_waiting ? ((ar_low > ar_low_peak) ? ar_low : ar_low_peak) : 0;
+    end
+  end
+
+  a_ar_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fair |-> ar_age <= ar_low && ar_age <= FAIR_LIMIT);
 
   // Read data comes only for requested bursts, in order with ID 0
   a_r_requested : assert property (@(posedge clk) disable iff (!rst_n)
@@ -151,6 +182,8 @@ module lbp_loader_checker #(
   c_page_split : cover property (@(posedge clk) disable iff (!rst_n)
       ar_fire && int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES == PAGE_BYTES &&
       m_axi_arlen != 8'd255);
+  c_ar_wait_fair : cover property (@(posedge clk) disable iff (!rst_n)
+      ar_fire && ar_age >= 1 && ar_fair);
   c_four_outstanding : cover property (@(posedge clk) disable iff (!rst_n)
       outstanding == OUTSTANDING_MAX);
   c_rresp_error : cover property (@(posedge clk) disable iff (!rst_n)

@@ -152,7 +152,8 @@ module lbp_loader_formal (
 
   always @(*) if (m_axi_rvalid) assume (outstanding != 0);
 
-  // Memory fairness: ARREADY is never low for FAIR_LIMIT cycles in a row
+  // Memory fairness: ARREADY is never low for more than FAIR_LIMIT cycles in a
+  // row
   logic [1:0] ar_low = '0;
 
   always @(posedge clk) ar_low <= m_axi_arready ? 2'd0 : ar_low + 2'd1;
