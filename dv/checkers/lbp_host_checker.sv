@@ -57,6 +57,8 @@ module lbp_host_checker #(
     input logic [        2:0] queue_count
 );
 
+  localparam int FAIR_LIMIT = 3;
+
   logic aw_taken;
   logic w_taken;
   logic ar_taken;
@@ -132,6 +134,72 @@ module lbp_host_checker #(
       s_axil_bvalid |-> aw_taken && w_taken);
   a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid |-> ar_taken);
+
+  // Response waits under a fair master. The formal proof assumes BREADY and
+  // RREADY are never low for more than FAIR_LIMIT cycles in a row, and the
+  // testbench masters may stall longer, so each bound is claimed only for a
+  // wait in which every READY-low run stayed within FAIR_LIMIT. The low
+  // counts are those of the cycles before the current one.
+  int b_low;
+  int r_low;
+  int b_late;
+  int r_late;
+  int ar_late;
+  int b_low_peak;
+  int r_low_peak;
+  int ar_r_low_peak;
+  logic b_waiting;
+  logic r_waiting;
+  logic ar_waiting;
+  logic b_fair;
+  logic r_fair;
+  logic ar_fair;
+
+  assign b_waiting  = aw_taken && w_taken && !(s_axil_bvalid && s_axil_bready);
+  assign r_waiting  = ar_taken && !(s_axil_rvalid && s_axil_rready);
+  assign ar_waiting = s_axil_arvalid && !s_axil_arready;
+  assign b_fair     = b_low_peak <= FAIR_LIMIT && b_low <= FAIR_LIMIT;
+  assign r_fair     = r_low_peak <= FAIR_LIMIT && r_low <= FAIR_LIMIT;
+  assign ar_fair    = ar_r_low_peak <= FAIR_LIMIT && r_low <= FAIR_LIMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_low         <= 0;
+      r_low         <= 0;
+      b_late        <= 0;
+      r_late        <= 0;
+      ar_late       <= 0;
+      b_low_peak    <= 0;
+      r_low_peak    <= 0;
+      ar_r_low_peak <= 0;
+    end else begin
+      b_low         <= s_axil_bready ? 0 : b_low + 1;
+      r_low         <= s_axil_rready ? 0 : r_low + 1;
+      b_late        <= b_waiting ? b_late + 1 : 0;
+      r_late        <= r_waiting ? r_late + 1 : 0;
+      ar_late       <= ar_waiting ? ar_late + 1 : 0;
+      b_low_peak    <= b_waiting ? ((b_low > b_low_peak) ? b_low : b_low_peak) : 0;
+      r_low_peak    <= r_waiting ? ((r_low > r_low_peak) ? r_low : r_low_peak) : 0;
+      ar_r_low_peak <= ar_waiting ? ((r_low > ar_r_low_peak) ? r_low : ar_r_low_peak) : 0;
+    end
+  end
+
+  // B within one cycle of AW and W plus the BREADY stall, R in the cycle
+  // after AR plus the RREADY stall, and AR held off only by an R that
+  // RREADY holds
+  a_b_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      b_fair |-> b_late <= b_low + 1 && b_late <= FAIR_LIMIT + 1);
+  a_r_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      r_fair |-> r_late <= r_low && r_late <= FAIR_LIMIT);
+  a_ar_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      ar_fair |-> ar_late <= FAIR_LIMIT + 1 && (!ar_waiting || ar_late <= r_low));
+
+  c_b_wait_fair : cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && s_axil_bready && b_late >= 2 && b_fair);
+  c_r_wait_fair : cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && s_axil_rready && r_late >= 1 && r_fair);
+  c_ar_wait_fair : cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && s_axil_arready && ar_late >= 1 && ar_fair);
 
   // --------------------------------------------------------------------------
   // Jobs

@@ -196,7 +196,8 @@ module lbp_host_formal (
     if (ar_wait) assume (s_axil_arvalid && s_axil_araddr == ar_last);
   end
 
-  // Master fairness: BREADY and RREADY are never low for FAIR_LIMIT cycles
+  // Master fairness: BREADY and RREADY are never low for more than FAIR_LIMIT
+  // cycles in a row
   logic [1:0] b_low = '0;
   logic [1:0] r_low = '0;
 
