@@ -34,6 +34,7 @@ module lbp_commit_checker #(
 );
 
   localparam int FIELD_BEATS = 3;
+  localparam int FAIR_LIMIT = 3;
   localparam int DUMP_BIT = 36;
   localparam int ERROR_BIT = 34;
   localparam int CONV_BIT = 32;
@@ -113,6 +114,40 @@ module lbp_commit_checker #(
   a_stall_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmt_out_stall == (m_res_tvalid && !m_res_tready));
+
+  // Beat wait under a fair sink. The formal proof assumes TREADY is never
+  // low for more than FAIR_LIMIT cycles in a row, and the testbench sink may
+  // stall longer, so the bound is claimed only for a beat in whose wait
+  // every TREADY-low run stayed within FAIR_LIMIT. The age runs from the
+  // first cycle of TVALID to the handshake, so a beat that is withdrawn
+  // keeps ageing while TREADY is high.
+  int   sink_low;
+  int   out_age;
+  int   sink_low_peak;
+  logic out_waiting;
+  logic out_fair;
+
+  assign out_waiting = (m_res_tvalid || out_age != 0) && !pop;
+  assign out_fair    = sink_low_peak <= FAIR_LIMIT && sink_low <= FAIR_LIMIT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_low      <= 0;
+      out_age       <= 0;
+      sink_low_peak <= 0;
+    end else begin
+      sink_low      <= m_res_tready ? 0 : sink_low + 1;
+      out_age       <= out_waiting ? out_age + 1 : 0;
+      sink_low_peak <= out_waiting ? ((sink_low > sink_low_peak) ? sink_low : sink_low_peak) : 0;
+    end
+  end
+
+  a_out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fair |-> out_age <= sink_low && out_age <= FAIR_LIMIT);
+
+  c_out_wait_fair :
+  cover property (@(posedge clk) disable iff (!rst_n) pop && out_age >= 1 && out_fair);
 
   // Record length
   a_record_length :

@@ -41,7 +41,8 @@ module lbp_commit_formal (
 
   `include "lbp_commit_harness.svh"
 
-  // Result sink fairness: TREADY is never low for FAIR_LIMIT cycles in a row
+  // Result sink fairness: TREADY is never low for more than FAIR_LIMIT cycles
+  // in a row
   logic [1:0] sink_low = '0;
 
   always @(posedge clk) sink_low <= m_res_tready ? 2'd0 : sink_low + 2'd1;
