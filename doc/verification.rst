@@ -1601,17 +1601,26 @@ harness adds invariants that tie the unit's state to the reference model,
 and these are proved like the properties. A proof in mode bmc holds for the
 number of cycles given after reset and says nothing beyond it. Where a
 property bounds a wait, the partner's READY is assumed never to stay low
-for three cycles in a row.
+for more than three cycles in a row.
 
 8.2 Results
 -----------
 
 The properties are listed in the following table with the bound checker
 assertions that state them again in concurrent SVA for every Verilator run
-of ``make test``. The bounded waits under a fair partner of the
-lbp_loader, lbp_host and lbp_commit rows are not restated, because the
-simulations do not assume a fair partner. The assertions named in those
-rows check only the hold and count parts. The verdicts and times are those
+of ``make test``. The bounded waits of the lbp_loader, lbp_host and
+lbp_commit rows are proved under a fair partner, and the testbench
+partners can hold READY low for longer. Each of those checkers therefore
+counts the partner's READY-low run as the harness does, and claims the
+bound only for a wait in which that run never exceeded three cycles. A
+run that began before the wait counts in full. The proofs assume a fair
+partner from reset, and the checkers look only at the wait itself. The
+loader and commit checkers count the wait from the first cycle of VALID to
+the handshake, so their bound adds to the proof only that a request is
+never withdrawn. A cover point in each checker records a handshake after a
+fair wait of at least one stalled cycle (c_ar_wait_fair of lbp_loader,
+c_b_wait_fair, c_r_wait_fair and c_ar_wait_fair of lbp_host, and
+c_out_wait_fair of lbp_commit). The verdicts and times are those
 of the ``make formal`` of the eight-core CI run (section 11), in wall seconds
 of each task, three tasks at a time. Rows of one task share its time.
 Every row passed in that run.
@@ -1646,19 +1655,19 @@ lbp_edge_mem               The route queue pushes exactly the ITER reads    prov
                            one pushed by the same segment
 lbp_loader                 AR valid and fields held until ready, fixed      prove  4      1          a_ar_hold, a_ar_fixed, a_ar_page
                            size, burst and ID, no 4 KB crossing
-lbp_loader                 AR waits at most 3 cycles under fair arready,    prove  4      1          a_ar_hold, a_outstanding,
-                           at most 4 bursts outstanding, R always ready                              a_r_ready
+lbp_loader                 AR waits at most 3 cycles under fair arready,    prove  4      1          a_ar_hold, a_ar_bound,
+                           at most 4 bursts outstanding, R always ready                              a_outstanding, a_r_ready
 lbp_loader                 Shadow writes fall strictly between inval and    prove  4      1          a_write_in_load, a_set_in_load,
                            set, one end per load                                                     a_write_busy, a_end_one
 lbp_host                   B and R held until ready, one request open on    prove  4      4          a_b_hold, a_r_hold, a_one_aw,
                            each channel, B after AW and W, R after AR                                a_one_w, a_one_ar,
                                                                                                      a_b_after_both, a_r_after_ar
-lbp_host                   B within 4 cycles of AW and W, R within 3 of     prove  4      4          a_b_hold, a_r_hold
-                           AR, AR waits at most 4, under fair ready
+lbp_host                   B within 4 cycles of AW and W, R within 3 of     prove  4      4          a_b_bound, a_r_bound,
+                           AR, AR waits at most 4, under fair ready                                  a_ar_bound, a_b_hold, a_r_hold
 lbp_host                   Every queued descriptor starts one job, in push  prove  4      4          a_job_order, a_start_pulse
                            order
 lbp_commit                 Result beat and TLAST held until TREADY, a wait  prove  4      2          a_out_hold, a_out_stable,
-                           of at most 3 cycles under fair TREADY                                     a_stall_flag
+                           of at most 3 cycles under fair TREADY                                     a_out_bound, a_stall_flag
 lbp_commit                 No record beat is pushed into a full FIFO        prove  4      2          a_push_room
 lbp_ingest_prove           Ring never holds more than 64 beats, no beat     prove  4      19         a_backlog_range, a_no_overflow,
                            overwritten, TREADY rule, TREADY low in reset                             a_ready_rule, a_reset_ready
@@ -2381,8 +2390,10 @@ Table words at window columns              Seen in the records only when the dec
                                            sets the column (section 3.7)
 Formal proofs not closed                   The syndrome checker at 8 lanes, passes cut short by
                                            a stop and the evaluation pass abort (section 8.3)
-Bounded waits in simulation                Proved for lbp_loader, lbp_host and lbp_commit under
-                                           a fair partner (section 8.2), but not restated as
-                                           concurrent SVA, because the simulations do not
-                                           assume a fair partner
+Bounded waits in simulation                The checkers claim the fair-partner bounds of
+                                           lbp_loader, lbp_host and lbp_commit only over waits
+                                           in which the partner's READY stayed low for at most
+                                           three cycles in a row. Nothing is assumed about the
+                                           cycles before the wait, where the proofs assume
+                                           fairness from reset (section 8.2)
 =========================================  ====================================================
