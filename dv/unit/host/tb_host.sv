@@ -13,6 +13,8 @@ module tb_host;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_ACCESSES = 3000;
   localparam int RANDOM_JOBS = 12;
+  localparam int HELD_READ_ROUNDS = 9;
+  localparam int AR_WAIT_CYCLES = 16;
 
   // Register map as the interface specification gives it
   localparam logic [11:0] REG_ID = 12'h000;
@@ -1640,6 +1642,119 @@ module tb_host;
     wait_cycles(20);
   endtask
 
+  // Chain of reads, each address presented while the previous response is held
+  task automatic run_held_reads(input logic [11:0] addrs[$], input logic [31:0] values[$],
+                                input int holds[$]);
+    bit accepted;
+    int waited;
+    for (int index = 0; index < addrs.size(); index++) begin
+      int offset;
+      bit last;
+      last = index == addrs.size() - 1;
+
+      // Next address goes out after offset held cycles, always before RREADY rises
+      offset = last ? -1 : $urandom_range(holds[index] - 1);
+      rready  <= holds[index] == 0;
+      arvalid <= offset == 0;
+      if (offset == 0) araddr <= addrs[index+1];
+      accepted = 1'b0;
+
+      // Response, held for holds[index] cycles and then taken
+      for (int hold = 0; hold <= holds[index]; hold++) begin
+        @(posedge clk);
+        if (!rvalid) begin
+          fail($sformatf("RVALID for read %0d of 0x%03h, %0d cycles after AR", index,
+                         addrs[index], hold + 1), "low");
+        end
+        if (rdata !== values[index] || rresp !== 2'b00) begin
+          fail($sformatf("read %0d of 0x%03h = 0x%08h OKAY, held cycle %0d", index,
+                         addrs[index], values[index], hold),
+               $sformatf("0x%08h resp %b", rdata, rresp));
+        end
+        if (arvalid && arready) begin
+          if (hold < holds[index]) fail("AR waiting while R is held", "AR accepted");
+          accepted = 1'b1;
+        end
+        if (hold + 1 == offset) begin
+          arvalid <= 1'b1;
+          araddr  <= addrs[index+1];
+        end
+        if (hold + 1 == holds[index]) rready <= 1'b1;
+      end
+      if (last) break;
+
+      // Waiting address taken after the response
+      waited = 0;
+      while (!accepted) begin
+        @(posedge clk);
+        if (rvalid) fail($sformatf("no R before AR of read %0d is taken", index + 1), "RVALID");
+        if (arvalid && arready) accepted = 1'b1;
+        else if (++waited > AR_WAIT_CYCLES) begin
+          fail($sformatf("AR of read %0d taken after R of read %0d", index + 1, index),
+               $sformatf("ARREADY low %0d cycles", waited));
+        end
+      end
+    end
+  endtask
+
+  // Reads issued while the previous read response is held
+  task automatic test_held_reads();
+    logic [11:0] known_addrs[$];
+    logic [31:0] known_values[$];
+    stimulus = "read address while a response is held";
+    do_reset();
+
+    // Known value in every register read
+    known_addrs.push_back(REG_ID);
+    known_values.push_back(32'h4C42_5044);
+    known_addrs.push_back(REG_BUILD);
+    known_values.push_back(BUILD_VALUE);
+    foreach (rw_regs[index]) begin
+      logic [31:0] data;
+      data = $urandom;
+      axil_write(rw_regs[index].addr, data);
+      known_addrs.push_back(rw_regs[index].addr);
+      known_values.push_back(data & rw_regs[index].writable);
+    end
+
+    // Chains of 2 to 4 reads. Every response but the last is held 1 to 3
+    // cycles, so no RREADY-low run passes the 3 cycles the bound checker
+    // allows, and RREADY stays high between chains for the same reason.
+    // The chain leaves ARVALID low and RREADY high rather than driving them
+    // again here, because Verilator was seen to keep the earlier of two
+    // nonblocking assignments to one signal in one time step.
+    for (int round = 0; round < HELD_READ_ROUNDS; round++) begin
+      logic [11:0] addrs[$];
+      logic [31:0] values[$];
+      int holds[$];
+      int length;
+      int waited;
+      length = 2 + round % 3;
+      for (int index = 0; index < length; index++) begin
+        int pick;
+        pick = $urandom_range(known_addrs.size() - 1);
+        addrs.push_back(known_addrs[pick]);
+        values.push_back(known_values[pick]);
+        holds.push_back(index == length - 1 ? $urandom_range(3) : 1 + (round + index) % 3);
+      end
+      stimulus = $sformatf("read address while a response is held, round %0d", round);
+      wait_cycles($urandom_range(3));
+      rready  <= 1'b1;
+      arvalid <= 1'b1;
+      araddr  <= addrs[0];
+      waited = 0;
+      do begin
+        @(posedge clk);
+        if (++waited > AR_WAIT_CYCLES) fail("AR taken by an idle slave", "ARREADY low");
+      end while (!arready);
+      run_held_reads(addrs, values, holds);
+    end
+    arvalid <= 1'b0;
+    araddr  <= 12'($urandom);
+    rready  <= 1'b0;
+    wait_cycles(4);
+  endtask
+
   // Random register traffic against a mirror, with a read alongside
   task automatic test_random_access();
     logic [31:0] values[$];
@@ -1708,6 +1823,7 @@ module tb_host;
     test_statistics();
     test_load_swap();
     test_reset_traffic();
+    test_held_reads();
     test_random_access();
 
     if (!failed) $display("TEST PASSED");
