@@ -812,5 +812,7 @@ outside the specification and no test loads them.
 11. Status
 ==========
 
-Both decoding orders, one or more legs, selection, commit, the loader and
-the host interface are built.
+This is release 1.0 of the block (REVISION 0x10 in BUILD). Both decoding
+orders, one or more legs, selection, commit, the loader and the host
+interface are built in both builds. The tests and proofs run on them are
+given in the Lynton-BPD Verification Plan.
