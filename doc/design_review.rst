@@ -13,8 +13,8 @@ or run that covers it. A name in parentheses after a unit test is a phase,
 test or run of that testbench. Unit tests, top-level cases, model
 self-checks and assertions named here run in ``make test``, and proofs in
 ``make formal``. ``make perf``, ``make lengths``, ``make synth`` and
-``make gls`` run outside it, and their figures are those of the README and
-the Lynton-BPD Verification Plan.
+``make gls`` run outside it, and their figures are those of the Lynton-BPD
+Verification Plan.
 
 2. First review
 ===============
@@ -39,7 +39,7 @@ The findings of the first review are listed in the following table.
                                                                                                                  (sched_hold: the watchdog, then a clean
                                                                                                                  pass). Assertion a_count_drained. No legal
                                                                                                                  table raises the watchdog, so no case does
-                                                                                                                 (README known issues)
+                                                                                                                 (Verification Plan, section 12)
 4     Flooding with a zero syndrome skips the update  Critical   The init and leg-end sweeps clear D.            Case flooding_sequence
       sweep, so D keeps stale sums into the next
       window or leg.
@@ -56,7 +56,7 @@ The findings of the first review are listed in the following table.
                                                                                                                  the (6,24) code of large_smoke, and 131 for
                                                                                                                  the table of large_phenom_qc compiled without
                                                                                                                  its layout hints, so the finding stands for
-                                                                                                                 that table (README known issues)
+                                                                                                                 that table (Verification Plan, section 7.4)
 8     The HZ hold path is about 3 ns.                 Serious    A PC stage registers one hazard term per        Unit tests emem_vpu (layered runs, layered
                                                                  plane, so HZ ORs 8 terms.                       boundaries) and engine_ctrl (layered_runs,
                                                                                                                  layered_hold_bound), each against its own
@@ -256,9 +256,9 @@ following table.
 2     The read-after-write rule of section 5.3 at     Minor      Section 5.3 states the rule up to a stop. The   Proof lbp_sched_emem_store, outside passes
       addresses with a valid slot is stated without              stale R only moves D, the window ends in its    cut short by a stop. No test makes the
       the abort. L_IT = 8, one layer, cap 2,                     error record, and the next INIT rewrites P and  stopped pass of the failing case
-      addresses 0 to 3 form one group, and a row at              D. The proof leaves out stopped passes, while   (Verification Plan, section 8.3)
-      address 0 fails in iteration 1. Its result is              a_read_after_write still checks them (README).
-      on record before ITER_END (address 7) issues
+      addresses 0 to 3 form one group, and a row at              D. The proof leaves out stopped passes, and     (Verification Plan, section 8.3)
+      address 0 fails in iteration 1. Its result is              a_read_after_write exempts the reads made
+      on record before ITER_END (address 7) issues               after a stop.
       in cycle X, so address 0 of iteration 2 issues
       at X + 1. Address 7 conflicts and aborts at PC
       at X + 2, and with the interlock off address 0
