@@ -365,8 +365,9 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
 - lbp_vpu has two inputs that it does not read (`sch_ctl_out` and
   `sch_valid_wb`), and lbp_sched keeps an HZ and a WB address register
   that only the bound checkers and proofs read. Synthesis removes them.
-  They were found after the release runs had started and are left for the
-  next release, so that every release run is of one RTL.
+  They were found after the release runs outside CI had started, and are
+  left for the next release so that those runs stay valid for the released
+  RTL.
 - Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
   sweep, which run at elaboration only, and the saturation of the 32-bit
