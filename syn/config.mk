@@ -113,15 +113,17 @@ ifeq ($(LBP_FLOW),pnr)
   # driven by r_cn1_q on the same tree. The run therefore times its ports
   # from the tree (constraint.sdc).
   #
-  # lbp_cnp_array, lbp_commit and lbp_edge_mem are the same case. The
-  # check-node inputs come straight from r_rx_q registers of lbp_vpu and
-  # the messages go straight to the CN1 registers, most inputs of
-  # lbp_commit load its own registers directly (1,191 hold endpoints,
-  # -169 ps), and the R' inputs of lbp_edge_mem load its WX registers
-  # (5,460 endpoints, -244 ps). In the whole design all of these are on the
-  # same tree. Timed from the clock port, the hold repair of each run in
-  # clock tree synthesis ran out of buffers (RSZ-0060).
-  ifneq ($(filter $(LBP_TOP),lbp_vpu_out_queue lbp_cnp_array lbp_commit lbp_edge_mem),)
+  # lbp_cnp_array, lbp_commit, lbp_edge_mem and lbp_ingest are the same
+  # case. The check-node inputs come straight from r_rx_q registers of
+  # lbp_vpu and the messages go straight to the CN1 registers, most inputs
+  # of lbp_commit load its own registers directly (1,191 hold endpoints,
+  # -169 ps), the R' inputs of lbp_edge_mem load its WX registers (5,460
+  # endpoints, -244 ps), and the stream and job inputs of lbp_ingest load
+  # its ring tile and job registers (-74 ps after 4,333 hold buffers). In
+  # the whole design all of these are on the same tree. Timed from the
+  # clock port, the hold repair of each run in clock tree synthesis ran
+  # out of buffers (RSZ-0060).
+  ifneq ($(filter $(LBP_TOP),lbp_vpu_out_queue lbp_cnp_array lbp_commit lbp_edge_mem lbp_ingest),)
     export LBP_PORT_REFERENCE = 1
   endif
 
