@@ -795,9 +795,11 @@ tiles and one-read one-write arrays to fakeregfile tiles, picking the tile
 with the smallest placed area. Smaller arrays are flip-flops. The
 check-node array keeps one segment queue and one row queue for all lanes,
 because every lane pushes and pops in the same cycles, and both map to
-fakeregfile_64x64 tiles. In the large build this takes the array from
-94,464 flip-flops and 78,409 um2, with a queue pair in flip-flops in every
-lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
+fakeregfile_64x64 tiles. In the large build the array had 94,464
+flip-flops and 78,409 um2 with a queue pair in flip-flops in every lane
+(an earlier ``make synth`` run, recorded in commit 795a737), and it has
+6,752 flip-flops and 15,235 um2 with the shared queues (``make synth`` on
+commit 8f7d15c).
 
 6.2 Runs
 --------
@@ -805,10 +807,13 @@ lane, to 6,752 flip-flops and 15,235 um2 (``make synth``).
 The default ``make synth`` synthesizes the small build whole and the large
 build unit by unit, each unit module as the top with the large-build
 sizes. The large build also synthesizes whole with
-``make synth SYNTH_RUNS=large:lbp_top``, in 44 minutes of Yosys at 3.7 GB
-and 50 minutes in all. The large units are listed largest first, and ``SYNTH_JOBS`` runs
-that many at once. In a unit run every port carries the delays of section
-6.1, so a path from a port is a budget, not a measured path.
+``make synth SYNTH_RUNS=large:lbp_top``, which took 44 minutes of Yosys
+at 3.7 GB and 50 minutes in all in the run recorded in commit 5b70bb5.
+The large units are listed largest first, and ``SYNTH_JOBS`` runs that
+many at once. The default runs took 2 hours 23 minutes with
+``SYNTH_JOBS=1`` on commit 8f7d15c. In a unit run every port carries the
+delays of section 6.1, so a path from a port is timed against that budget
+and not against the driver that the port has in the whole design.
 ``SYNTH_RUNS`` names other runs, for example ``large:lbp_top`` for the
 whole large build or ``small:lbp_vpu`` for one unit.
 
@@ -816,91 +821,117 @@ The slang front end elaborates every instance into a module of its own.
 ``syn/share_modules.tcl`` merges the copies of the posterior plane, read
 slot and write select modules into one kept module each, after it has
 checked that the copies are identical, and stops the run if they are not.
-Yosys therefore maps one plane of 32 posterior banks instead of 256 banks,
-and the large ``lbp_vpu`` takes 1.7 GB and 21 minutes in Yosys. The banks
-inside a plane are flattened, because a net that enters many kept
-instances reaches ABC as one output, which it never buffers. In the whole
-small build Yosys took 17 minutes and 1.2 GB.
+Yosys therefore maps one plane of 32 posterior banks instead of 256 banks.
+The banks inside a plane are flattened, because a net that enters many
+kept instances reaches ABC as one output, which it never buffers. In the
+run on commit 8f7d15c, on a shared machine, Yosys took 35 minutes and
+1.7 GB for the large ``lbp_vpu`` and 41 minutes and 1.2 GB for the whole
+small build.
 
 6.3 Results
 -----------
 
-The figures of the small build, synthesized whole by ``make synth``, are
-listed in the following table. Slack is the worst setup slack of the
-paths that end in the unit. The lbp_vpu rows of this section and the
-posterior rows of the structure table were measured with one write-back
-adder in every posterior entry (section 6.6).
+The figures of this section come from the default ``make synth`` on
+commit 8f7d15c. Its RTL differs from the current RTL only by a register
+slice module (``lbp_reg_slice``) that no unit instantiated and that was
+removed later.
+
+The figures of the small build, synthesized whole, are listed in the
+following table. Slack is the worst setup slack of the paths that end in
+the unit. The lbp_vpu rows of this section and the posterior rows of the
+structure table were measured with one write-back adder in every
+posterior entry (section 6.6).
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
 ==============  =========  ===========  ======  ===========  ==========
-lbp_host        9,006      1,768        0       1,334        954.1
+lbp_host        8,807      1,772        0       1,313        723.1
 lbp_loader      5,687      1,482        0       980          889.9
-lbp_ctx_store   28,020     5,731        199     45,664       1,065.2
-lbp_ingest      20,557     3,206        1       3,003        966.3
-lbp_sched       6,368      967          0       853          1,217.5
-lbp_edge_mem    23,690     5,071        24      9,799        1,210.3
-lbp_vpu         602,723    44,346       8       72,356       202.8
+lbp_ctx_store   28,193     5,731        199     45,648       1,065.2
+lbp_ingest      20,357     3,205        1       2,988        950.5
+lbp_sched       6,338      975          0       847          1,261.9
+lbp_edge_mem    23,686     5,071        24      9,799        1,210.3
+lbp_vpu         613,792    44,346       8       73,125       250.1
 lbp_cnp_array   21,522     1,736        6       3,987        1,025.6
-lbp_synd_check  11,408     604          0       1,306        1,389.3
-lbp_leg_ctrl    46,629     2,689        0       5,729        847.0
-lbp_sol_select  3,972      180          0       502          244.1
+lbp_synd_check  11,120     604          0       1,290        1,352.6
+lbp_leg_ctrl    46,543     2,689        0       5,730        868.2
+lbp_sol_select  3,972      180          0       502          224.4
 lbp_commit      14,217     1,153        0       2,001        1,290.6
-Whole           793,804    68,935       238     147,517      202.8
+lbp_top itself  5          2            0       1            1,207.5
+Whole           804,239    68,946       238     148,213      224.4
 ==============  =========  ===========  ======  ===========  ==========
 
-The whole large build (``make synth SYNTH_RUNS=large:lbp_top``) has
-3,030,799 cells, 223,909 flip-flops, 615 macros and 542,207 um2, and its
-worst setup slack is 179.0 ps, in lbp_sol_select on a path from the sweep
-step register of lbp_vpu. The figures of the large build, unit by unit,
-measured by ``make synth``, are listed in the following table. The sum
-row adds the unit runs, whose ports carry the SDC's budgets.
+Every path of the small build meets 450 MHz. Its worst path runs from
+the sweep's update entry register in lbp_vpu to the SW2 register
+``part_sw2_q`` of lbp_sol_select (224.4 ps), and the worst path into the
+posterior entries starts at the same register (250.1 ps).
+
+The figures of the large build, unit by unit, are listed in the following
+table. The sum row adds the unit runs, whose ports carry the SDC's
+budgets, and its area is summed before rounding.
 
 ==============  =========  ===========  ======  ===========  ==========
 Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
 ==============  =========  ===========  ======  ===========  ==========
-lbp_host        8,892      1,768        0       1,323        847.3
+lbp_host        8,703      1,772        0       1,304        811.0
 lbp_loader      5,674      1,513        0       986          894.8
 lbp_ctx_store   55,640     11,927       457     160,747      953.6
-lbp_ingest      34,180     4,750        1       4,889        774.2
-lbp_sched       6,347      967          0       837          430.6
+lbp_ingest      33,722     4,749        1       4,844        748.0
+lbp_sched       6,358      975          0       850          497.6
 lbp_edge_mem    147,376    23,703       104     47,371       387.2
-lbp_vpu         2,479,296  165,888      32      286,536      126.9
+lbp_vpu         2,478,769  165,888      32      286,496      -204.7
 lbp_cnp_array   86,211     6,752        21      15,235       559.5
 lbp_synd_check  148,378    2,612        0       16,166       945.0
-lbp_leg_ctrl    47,190     2,692        0       5,799        502.3
+lbp_leg_ctrl    47,064     2,692        0       5,786        568.6
 lbp_sol_select  3,958      180          0       501          711.5
 lbp_commit      14,165     1,155        0       2,004        621.5
-Sum             3,037,307  223,907      615     542,394      126.9
+Sum             3,036,018  223,918      615     542,291      -204.7
 ==============  =========  ===========  ======  ===========  ==========
 
-The worst setup slack of the pipeline structures, measured by
-``make synth``, is listed in the following table. The large column comes
-from the unit runs of lbp_vpu, lbp_cnp_array and lbp_edge_mem.
+The large build does not meet 450 MHz in this run. The unit run of
+lbp_vpu has a worst setup slack of -204.7 ps and a total negative slack
+of -388,062.7 ps, on the path from the ``sch_valid_out`` input port to
+the bypass data registers of the OUT queue's RAM wrapper
+(``u_out_queue.u_ram.g_bypass.bypass_data_q``). The port arrives at
+667 ps, the SDC's input budget, and drives the queue's fetch, which is
+the read enable of the wrapper and the load enable of its 2,048 bypass
+data bits. One inverter on the path drives 38 loads (164 fF) and takes
+1,063 ps. The 2,048 bypass data bits and the bypass hit register fail,
+out of the 6,614 endpoints of the OUT queue. Every other large unit
+meets 450 MHz, and the next worst is lbp_edge_mem at 387.2 ps, on its
+route queue pointers.
+
+In the whole design ``sch_valid_out`` is a register output of lbp_sched,
+not a port with a 667 ps budget. No whole large-build run has been timed
+on this RTL, so the path has not been measured in context, and the miss
+stands until it is. The last whole large build
+(``make synth SYNTH_RUNS=large:lbp_top``, recorded in commit 5b70bb5, on
+earlier RTL) had 3,030,799 cells, 223,909 flip-flops, 615 macros and
+542,207 um2, and a worst setup slack of 179.0 ps, in lbp_sol_select on a
+path from the sweep step register of lbp_vpu. Those figures predate the
+later RTL changes and do not time the RTL of this section.
+
+The worst setup slack of the pipeline structures is listed in the
+following table. The large column comes from the unit runs of lbp_vpu,
+lbp_cnp_array and lbp_edge_mem.
 
 ==================================================  ===========  ===========
 Structure (stage of the endpoint)                   Small (ps)   Large (ps)
 ==================================================  ===========  ===========
-Bank routing and conflict check (DEC to PC)         1,394.4      803.6
-PC: interlock terms                                 1,011.5      450.2
-Posterior bank read (HZ to RX)                      1,021.8      296.2
+Bank routing and conflict check (DEC to PC)         1,332.3      803.6
+PC: interlock terms                                 927.7        450.2
+Posterior bank read (HZ to RX)                      1,008.0      296.2
 RX: read crossbar, Q = P - R                        1,436.9      873.9
 CN1: saturation, min tree levels 1 and 2            1,025.6      605.6
 CN2: min tree level 3, row merge                    1,218.5      1,146.6
 FN: normalization into the row queue                1,178.8      559.5
-OUT queue: pointers and RAM tiles                   1,323.4      126.9
+OUT queue: pointers and RAM tiles                   1,368.0      -204.7
 OUT: R' - R                                         909.7        1,101.6
 WX: write crossbar                                  1,556.2      1,234.3
-Posterior entries: fold, write-back, sweeps         202.8        205.7
-Posterior sweeps                                    939.1        270.1
-Best-bit read port                                  1,295.2      1,004.8
+Posterior entries: fold, write-back, sweeps         250.1        111.1
+Posterior sweeps                                    932.2        244.4
+Best-bit read port                                  1,317.4      1,005.3
 ==================================================  ===========  ===========
-
-The worst path of the large unit runs goes from the ``sch_valid_out`` port,
-with its 667 ps input budget, to the fetch pointer of the OUT queue,
-through the read enable of its 32 register-file tiles. The worst path of
-the small build runs from the sweep's update entry register to the
-posterior entries of every bank.
 
 6.4 High-Fanout Nets
 --------------------
@@ -922,11 +953,13 @@ lbp_edge_mem    Route queue write and read enable              One per plane (se
 ==============  =============================================  ==================================
 
 The observable tables of both contexts sit in fakeregfile tiles (section
-7.1), which takes the small build's context store, whose observable
-masks were 130 flip-flop arrays of 1,024 bits, from 146,855 flip-flops to
-5,731. In the large build the address copies took
-the context store from -4,769.3 ps to 953.6 ps and the edge memory from
--162.3 ps to 387.2 ps (``make synth``).
+7.1). With its observable masks in 130 flip-flop arrays of 1,024 bits,
+the small build's context store had 146,855 flip-flops (an earlier
+``make synth`` run, recorded in commit 795a737), and with the tiles it
+has 5,731 (``make synth`` on commit 8f7d15c). In the large build the
+context store had -4,769.3 ps and the edge memory -162.3 ps without the
+address copies (an earlier run, recorded in commit 108887e), and with
+them they have 953.6 ps and 387.2 ps (``make synth`` on commit 8f7d15c).
 
 6.5 Layout
 ----------
@@ -985,7 +1018,8 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
 The small build is laid out unit by unit. lbp_vpu is laid out by its
 submodules, with the posterior plane at the reduced size of
 ``rtl/lbp_reduced.f`` (two entries a bank), because its 64-position sweep
-alone has 97,087 cells (``make synth SYNTH_RUNS=small:lbp_vpu_sweep``).
+alone has 97,087 cells (``make synth SYNTH_RUNS=small:lbp_vpu_sweep``, an
+earlier run recorded in commit a971d82).
 A unit run places its ports around the die, and every port carries the
 delays of section 6.1. A path from or to a port is therefore a budget,
 as in synthesis. The flow's final report extracts the parasitics with
@@ -1013,30 +1047,47 @@ registers into D then has 1,233.0 ps of slack in the small build, 970.0 ps
 after the clock edge, within the rule above (``report_checks``
 from the WB registers to D on the netlist of the same run).
 
-=====================  =====  ==============  ==================  ==================  ===================  ==================
-Structure              Build  Run             Cells of lbp_vpu    Area (um2)          Entries slack (ps)   WB path slack (ps)
-=====================  =====  ==============  ==================  ==================  ===================  ==================
-One adder per entry    Small  Whole build     602,723             72,356              202.8                Not measured
-One adder per entry    Small  Unit lbp_vpu    598,695             71,814              229.5                1,292.0
-One adder per entry    Large  Unit lbp_vpu    2,479,296           286,536             205.7                Not measured
-One adder per bank     Small  Unit lbp_vpu    525,079             64,437              267.8                1,219.7
-One adder per bank     Large  Unit lbp_vpu    2,167,881           256,222             19.2                 1,077.0
-=====================  =====  ==============  ==================  ==================  ===================  ==================
+=====================  =====  =======================  ==================  ==================  ===================  ==================
+Structure              Build  Run                      Cells of lbp_vpu    Area (um2)          Entries slack (ps)   WB path slack (ps)
+=====================  =====  =======================  ==================  ==================  ===================  ==================
+One adder per entry    Small  Whole build, 8f7d15c     613,792             73,125              250.1                1,325.3
+One adder per entry    Small  Unit lbp_vpu, earlier    598,695             71,814              229.5                1,292.0
+One adder per entry    Large  Unit lbp_vpu, 8f7d15c    2,478,769           286,496             111.1                1,285.3
+One adder per entry    Large  Unit lbp_vpu, earlier    2,479,296           286,536             205.7                Not measured
+One adder per bank     Small  Unit lbp_vpu, earlier    525,079             64,437              267.8                1,219.7
+One adder per bank     Large  Unit lbp_vpu, earlier    2,167,881           256,222             19.2                 1,077.0
+=====================  =====  =======================  ==================  ==================  ===================  ==================
+
+The rows marked 8f7d15c come from the default ``make synth`` on commit
+8f7d15c (section 6.3). The rows marked earlier come from the runs on
+which the structure was chosen, all made before commit c0e18c4 restored
+one adder per entry. The earlier large row with one adder per entry
+comes from the default run recorded in commit 108887e.
 
 The small unit rows come from ``make synth SYNTH_RUNS=small:lbp_vpu`` on
 each structure, and both keep 44,346 flip-flops and 8 macros. One adder per bank
 takes 73,616 cells and 7,377 um2 (10.3%) off the small lbp_vpu, and the
 entries' worst slack rises from 229.5 ps to 267.8 ps. In the large build
 (``make synth SYNTH_RUNS=large:lbp_vpu``) it takes 311,415 cells and
-30,314 um2 (10.6%) off lbp_vpu, but the entries' worst slack falls from
-205.7 ps to 19.2 ps, on a path from the UPDATE sweep's entry register, and
-the worst slack of the unit falls from 126.9 ps to -204.7 ps, on the path
-from the ``sch_valid_out`` port to the OUT queue. The rule therefore rejects
-one adder per bank, and the RTL keeps one adder per entry.
+30,314 um2 (10.6%) off the earlier lbp_vpu, but the entries' worst slack
+falls from 205.7 ps to 19.2 ps, on a path from the UPDATE sweep's entry
+register, and the worst slack of the unit falls from 126.9 ps to
+-204.7 ps, on the path from the ``sch_valid_out`` port to the OUT queue.
+The rule therefore rejects one adder per bank, and the RTL keeps one
+adder per entry.
+
+On commit 8f7d15c the large lbp_vpu with one adder per entry has its
+entries' worst slack at 111.1 ps, 94.6 ps below the earlier run. The
+19.2 ps of the one-adder bank is 91.9 ps below that, so the rule's
+outcome is the same against this run. The unit's worst slack on commit
+8f7d15c is -204.7 ps, the same figure as that of the one-adder bank, on
+the path from the ``sch_valid_out`` port to the OUT queue's bypass data
+registers (section 6.3).
 
 A single bank, synthesized alone at the sizes of the small build
-(``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``), has the figures listed
-in the following table. Both keep 560 flip-flops, which take 206 um2.
+(``make synth SYNTH_RUNS=small:lbp_vpu_bank:part``, the runs recorded in
+commit bf42f12), has the figures listed in the following table. Both keep
+560 flip-flops, which take 206 um2.
 
 =====================  ========  ===========
 Structure              Cells     Area (um2)
