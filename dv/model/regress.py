@@ -220,6 +220,27 @@ def load_and_swap(case, host, table, label):
     host.irq |= lbp.IRQ_SWAP_DONE
 
 
+def run_complete(case, jobs, beat_lists, clean_lists, faults, window, compiled):
+    """Model outcomes of a run whose stream completes every job.
+
+    A job whose first beat lacks TUSER directly behind a faulted job falls
+    inside that job's discard (section 2.2), so its beats never start a job
+    and the last job of the run can be left without beats. Such a job is then
+    sent clean. Where the stream finds a later TUSER in time, the fault stays.
+    """
+    from dv.model.cases import CaseError
+    try:
+        return case.run_jobs(jobs, beat_lists, window, compiled)
+    except CaseError:
+        hidden = [index for index in range(1, len(jobs)) if faults[index] == "missing_tuser" and faults[index - 1]]
+        if not hidden:
+            raise
+    for index in hidden:
+        beat_lists[index] = clean_lists[index]
+        faults[index] = None
+    return case.run_jobs(jobs, beat_lists, window, compiled)
+
+
 def run_of_jobs(case, host, rng, table, settings, run, windows_left, next_table=None):
     """One run: settings, pushes, streams, a held mid-job read, end checks.
 
@@ -228,7 +249,7 @@ def run_of_jobs(case, host, rng, table, settings, run, windows_left, next_table=
     """
     window, code = table.window, table.code
     count = int(rng.integers(1, 5))
-    jobs, beat_lists, faults = [], [], []
+    jobs, beat_lists, clean_lists, faults = [], [], [], []
     per_round = table.context.beats_per_round
     junk = codes.rng_for("%s/run%d/junk" % (case.name, run))
     for index in range(count):
@@ -237,7 +258,7 @@ def run_of_jobs(case, host, rng, table, settings, run, windows_left, next_table=
         sample_job = noise.sample_job(code.hz, code.lz, window, windows, table.p, table.p, rng)
         job = case.new_job(table.context, windows, settings, bool(rng.random() < 0.3),
                            "%s/run%d/job%d" % (case.name, run, index))
-        beats = job_beats(sample_job.rounds, window.r_d, junk)
+        beats = clean = job_beats(sample_job.rounds, window.r_d, junk)
         fault = None
         if index < count - 1 and rng.random() < 0.12:
             fault = str(rng.choice(FRAMING_FAULTS))
@@ -248,8 +269,9 @@ def run_of_jobs(case, host, rng, table, settings, run, windows_left, next_table=
                 beats = broken
         jobs.append(job)
         beat_lists.append(beats)
+        clean_lists.append(clean)
         faults.append(fault)
-    outcomes = case.run_jobs(jobs, beat_lists, window, table.compiled)
+    outcomes = run_complete(case, jobs, beat_lists, clean_lists, faults, window, table.compiled)
     records_before = case.records_expected
 
     # Settings, interrupt enable and stalls of the run
