@@ -577,12 +577,19 @@ Mid-job reads       In 70 % of runs the sink is held after the first record of a
 After every run the case checks every record, STATUS, the statistics,
 IRQ_STATUS, ERR_STATUS, ERR_FIRST and the irq pin against the model.
 
+A job drawn without TUSER on its first beat directly behind a job with a
+framing fault falls inside the discard of that fault (Lynton-BPD Interface
+Specification, section 2.2), so its beats never start a job. When the
+run's stream then leaves a job without beats, the generator sends that job
+without its fault. When the stream still finds a later TUSER in time, the
+fault is kept and the model's records follow the resynchronized stream.
+
 The seeds of ``make test`` are the ``regress_*`` entries of
 ``dv/tests/cases/regress.json``, listed in ``dv/tests/top_cases.txt`` in one
 block per order. The layered block writes ORDER = 0 to DEC_MODE. The seeds
 run 331 windows in the small build (16 seeds) and 13 in the large build (2
-seeds), as their generators count them, and two more seeds keep a failure
-of the long regression.
+seeds), as their generators count them, and three more seeds keep
+failures of the long regression.
 
 ``make regress-long`` runs 200 seeds (``REGRESS_SEEDS``) of at least 24
 windows each through ``dv/scripts/run_regress.sh``, alternating the orders,
@@ -594,11 +601,17 @@ failing seed becomes a named entry of ``regress.json`` and of
 ``top_cases.txt``, with a note of what it found. One run of
 ``make regress-long REGRESS_SEEDS=60``, with three cases at a time, ran
 1,494 windows in 5 minutes 16 seconds, and 58 seeds passed. Seeds
-``long_small_layered_35`` and ``long_small_flooding_28`` found one framing
-fault, which regress_small_layered_first_beat_framing,
+``long_small_layered_35`` and ``long_small_flooding_28`` of that run found
+one framing fault, which regress_small_layered_first_beat_framing,
 regress_small_flooding_first_beat_framing and
-framing_one_beat_first_lost_tlast keep. The full 200 seeds have not been
-run.
+framing_one_beat_first_lost_tlast keep. One run of ``make regress-long``
+with its 200 seeds, on commit 8f7d15c, ran 4,985 windows and passed 199
+cases in 54 minutes with four cases at a time. Seed
+``long_small_flooding_038`` failed in generation, because it drew a missing
+TUSER directly behind another framing fault. The generator was then fixed
+as described above, and regress_small_flooding_tuser_after_discard keeps
+that seed, whose 27 records matched in RTL. The 200 seeds have not been
+run again with the fixed generator.
 
 3.7 Interrupted Loads and Swaps Against the Table Sections
 ----------------------------------------------------------

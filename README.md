@@ -170,28 +170,47 @@ needs Icarus Verilog and the netlist of
 
 ## Measured results
 
-The figures below are the requirements' targets and what was measured
-against them, each with the make target that measured it.
+Release 1.0 was signed off with the runs of the following table. The runs
+outside CI were made on commit 8f7d15c, and the CI targets on commit
+@CICOMMIT@. The RTL of the two differs only in the removal of the register
+slice that no module instantiated and in a narrower lint waiver, so no
+netlist differs.
+
+| Make target | Commit | Result |
+|---|---|---|
+| `make lint` | @CICOMMIT@ | @LINT@ |
+| `make elab` | @CICOMMIT@ | @ELAB@ |
+| `make test` | @CICOMMIT@ | @TEST@ |
+| `make coverage` | @CICOMMIT@ | @COV@ |
+| `make formal` | @CICOMMIT@ | @FORMAL@ |
+| `make mutants` | @CICOMMIT@ | @MUT@ |
+| `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
+| `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
+| `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
+| `make regress-long` | 8f7d15c | @REGRESS@ |
+| `make synth` | 8f7d15c | @SYNTH@ |
+| `make pnr` | several, see Layout | @PNR@ |
+| `make gls` | 8f7d15c | @GLS@ |
+
+The times are wall times on a shared machine of 8 cores. The figures
+below are the requirements' targets and what was measured against them.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 179.0 ps (large build, whole), 126.9 ps (large build, unit by unit) and 224.4 ps (small build, whole): met | `make synth` |
+| Clock | 450 MHz in ASAP7 | @CLOCK@ | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
 the two weight-32 codes, over 2,048 columns for `w32c12`) and about 24,500
-edges. For information, the same codes in
-flooding order take 151, 151, 158, 132 and 132 cycles an iteration and
-2,674, 2,678, 2,798, 2,354 and 2,354 cycles of latency. The random,
-weight-32 and `w32c12` figures come from `make perf PERF_CODES=random,w32,w32c12`
-after the compiler's repacking of the iteration wrap, and the two-block and
-hypergraph-product figures from an earlier `make perf` run whose tables have
-no holds and are unchanged by it. The definitions, the
-codes and the short form that `make test` runs (two iterations, with its
-own bounds) are in the Verification Plan, section 7.
+edges. For information, the same codes in flooding order take 151, 132,
+151, 132 and 158 cycles an iteration (random, two-block, weight 32,
+hypergraph product, `w32c12`) and 2,674, 2,354, 2,678, 2,354 and 2,798
+cycles of latency. The definitions, the codes and the short form that
+`make test` runs (two iterations, with its own bounds) are in the
+Verification Plan, section 7.
 
 The accuracy counts of `make accuracy` are listed in the following table.
 They come from the bit-exact Python model against the float64 model on
@@ -203,10 +222,6 @@ order uses one layer a row group.
 | 0.010 | 456 / 451 | 268 / 264 |
 | 0.015 | 1,499 / 1,499 | 1,004 / 1,003 |
 | 0.020 | 3,557 / 3,527 | 2,648 / 2,625 |
-
-`make accuracy-rtl` ran 500 of these jobs at each rate through the RTL in
-each order, and every record matched the model (flooding 9, 42 and 102
-failed jobs, layered 7, 30 and 76).
 
 ## Synthesis
 
@@ -241,7 +256,7 @@ Lynton-BPD Microarchitecture, section 6.
 `make pnr` takes the small build through placement and routing unit by
 unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
 and `syn/constraint.sdc` as `make synth`, to the final report at the slow
-(WC) and fast (BC) corners and 450 MHz. The whole small build has 804,428
+(WC) and fast (BC) corners and 450 MHz. The whole small build has 804,239
 cells, far past the 40,000 that a whole run may have, so it is laid out
 unit by unit. Every unit but lbp_vpu is under 47,000 cells and is laid
 out as its own top at the small build's sizes, which are those of the
@@ -262,62 +277,56 @@ are budgets. `syn/pnr_report.py` reads the flow's reports of every run
 and fails on a missing report or line, an unrouted net, a router DRC
 violation or negative slack.
 
-The runs that have finished are listed in the following table. Slack is
-the worst over all paths at each corner, with extracted parasitics.
+The runs that have reached sign-off are listed in the following table.
+Slack is the worst over all paths at each corner, with extracted
+parasitics. The commit column gives the commit whose RTL the run was made
+on. The RTL of each of these units is the same in the release.
 
-| Run | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
-|---|---|---|---|---|---|---|---|---|---|
-| small lbp_sol_select | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
-| small lbp_loader | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
-| small lbp_sched | 7,124 | 967 | 0 | 2,085 | 42.8% | 364.8 / 60.8 | 656.6 / 26.7 | 0 | 6,698 of 6,698 |
-| small lbp_host | 11,752 | 1,768 | 0 | 3,286 | 46.0% | 374.4 / 65.5 | 660.5 / 28.2 | 0 | 11,168 of 11,168 |
-| small lbp_vpu_sweep_position | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
-| small lbp_vpu_rx_slot | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
-| small lbp_vpu_wx_bank | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
-| small lbp_vpu_out_queue | 7,277 | 1,046 | 8 | 6,478 | 42.6% | 596.2 / 55.6 | 1099.4 / 14.8 | 0 | 7,447 of 7,447 |
-| reduced lbp_vpu_plane | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
-| small lbp_synd_check | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
-| small lbp_ingest | 25,858 | 3,206 | 1 | 7,488 | 46.0% | 277.0 / 70.3 | 734.6 / 17.4 | 0 | 25,075 of 25,075 |
-
+| Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| small lbp_sol_select | before 8f7d15c | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+| small lbp_loader | before 8f7d15c | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
+| small lbp_sched | 8f7d15c | 7,089 | 975 | 0 | 2,114 | 42.4% | 308.7 / 59.6 | 640.3 / 28.2 | 0 | 6,660 of 6,660 |
+| small lbp_host | 8f7d15c | 11,846 | 1,772 | 0 | 3,317 | 45.9% | 390.0 / 60.3 | 647.8 / 26.0 | 0 | 11,260 of 11,260 |
+| small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
+| small lbp_vpu_rx_slot | before 8f7d15c | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
+| small lbp_vpu_wx_bank | before 8f7d15c | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
+| small lbp_vpu_out_queue | before 8f7d15c | 7,277 | 1,046 | 8 | 6,478 | 42.6% | 596.2 / 55.6 | 1099.4 / 14.8 | 0 | 7,447 of 7,447 |
+| reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
+| small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
+| small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
+@INGEST_ROW@
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
-run), and each meets every sign-off condition. For lbp_loader, lbp_sched
-and lbp_host the script was edited while the flow ran, so it stopped
-after the flow without its summary, and the figures were read from the
-same reports by `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3
-cores, lbp_loader 75, lbp_sched 70 and lbp_host 112 minutes on one core
-each of a loaded machine, at most 2.7 GB (in the detailed router). The
+run), and each meets every sign-off condition. For lbp_loader the script
+was edited while the flow ran, so it stopped after the flow without its
+summary, and the figures were read from the same reports by
+`syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3 cores and
+lbp_loader 75 minutes on one core. The runs on 8f7d15c took 74 minutes
+(lbp_sched) and 106 minutes (lbp_host) on one core each, beside other
+runs. lbp_cnp_array was resumed from the global routing of its earlier
+attempt after its detailed router had been killed for memory, and the
+detailed router then took 104 minutes on two cores at most 7.3 GB. The
 OUT queue is laid out at the width of the queue inside lbp_vpu (512 bits,
 8 register-file tiles), which `syn/config.mk` passes as its top
-parameters. An earlier run took the module's 64-bit default, whose single
-tile did not fit the core, and stopped in macro placement. Every input of
-the OUT queue goes straight to a tile write pin or a bypass flip-flop, so
-its port delays are timed from the clock pin of one of its own flip-flops
-(`LBP_PORT_REFERENCE` in `syn/config.mk`, with its reason). Timed from the
-clock port, these paths needed more hold buffers than the flow may insert.
-The OUT queue took 82 minutes and the reduced plane 50 minutes, each on one
-core, at most 3.3 GB. lbp_synd_check took 67 minutes and lbp_ingest 2.7
-hours on two cores of a heavily loaded machine.
+parameters. The OUT queue took 82 minutes and the reduced plane 50
+minutes, each on one core, at most 3.3 GB, and lbp_synd_check 67 minutes
+on two cores. Where a unit's inputs load its registers directly, its port
+delays are timed from the clock pin of one of its own flip-flops
+(`LBP_PORT_REFERENCE` in `syn/config.mk`, with its reason), because timed
+from the clock port these paths needed more hold buffers than the flow may
+insert. This is set for the OUT queue, lbp_cnp_array, lbp_commit,
+lbp_edge_mem and lbp_ingest.
 
-The other five units have not reached sign-off. Each run below gives its
+The other runs have not reached sign-off. Each run below gives its
 attempts and where the last one stopped.
 
 | Run | Cells (synthesis) | Attempts and where each stopped |
 |---|---|---|
-| small lbp_cnp_array | 21,522 | Clock-tree synthesis, hold repair from the ports out of buffers (RSZ-0060). With the port reference: through clock-tree synthesis and global routing, and still in the detailed router (third optimization pass, 328 violations left, falling) when this table was written |
-| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when this table was written |
-| small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run |
-| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). The port reference is now set for it in `syn/config.mk`, and that run has not been made |
-| small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left |
-
-Every attempt of this table used the settings of `syn/config.mk` that it
-names, and the last attempts were made on the current RTL except that of
-lbp_leg_ctrl, which was synthesized before the leg controller lost its
-clamps. The signed-off runs of lbp_sched and
-lbp_ingest were made before the scheduler's end-marker count and the
-removal of the ingest reader's stop flag, and have not been made again.
-The port delays of a unit run are timed from the clock port unless
-`LBP_PORT_REFERENCE` is set for it, and every run whose inputs load
-registers directly has so far needed it.
+| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when it was stopped. Both attempts were synthesized before the leg controller lost its clamps. Its detailed router needs about 13 GB, and no attempt was made on the release RTL |
+| small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. @COMMIT_LAST@ |
+| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). @EDGE_LAST@ |
+| small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
+@INGEST_MISS@
 
 ## Gate-level simulation
 
