@@ -606,7 +606,7 @@ one framing fault, which regress_small_layered_first_beat_framing,
 regress_small_flooding_first_beat_framing and
 framing_one_beat_first_lost_tlast keep. One run of ``make regress-long``
 with its 200 seeds, on commit 8f7d15c, ran 4,985 windows and passed 199
-cases in 54 minutes with four cases at a time. Seed
+cases in 54 minutes with two cases at a time. Seed
 ``long_small_flooding_038`` failed in generation, because it drew a missing
 TUSER directly behind another framing fault. The generator was then fixed
 as described above, and regress_small_flooding_tuser_after_discard keeps
