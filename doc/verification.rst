@@ -2004,8 +2004,8 @@ come from the ``make coverage`` of the eight-core CI run of section 11.
 ------------
 
 The figures of the following table come from ``make coverage`` in the
-eight-core CI run of section 11, which merged the data of all 170 runs of
-its ``make test``. Lines and branches are counted as
+release CI run of section 11 (commit 9ca045a), which merged the 169 data
+files of its ``make test``. Lines and branches are counted as
 hit over total, after the exclusions of section 10.3.
 
 =================================  ===========  ======  ===========  ======
@@ -2038,7 +2038,7 @@ rtl/core/lbp_vpu_bank.v                  59/59   100.0        39/39   100.0
 rtl/core/lbp_vpu_out_queue.v             17/17   100.0          9/9   100.0
 rtl/core/lbp_vpu_sweep.v                 29/29   100.0          2/2   100.0
 rtl/core/lbp_vpu_sweep_position.v        20/20   100.0          9/9   100.0
-rtl/ (macro models excluded)       2,121/2,121   100.0      906/907    99.9
+rtl/ (macro models excluded)       2,104/2,104   100.0      897/898    99.9
 =================================  ===========  ======  ===========  ======
 
 Files that hold only declarations, continuous assignments and instances
@@ -2071,7 +2071,7 @@ Counter saturation                 ``sat_add`` of ``lbp_host_stats``            
 10.4 Cover Points
 -----------------
 
-The 56 cover points are written as cover properties in eleven bound
+The 62 cover points are written as cover properties in eleven bound
 checkers, in a group titled "Cover points" in nine of them and beside the
 assertions of their step in ``lbp_leg_ctrl_checker`` and
 ``lbp_ctx_store_checker``. Points of ``lbp_top_checker`` look across units
@@ -2138,6 +2138,12 @@ lbp_leg_ctrl_checker.c_converged_leg           A selection request after a conve
 lbp_leg_ctrl_checker.c_eval_done               An evaluation pass finished                                                  708
 lbp_leg_ctrl_checker.c_gamma_draw              A memory-mixing sweep step with G_MIN below G_MAX                            15,328
 lbp_leg_ctrl_checker.c_stop_before_last_leg    A window stopped at SOL_TARGET with legs left                                252
+lbp_loader_checker.c_ar_wait_fair              AR taken after a fair wait of at least one stalled cycle                     1,414
+lbp_host_checker.c_b_wait_fair                 B taken after a fair wait of two or more cycles                              347
+lbp_host_checker.c_r_wait_fair                 R taken after a fair wait of at least one stalled cycle                      79,862
+lbp_host_checker.c_ar_wait_fair                AR taken after waiting while a read response was held                        54
+lbp_commit_checker.c_out_wait_fair             A result beat taken after a fair wait of at least one stalled cycle          3,019
+lbp_edge_mem_checker.c_padding_read            An ITER segment with no valid slot that read the message store               708
 =============================================  ===========================================================================  ============
 
 Every point was reached in that run, and no point is waived. The points

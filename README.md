@@ -187,10 +187,10 @@ netlist differs.
 | `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
-| `make regress-long` | 8f7d15c | @REGRESS@ |
+| `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
 | `make synth` | 8f7d15c | @SYNTH@ |
 | `make pnr` | several, see Layout | @PNR@ |
-| `make gls` | 8f7d15c | @GLS@ |
+| `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
 The times are wall times on a shared machine of 8 cores. The figures
 below are the requirements' targets and what was measured against them.
@@ -331,14 +331,15 @@ attempts and where the last one stopped.
 ## Gate-level simulation
 
 `make gls` runs the netlist of `make synth SYNTH_RUNS=small:lbp_top`, the
-whole small build of 804,428 cells, in Icarus Verilog with the ASAP7 cell
+whole small build of 804,239 cells, in Icarus Verilog with the ASAP7 cell
 models and the macro models. Started from X, the netlist leaves reset with
 every control output known. It then passes the top-level case fold_job,
 which loads a 1,670-word table and decodes one job of 8 windows.
 `dv/tb/tb_gls_top.sv` replays the case's register writes, table image and
 syndrome beats, and all 8 records matched the model, each in the same
-cycle as on the RTL. The test took 2.5 minutes to build and 30 minutes to
-run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
+cycle as on the RTL. In the release run on commit 8f7d15c the reset check
+ran 1.7 minutes and the test 29.7 minutes, 38 minutes in all with the
+builds, at most 7.9 GB (Verification Plan, section 9).
 
 ## Known issues
 
@@ -348,13 +349,19 @@ run on a loaded machine, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for eleven runs only
-  (lbp_sol_select, lbp_loader, lbp_sched, lbp_host, lbp_synd_check,
-  lbp_ingest and five lbp_vpu submodules). lbp_cnp_array, lbp_leg_ctrl,
-  lbp_commit, lbp_edge_mem and lbp_ctx_store have not reached it after two
-  or more attempts each (see Layout, which gives where each stopped). The
-  signed-off lbp_sched and lbp_ingest runs are of the RTL before their
-  latest changes.
+- Placement and routing have reached sign-off for @NSIGNED@ runs only
+  (see Layout). @UNSIGNED@ have not reached it after two or more attempts
+  each, and the Layout section gives where each stopped.
+- @SYNTHMISS@
+- The long regression of the release (`make regress-long`, 200 seeds)
+  passed 199 cases. One seed failed in generation because the generator
+  drew a job whose every first beat fell inside the discard of the framing
+  fault before it. The generator is fixed and the seed is kept as
+  regress_small_flooding_tuser_after_discard, which passes, but the 200
+  seeds have not been run again.
+- The loader does not check the column weight. A variable with more than
+  15 edges wraps its interlock count, and the records of such a table are
+  undefined (Lynton-BPD Interface Specification, section 10).
 - lbp_vpu is laid out by its submodules only, because no reduced size that
   keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
   interlock and sweep wiring are timed only before placement
