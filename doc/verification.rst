@@ -2071,10 +2071,9 @@ Counter saturation                 ``sat_add`` of ``lbp_host_stats``            
 10.4 Cover Points
 -----------------
 
-The 62 cover points are written as cover properties in eleven bound
-checkers, in a group titled "Cover points" in nine of them and beside the
-assertions of their step in ``lbp_leg_ctrl_checker`` and
-``lbp_ctx_store_checker``. Points of ``lbp_top_checker`` look across units
+The 62 cover points are written as cover properties in twelve bound
+checkers, most in a group titled "Cover points" and some beside the
+assertions they support. Points of ``lbp_top_checker`` look across units
 and count in top-level runs only, while every other point counts in the
 unit runs as well. Their counts are listed in the following table, from
 the same ``make coverage`` as section 10.2.
