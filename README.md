@@ -170,20 +170,22 @@ needs Icarus Verilog and the netlist of
 
 ## Measured results
 
-Release 1.0 was signed off with the runs of the following table. The runs
-outside CI were made on commit 8f7d15c, and the CI targets on commit
-@CICOMMIT@. The RTL of the two differs only in the removal of the register
-slice that no module instantiated and in a narrower lint waiver, so no
-netlist differs.
+The runs of the sign-off targets for release 1.0 are listed in the
+following table, with their results and misses. The runs outside CI were
+made on commit 8f7d15c, and the CI targets on commit 9ca045a. The RTL of
+the two differs only in the removal of the register slice that no module
+instantiated and in a narrower lint waiver, so no netlist differs. Later
+commits changed the regression generator (one case added, run alone and
+passed) and the documents.
 
 | Make target | Commit | Result |
 |---|---|---|
-| `make lint` | @CICOMMIT@ | @LINT@ |
-| `make elab` | @CICOMMIT@ | @ELAB@ |
-| `make test` | @CICOMMIT@ | @TEST@ |
-| `make coverage` | @CICOMMIT@ | @COV@ |
-| `make formal` | @CICOMMIT@ | @FORMAL@ |
-| `make mutants` | @CICOMMIT@ | @MUT@ |
+| `make lint` | 9ca045a | Passed: Verible format, Verilator -Wall and slang on both builds |
+| `make elab` | 9ca045a | Passed on both builds |
+| `make test` | 9ca045a | Passed: 146 tests passed, 0 failed, none listed as known failing (72 minutes beside layout and synthesis runs) |
+| `make coverage` | 9ca045a | Passed: lines 2,104 of 2,104 (100.0%), branches 897 of 898 (99.9%), all 62 cover points hit (Verification Plan, section 10) |
+| `make formal` | 9ca045a | @FORMAL@ |
+| `make mutants` | 9ca045a | @MUT@ |
 | `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
