@@ -231,27 +231,25 @@ order uses one layer a row group.
 unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
 times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
-fakeregfile macros. Every path of both builds meets 450 MHz before
-placement. The figures below come from `make synth` runs. The small
-whole row is from a later run than the unit figures of the Lynton-BPD
-Microarchitecture, section 6.3 (793,804 cells and 202.8 ps), which were
-measured before the last RTL changes of the host interface.
+fakeregfile macros. The figures below come from the release run of
+`make synth` on commit 8f7d15c (2 hours 23 minutes with `SYNTH_JOBS=1` on a
+shared machine), except the whole large row.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|---|
-| Small | whole | 804,428 | 68,939 | 238 | 148,255 | 224.4 ps |
-| Large | whole (`SYNTH_RUNS=large:lbp_top`) | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
-| Large | sum of the 12 unit runs | 3,037,307 | 223,907 | 615 | 542,394 | 126.9 ps |
-| Large | lbp_vpu, the largest unit | 2,479,296 | 165,888 | 32 | 286,536 | 126.9 ps |
+| Small | whole | 804,239 | 68,946 | 238 | 148,213 | 224.4 ps |
+| Large | sum of the 12 unit runs | 3,036,018 | 223,918 | 615 | 542,291 | -204.7 ps |
+| Large | lbp_vpu, the largest unit | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
+@LARGEWHOLE@
 
-By default the large build runs unit by unit, which gives per-unit
-figures. The whole large build also synthesizes within the hour (44
-minutes of Yosys, 50 minutes in all) with
-`make synth SYNTH_RUNS=large:lbp_top`. In a unit run every port carries
-the SDC's 667 ps input and output budget, so the unit runs' worst slack
-(an OUT-queue path from a port) is lower than the whole build's.
-Per-unit figures and the slack of every pipeline stage are in the
-Lynton-BPD Microarchitecture, section 6.
+Every path of the small build meets 450 MHz before placement, and so does
+every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
+on the path from its input port `sch_valid_out` through the OUT queue's
+read enable to the queue's bypass flip-flops (2,049 failing endpoints,
+the 2,048 bypass data bits and the bypass hit flag). In a unit run every port carries the SDC's 667 ps input
+and output budget. In the whole design `sch_valid_out` is a flip-flop
+output of lbp_sched. @LARGEWHOLETEXT@ Per-unit figures and the slack of
+every pipeline stage are in the Lynton-BPD Microarchitecture, section 6.
 
 ## Layout
 
