@@ -2348,6 +2348,15 @@ Both runs passed, with 147 tests passed and none failed, 27 mutants killed
 and the 2 waived ones surviving. The eight-core run meets the aim of 30
 minutes, and the two-core run does not.
 
+The same command on a clean clone of commit 9ca045a, the release CI run
+whose figures sections 8.2 and 10 quote where they name it, passed in 82.2
+minutes with 10,135 s of CPU time, on eight cores shared with layout,
+synthesis and gate-level runs. It gave lint and elab 224 s, ``make test``
+4,331 s (146 tests passed and none failed), ``make coverage`` 4 s,
+``make formal`` 190 s (42 tasks passed) and ``make mutants`` 178 s (27
+killed, M28 proved equivalent by eqy, M18 and M31 waived). Because of the
+load, its times are not comparable with those of the table.
+
 12. Open Items
 ==============
 

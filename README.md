@@ -184,8 +184,8 @@ passed) and the documents.
 | `make elab` | 9ca045a | Passed on both builds |
 | `make test` | 9ca045a | Passed: 146 tests passed, 0 failed, none listed as known failing (72 minutes beside layout and synthesis runs) |
 | `make coverage` | 9ca045a | Passed: lines 2,104 of 2,104 (100.0%), branches 897 of 898 (99.9%), all 62 cover points hit (Verification Plan, section 10) |
-| `make formal` | 9ca045a | @FORMAL@ |
-| `make mutants` | 9ca045a | @MUT@ |
+| `make formal` | 9ca045a | Passed: 42 tasks of 22 task files, every one PASS (3 minutes) |
+| `make mutants` | 9ca045a | Passed: 30 rows, 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons, none surviving (3 minutes) |
 | `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
@@ -389,8 +389,10 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   sweep, which run at elaboration only, and the saturation of the 32-bit
   statistics counters.
 - `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
-  confined to two cores (Verification Plan, section 11). The two-core
-  time is far over the half-hour aim.
+  confined to two cores, on commit 584c50c (Verification Plan, section 11).
+  The release run on commit 9ca045a passed in 82 minutes on eight cores
+  shared with layout, synthesis and gate-level runs. The two-core time is
+  far over the half-hour aim.
   Most of it is `make test`, whose large-build and short performance runs
   take the most time.
 - No legal table can raise the watchdog error, so no top-level case covers
