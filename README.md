@@ -190,8 +190,8 @@ passed) and the documents.
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
-| `make synth` | 8f7d15c | @SYNTH@ |
-| `make pnr` | several, see Layout | @PNR@ |
+| `make synth` | 8f7d15c | Missed: every path of the small build meets 450 MHz (worst 224.4 ps), and every large unit but lbp_vpu, whose unit run misses by 204.7 ps on a path from an input port (see Synthesis) |
+| `make pnr` | several, see Layout | Missed: eleven runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on the release RTL, lbp_ingest not (see Layout) |
 | `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
 The times are wall times on a shared machine of 8 cores. The figures
@@ -202,7 +202,7 @@ below are the requirements' targets and what was measured against them.
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
-| Clock | 450 MHz in ASAP7 | @CLOCK@ | `make synth` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole) and -204.7 ps (large build, unit by unit, in the lbp_vpu unit run on a path from an input port): missed in the large build | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -240,7 +240,7 @@ shared machine), except the whole large row.
 | Small | whole | 804,239 | 68,946 | 238 | 148,213 | 224.4 ps |
 | Large | sum of the 12 unit runs | 3,036,018 | 223,918 | 615 | 542,291 | -204.7 ps |
 | Large | lbp_vpu, the largest unit | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
-@LARGEWHOLE@
+| Large | whole (`SYNTH_RUNS=large:lbp_top`), earlier RTL | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
 
 Every path of the small build meets 450 MHz before placement, and so does
 every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
@@ -248,7 +248,7 @@ on the path from its input port `sch_valid_out` through the OUT queue's
 read enable to the queue's bypass flip-flops (2,049 failing endpoints,
 the 2,048 bypass data bits and the bypass hit flag). In a unit run every port carries the SDC's 667 ps input
 and output budget. In the whole design `sch_valid_out` is a flip-flop
-output of lbp_sched. @LARGEWHOLETEXT@ Per-unit figures and the slack of
+output of lbp_sched. A whole large-build run on commit 8f7d15c, which would time this path in context, was started but had not finished when these figures were written. The whole large row of the table is from an earlier run on the RTL before the last change of the posterior banks, so it does not stand for the release, and the miss stands. Per-unit figures and the slack of
 every pipeline stage are in the Lynton-BPD Microarchitecture, section 6.
 
 ## Layout
@@ -295,7 +295,6 @@ on. The RTL of each of these units is the same in the release.
 | reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
 | small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
-@INGEST_ROW@
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
@@ -326,7 +325,7 @@ attempts and where the last one stopped.
 | small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. |
 | small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. |
 | small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
-@INGEST_MISS@
+| small lbp_ingest | 20,357 | Signed off on the RTL before the removal of the ring reader's stop flag. On commit 8f7d15c: clock-tree synthesis, hold repair from the ports (RSZ-0060, -74 ps after 4,333 hold buffers). With the port reference as well: through clock-tree synthesis and global routing, and still in the detailed router (fourth or later optimization pass, under 100 violations left, falling) when it was stopped for time |
 
 ## Gate-level simulation
 
@@ -349,10 +348,10 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for @NSIGNED@ runs only
-  (see Layout). @UNSIGNED@ have not reached it after two or more attempts
+- Placement and routing have reached sign-off for eleven runs only
+  (see Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on the release RTL, lbp_ingest have not reached it after two or more attempts
   each, and the Layout section gives where each stopped.
-- @SYNTHMISS@
+- The large build misses 450 MHz in the lbp_vpu unit run of `make synth` by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT queue's bypass flip-flops (see Synthesis). The whole large build has not been timed on the release RTL.
 - The long regression of the release (`make regress-long`, 200 seeds)
   passed 199 cases. One seed failed in generation because the generator
   drew a job whose every first beat fell inside the discard of the framing
