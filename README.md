@@ -348,10 +348,14 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for eleven runs only
-  (see Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on the release RTL, lbp_ingest have not reached it after two or more attempts
-  each, and the Layout section gives where each stopped.
-- The large build misses 450 MHz in the lbp_vpu unit run of `make synth` by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT queue's bypass flip-flops (see Synthesis). The whole large build has not been timed on the release RTL.
+- Placement and routing have reached sign-off for eleven runs only (see
+  Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on
+  the release RTL, lbp_ingest have not reached it after two or more
+  attempts each, and the Layout section gives where each stopped.
+- The large build misses 450 MHz in the lbp_vpu unit run of `make synth`
+  by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT
+  queue's bypass flip-flops (see Synthesis). The whole large build has not
+  been timed on the release RTL.
 - The long regression of the release (`make regress-long`, 200 seeds)
   passed 199 cases. One seed failed in generation because the generator
   drew a job whose every first beat fell inside the discard of the framing
