@@ -191,7 +191,7 @@ passed) and the documents.
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
 | `make synth` | 8f7d15c | Missed: every path of the small build meets 450 MHz (worst 224.4 ps), and every large unit but lbp_vpu, whose unit run misses by 204.7 ps on a path from an input port (see Synthesis) |
-| `make pnr` | several, see Layout | Missed: eleven runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on the release RTL, lbp_ingest not (see Layout) |
+| `make pnr` | several, see Layout | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (see Layout) |
 | `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
 The times are wall times on a shared machine of 8 cores. The figures
@@ -295,6 +295,7 @@ on. The RTL of each of these units is the same in the release.
 | reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
 | small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
+| small lbp_ingest | 8f7d15c | 21,737 | 3,205 | 1 | 7,488 | 42.0% | 519.9 / 17.0 | 814.5 / 8.4 | 0 | 20,951 of 20,951 |
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
@@ -302,7 +303,10 @@ summary, and the figures were read from the same reports by
 `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3 cores and
 lbp_loader 75 minutes on one core. The runs on 8f7d15c took 74 minutes
 (lbp_sched) and 106 minutes (lbp_host) on one core each, beside other
-runs. lbp_cnp_array was resumed from the global routing of its earlier
+runs. lbp_ingest took 109 minutes on two cores with the port reference
+of commit 9ca045a, after a first run on 8f7d15c without it had stopped in
+clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
+4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
 attempt after its detailed router had been killed for memory, and the
 detailed router then took 104 minutes on two cores at most 7.3 GB. The
 OUT queue is laid out at the width of the queue inside lbp_vpu (512 bits,
@@ -325,7 +329,6 @@ attempts and where the last one stopped.
 | small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. |
 | small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. |
 | small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
-| small lbp_ingest | 20,357 | Signed off on the RTL before the removal of the ring reader's stop flag. On commit 8f7d15c: clock-tree synthesis, hold repair from the ports (RSZ-0060, -74 ps after 4,333 hold buffers). With the port reference as well: through clock-tree synthesis and global routing, and still in the detailed router (fourth or later optimization pass, under 100 violations left, falling) when it was stopped for time |
 
 ## Gate-level simulation
 
@@ -348,10 +351,10 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for eleven runs only (see
-  Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem, lbp_ctx_store and, on
-  the release RTL, lbp_ingest have not reached it after two or more
-  attempts each, and the Layout section gives where each stopped.
+- Placement and routing have reached sign-off for twelve runs only (see
+  Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store have
+  not reached it after two or more attempts each, and the Layout section
+  gives where each stopped.
 - The large build misses 450 MHz in the lbp_vpu unit run of `make synth`
   by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT
   queue's bypass flip-flops (see Synthesis). The whole large build has not
