@@ -999,8 +999,8 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
                                when they choose a tile
 ``GDS_ALLOW_EMPTY``            ``fake.*``, because the fakeram and fakeregfile macros have no
                                GDS
-``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array, lbp_commit and
-                               lbp_edge_mem, whose inputs mostly load their own registers
+``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array, lbp_commit,
+                               lbp_edge_mem and lbp_ingest, whose inputs mostly load their own registers
                                directly. Their port delays are timed from the clock pin of
                                one of their own registers, so that the neighbouring
                                registers launch at the clock tree's insertion delay as in
