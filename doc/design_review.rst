@@ -310,3 +310,55 @@ cycle after reset. Neither cause of an abort can reach the EVAL pass. A
 layered run with a cap of 1 still walks the whole iteration section in the
 same context, the interlock is not checked for EVAL segments, and at most
 seven of them are in flight against the limit of 64.
+
+8. Post-Processor Review
+========================
+
+The localized ordered-statistics post-processor of the Interface
+Specification, sections 4.7 to 4.10, was reviewed as a plan before its RTL
+by one reviewer who had no part in that plan. The reviewer worked cases
+through it in ordinary operation, at limits and mode changes, and against
+its budgets. The findings continue the numbering of the first review and
+are listed in the following table. Each is fixed in the plan except
+finding 14, which gives the reason for no change.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+11    Chain c0{v1}, c1{v1,v2}, c2{v2,v3}, c3{v3}      Critical   A mark is a set-bit write (D OR mark), and the  Planned top-level cases osd_chain_marks and
+      with the error {v1,v2,v3}, from which BP                   index write replaces only its own field.        osd_chain_marks:layered, a case with a
+      leaves {v1,v3}, so U is {c1,c2}. A mark added              Neither goes through the write-back adder.      variable in 12 marked rows, and an assertion
+      through the write-back adder gives v2 two                                                                  that a mark or index write changes no other
+      marks, which carry into the next bit, so v2                                                                bit of the entry. None is written yet
+      leaves L and the correction is never found.
+      With radius 2 and column weight 12 the marks
+      carry into the local flag and the index.
+12    Radius 2 marks about 1,000 variables, and 64    Critical   Radius-1 variables rank ahead of radius-2       Planned top-level cases osd_cheap_radius2
+      of them are cheaper than every variable of the             ones. An unsatisfied row with no local          (more than 64 cheap radius-2 variables) and
+      unsatisfied rows. L then misses U, every local             variable enters the elimination as an all-zero  osd_uncovered_row (more than 64 radius-1
+      row has r = 0, d = 0 passes as a solution, and             row with r = 1, so the system is inconsistent   variables, an unsatisfied row without a local
+      the outcome is false. With L covering one of               (Interface Specification, sections 4.8 and      variable, outcome inconsistent), and an
+      two unsatisfied rows, the window is reported               4.9).                                           assertion that the outcome solved implies an
+      solved with UNSAT above 0.                                                                                 evaluation count of 0. None is written yet
+13    Two legs. The best is leg 0 (3 unsatisfied,     Critical   The weight of the post-processed candidate is   Planned top-level cases osd_weight_one_leg and
+      weight 150), and the other candidate store                 summed over the bits written, never over the    osd_weight_two_legs, where the store's earlier
+      holds leg 1 (7 unsatisfied, weight 400). The               store's earlier contents (Interface             contents differ from the post-processed
+      post-processed candidate weighs 162, but a sum             Specification, section 4.10).                   candidate, WEIGHT matched against the model.
+      read before the write gives 400, so WEIGHT is                                                              Not written yet
+      wrong and a tie on the count can be ranked
+      wrongly.
+14    A window that runs one 16-iteration leg and is  Serious    No change to the target, which is defined for   make perf: the 16-iteration latency with the
+      then post-processed takes about 2,300 + 2,000              one 16-iteration leg and measured as before.    post-processor disabled and enabled on
+      cycles, over the 2,400-cycle latency target.               The post-processor has its own bound of 2,048   converging windows (same figure), and the
+                                                                 added cycles, reported beside the target, and   added cycles on a worst-case window at large
+                                                                 is disabled at reset (Interface Specification,  size. Not measured, because the post-processor
+                                                                 sections 8.1 and 9). With about 100 cycles of   is not yet in the RTL
+                                                                 margin and no second engine, post-processing
+                                                                 cannot overlap the next window.
+15    Keys arrive 64 a cycle in sweep order, which    Serious    Equal keys are ordered by sweep index, not by   make synth of lbp_osd in both builds at 450
+      is not ID order. A running top-64 of (key, ID)             ID, in the model and the RTL (Interface         MHz with its cells reported, the added-cycle
+      needs a 64-key sorter and a merge loop, about              Specification, section 4.8). Two histogram      measurement of finding 14, and a planned
+      100K cells and a new critical path, and a                  sweeps find the V_MAX-th smallest key, one      top-level case osd_equal_keys with many equal
+      radix select on 24-bit keys needs five sweeps,             collection sweep keeps the V_MAX smallest, and  keys (saturated posteriors). None is run or
+      which passes the 2,048-cycle bound.                        the kept keys are ranked as they arrive.        written yet
+====  ==============================================  =========  ==============================================  ==============================================

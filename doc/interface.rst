@@ -13,7 +13,8 @@ and returns one result record per window on an AXI4-Stream output. A record
 carries the logical-observable flips of the corrections committed in that
 window. Every window can run up to 16 ensemble legs that differ in their
 memory strengths, and the lightest satisfying solution among the legs run
-is reported.
+is reported. A window whose legs find no satisfying solution can be passed
+to a localized ordered-statistics post-processor.
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
 ``rst_n``. Two builds exist. Their sizes are set by the following table.
@@ -176,6 +177,11 @@ must start again with the first beat of a job (TUSER set). A register write
 or read that has not received its response gets none, and the host must
 reset its AXI4-Lite master with the block.
 
+A reset in any step of the post-processor leaves nothing of it behind.
+DEC_OSD returns to its reset value with the
+post-processor disabled, and the window's record is never completed. A job
+after the reset gives the records it would give after any other reset.
+
 3. Number formats
 =================
 
@@ -193,6 +199,8 @@ Flooding sum D              13        Exact (column weight 12 bounds it)
 Normalization A             5         Factor A / 16, 0 to 31
 Offset B                    4         0 to 15 LSBs
 Memory strength g           8         Q1.7, -128 to 127 (g / 128)
+Flip cost k                 12        Exact, -2047 to 2047
+Post-processor metric dw    14        Exact, -8,128 to 8,128
 Solution weight             20        Signed sum of lambda over set bits
 ==========================  ========  ===========================================
 
@@ -304,7 +312,8 @@ so far, so the earlier candidate is kept on a tie. The first leg's
 candidate always becomes the best. Legs stop after the leg that brings the
 number of satisfying solutions to SOL_TARGET, or after leg LEGS - 1. The
 window is converged when the best has an unsatisfied count of 0 and failed
-otherwise. A failed window reports its best candidate.
+otherwise. A failed window reports its best candidate. When the
+post-processor runs, these rules apply after it (section 4.10).
 
 4.6 Memory strengths
 --------------------
@@ -326,6 +335,152 @@ and G_MAX >= G_MIN (if G_MAX < G_MIN, g = G_MIN). Draws are made only at the
 end of a leg that is followed by another possible leg (l + 1 < LEGS), one
 draw per lane per sweep step in step order, so leg l + 1 of window w always
 sees the same strengths.
+
+4.7 Post-processor
+------------------
+
+A window whose legs found no satisfying solution can be handed to a
+localized ordered-statistics post-processor before it is committed. The
+post-processor looks for a correction d on a small set of variables near
+the unsatisfied rows, such that the best candidate corrected by d satisfies
+every row of the iteration section. Its settings are held in DEC_OSD
+(section 8.1). With ENABLE clear, the block decodes exactly as release 1.0,
+record for record.
+
+In sections 4.7 to 4.10, e is the best candidate after the selection of the
+last leg (section 4.5), which can be the candidate of any leg, and P is the
+posterior of the last leg run, leg LEGS - 1, after its last update (M_v of
+section 4.4). With one leg, e is that leg's candidate, so e_v is the hard
+decision of P_v. With several legs, e can come from an earlier leg and can
+differ from the hard decisions of P.
+
+The residual of row c of the iteration section is r_c = s_c XOR the XOR of
+e_v over every variable in a valid slot of the row, where s_c is the row's
+syndrome bit after the fold (section 6.1). U is the set of rows with
+r_c = 1, and N_U, the number of rows in U, equals the unsatisfied count
+of e. Rows of the commit section take no part in the post-processor.
+
+The post-processor runs on a window when all of the following hold:
+
+* ENABLE is set in the job's copy of DEC_OSD;
+* no leg's candidate was satisfying, so every one of the LEGS legs ran to
+  its cap and SOLUTIONS is 0;
+* 0 < N_U <= OSD_MAX_UNSAT, where the first bound follows from the
+  second condition;
+* no error has ended the window.
+
+A window that meets the first two conditions and has N_U above
+OSD_MAX_UNSAT is skipped and reported as without the post-processor, with
+OSD code 1 (section 7.4). A window whose legs end in a bank-conflict or
+watchdog error gets its error record as in section 7.3 and is never
+post-processed. The post-processor issues only segment addresses of the
+iteration section, which the legs have already issued without a conflict.
+Should an error still end the window while it is post-processed, the
+window gets its error record as in section 7.3.
+
+4.8 Local columns
+-----------------
+
+A radius-1 variable is a variable in a valid slot of a row of U. With a
+radius of 2, a variable that is not a radius-1 variable is a radius-2
+variable when it sits in a valid slot of a row of the iteration section
+that holds a radius-1 variable. With a radius of 1 there are no radius-2
+variables. Radius-1 and radius-2 variables are the marked variables.
+
+Each marked variable v has the flip cost k_v = P_v when e_v = 0 and
+k_v = -P_v when e_v = 1.
+
+The sweep index of a variable is 64 x s + k, where s is its sweep step and
+k its sweep position (section 5.5). For the variable in plane p, bank b and
+entry i (section 5.1), s = (b / 8) x 16 + i and k = 8 x p + (b mod 8). In
+the small build, where BANKS is 8, this gives s = i. The sweep index runs
+from 0 to VARS - 1 and differs between any two variables, but it is not
+the physical ID.
+
+Marked variables are ranked by the key (class, k_v, sweep index), compared
+field by field in that order, smallest first. The class is 0 for a
+radius-1 variable and 1 for a radius-2 variable. k_v is compared as a
+signed integer and the sweep index as an unsigned one. Every radius-1
+variable therefore ranks ahead of every radius-2 variable, and two
+variables of one class with equal k_v rank by sweep index, the lower
+first. No two keys are equal.
+
+V_MAX is 64 in both builds. The local set L holds the n = min(V_MAX,
+number of marked variables) variables of lowest rank, and local column j
+(0 <= j < n) is the variable of rank j. With fewer than 64 marked
+variables every marked variable is local and n is below 64.
+
+4.9 Local system
+----------------
+
+Each row c of the iteration section that holds a local variable in a valid
+slot gives a local row. It is the n-bit vector a_c, whose bit j is 1 when
+the row holds the variable of column j in at least one valid slot, and the
+right-hand side r_c. Every row of U that holds no local variable gives an
+all-zero local row with right-hand side 1. Other rows give no local row.
+The local system is a_c . d = r_c over GF(2) for every local row, where d
+is an n-bit vector.
+
+A correction d changes only local variables, so a row without a local
+variable keeps its parity, and a satisfied row with local variables has
+r_c = 0. A solution d of the local system therefore makes e XOR d satisfy
+every row of the iteration section. The system is inconsistent when no d
+solves every local row, which is always the case when a row of U holds no
+local variable. An inconsistent window is reported as without the
+post-processor, with OSD code 2.
+
+Column j of the system is bit j of every local row. Column j is a pivot
+column when it is not in the span of columns 0 to j - 1, so column 0 is a
+pivot column when it is nonzero. The pivot columns depend only on the set
+of local rows and on the column order, never on the order in which the rows
+are taken. The other columns are the free columns, f_1 < f_2 < ... in
+column order.
+
+In a consistent system every assignment of the free bits gives exactly one
+solution. The candidates are:
+
+* OSD-0, with every free bit 0;
+* for each t of f_1 to f_m, where m = min(OSD_CS_ORDER, number of free
+  columns), the solution with d_t = 1 and every other free bit 0.
+
+There are 1 + m candidates, and an OSD_CS_ORDER of 0 gives OSD-0 alone.
+
+The metric of a candidate d is dw = the sum over every column j with
+d_j = 1 of -lambda_v when e_v = 1 and +lambda_v when e_v = 0, where v is
+the variable of column j. lambda_v is the prior as loaded (section 5.5),
+signed and in -127 to 127, which is the value that the candidate weight of
+section 4.4 sums. Neither its magnitude nor an effective prior of a later
+leg is used. dw therefore equals the weight of e XOR d minus the weight of
+e. The chosen correction d* is the candidate with the smallest dw. On
+equal dw, OSD-0 is chosen ahead of every order-1 candidate, and of two
+order-1 candidates the one with the lower t.
+
+4.10 Post-processed candidate
+-----------------------------
+
+The post-processed candidate is e' = e XOR d*, which differs from e only
+in local columns. It is held in the candidate store that does not hold the
+best. Its weight is the weight of e' by section 4.4, summed over every
+variable of e' and never over what that store held before. Its
+unsatisfied count is counted over every row of the iteration section, as
+for a leg's candidate at its cap.
+
+e' is then ranked against the best by section 4.5 and becomes the best
+only when it ranks strictly better. The OSD code is 3 (solved) when it
+becomes the best and 4 (not better) otherwise, in which case the best is
+kept. The window is judged converged or failed on the best after this
+ranking.
+
+When no row holds one variable in two slots, a solution of the local
+system leaves e' with an unsatisfied count of 0, which ranks ahead of the
+best, so the code is 3. Code 4 can therefore appear only with a row that
+holds a variable twice, whose local row bit is 1 while its parity counts
+the variable twice.
+
+The best after the post-processor is the reported solution. It is
+committed, folded, reported and dumped as in sections 6.1 and 7.1, so a
+solved window changes its observable flips and the fold into the next
+window.
 
 5. Code table
 =============
@@ -467,10 +622,11 @@ Window w of a job covers rounds w x C .. w x C + W - 1 of the job. Its
 syndrome bit d = r x R_d + j is detector j of job round w x C + r, XORed
 with the fold bit d of window w - 1 when w > 0. Window 0 has no fold.
 
-After window w is decoded, its best solution e is committed. For a window
-that is not the last of its job, the fold vector is the parity of e over
-every fold row, XORed into bit CHECK of the fold vector (several rows can
-target one bit), and the observable flips are the XOR of the masks of every
+After window w is decoded, its reported solution e, the best after
+selection and any post-processing, is committed. For a window that is not
+the last of its job, the fold vector is the parity of e over every fold
+row, XORed into bit CHECK of the fold vector (several rows can target one
+bit), and the observable flips are the XOR of the masks of every
 variable with e_v = 1 and its commit flag set. The last window of a job
 has no fold and uses every variable with e_v = 1, whatever its commit flag,
 so its buffer region is committed too.
@@ -482,9 +638,10 @@ A job starts when the job queue is not empty, no job is running, no swap is
 pending and the active context is valid. Its descriptor is popped and the
 decoder settings (section 8.3) are latched. For each window the block
 assembles the syndrome, initializes P from the priors, runs legs, selects,
-commits and emits the record. The next window's syndrome is assembled while
-the current one decodes. The job ends with the record of its last window or
-with an error record.
+post-processes when section 4.7 calls for it, commits and emits the
+record. The next window's syndrome is assembled while the current one
+decodes. The job ends with the record of its last window or with an error
+record.
 
 6.3 Context swap
 ----------------
@@ -516,10 +673,11 @@ Bits     Field       Meaning
 15:0     JOB_ID      Job ID from the descriptor
 31:16    WINDOW      Window index within the job
 32       CONVERGED   The reported solution satisfies every check
-33       FAILED      No leg found a satisfying solution
+33       FAILED      The reported solution leaves a check unsatisfied
 34       ERROR       The job ended with an error in this window
 35       LAST        Last record of the job
 36       DUMP        Solution dump beats follow
+39:37    OSD         Post-processor outcome (section 7.4)
 44:40    LEGS        Legs run (0 on an error record)
 59:48    ITERATIONS  Iterations run over all legs (0 on an error record)
 =======  ==========  ======================================================
@@ -547,6 +705,15 @@ solution bits of physical IDs 64j .. 64j + 63, bit i for ID 64j + i.
 ITERATIONS counts iterations run by every leg, in either order, including a
 converged one. The evaluation pass is not counted. LEGS counts legs run.
 SOLUTIONS counts legs whose candidate was satisfying.
+
+The passes of the post-processor count in neither ITERATIONS nor LEGS, and
+SOLUTIONS counts legs only. WEIGHT, UNSAT, the observable flips and the
+dump describe the reported solution, which is the post-processed candidate
+when the OSD code is 3 and the best candidate of the legs otherwise.
+CONVERGED is set and FAILED clear exactly when UNSAT is 0, on every record
+that is not an error record. A window solved by the post-processor
+therefore has CONVERGED set, FAILED clear, UNSAT 0, SOLUTIONS 0 and LEGS
+equal to the job's LEGS.
 
 7.3 Errors in a job
 -------------------
@@ -576,6 +743,27 @@ WINDOW filled in, and every other field zero, and it never has dump beats.
 The job ends, the matching ERR_STATUS bit is set, and JOB_DONE and
 JOB_ERROR are both raised. Remaining rounds of the job are discarded as in
 section 2.2. The next job starts from a clean state.
+
+7.4 Post-processor outcome
+--------------------------
+
+The OSD field of beat 0 takes the codes in the following table. Codes 5
+to 7 are not used.
+
+=====  ==============  ======================================================
+Code   Outcome         Window
+=====  ==============  ======================================================
+0      Not run         ENABLE clear, a leg found a satisfying solution, or an
+                       error record
+1      Skipped         Unsatisfied count of the best above OSD_MAX_UNSAT
+2      Inconsistent    The local system has no solution (section 4.9)
+3      Solved          The post-processed candidate became the best
+4      Not better      The post-processed candidate did not rank strictly
+                       better than the best (section 4.10)
+=====  ==============  ======================================================
+
+With codes 0, 1, 2 and 4, every field of the record except OSD, every dump
+beat and the fold are what they would be with ENABLE clear.
 
 8. Registers
 ============
@@ -607,6 +795,9 @@ Offset    Name            Access  Fields
 0x034     DEC_MODE        RW      [0] ORDER (0 layered, 1 flooding, reset 1),
                                   [11:8] LEGS - 1 (reset 0), [20:16] SOL_TARGET (reset 1)
 0x038     DEC_GAMMA       RW      [7:0] G_MIN, [15:8] G_MAX (signed, reset 0)
+0x03C     DEC_OSD         RW      [0] ENABLE (reset 0), [8] RADIUS - 1 (reset 1),
+                                  [20:16] CS_ORDER (reset 16),
+                                  [30:24] MAX_UNSAT (reset 64)
 0x040     DEC_CAP0        RW      [8i+7:8i] CAP[i], i = 0..3 (reset 16 each)
 0x044     DEC_CAP1        RW      CAP[4..7]
 0x048     DEC_CAP2        RW      CAP[8..11]
@@ -626,12 +817,17 @@ Offset    Name            Access  Fields
 0x0A0     STAT_IN_STALL   RO      Cycles with s_syn_tvalid high and s_syn_tready low
                                   since the previous job end (section 9)
 0x0A4     STAT_OUT_STALL  RO      Cycles with m_res_tvalid high and m_res_tready low
+0x0A8     STAT_OSD_RUN    RO      Post-processed windows
+0x0AC     STAT_OSD_SAT    RO      Windows solved by the post-processor
 0x0B0     BACKLOG         RO      [6:0] beats waiting in the syndrome ring (live)
 ========  ==============  ======  ======================================================
 
-Registers reset to zero unless the table says otherwise. Writable fields
-read back as written. SOL_TARGET values of 0 count as 1 and values above
-16 count as 16. BUILD reads 0x10041008 in the small build and 0x10104020
+Registers reset to zero unless the table says otherwise, and DEC_OSD
+resets to 0x40100100. Writable fields read back as written. SOL_TARGET
+values of 0 count as 1 and values above 16 count as 16. In DEC_OSD the
+radius is RADIUS - 1 plus one, OSD_CS_ORDER is CS_ORDER with values above
+16 counted as 16, and OSD_MAX_UNSAT is MAX_UNSAT with 0 counted as 1 and
+values above 64 counted as 64. BUILD reads 0x10041008 in the small build and 0x10104020
 in the large build. SHADOW_VALID reads 0 while LOAD_BUSY is set. The STAT
 counters saturate at 0xFFFFFFFF.
 
@@ -682,9 +878,9 @@ cycle while ERR_STATUS is zero record the lower bit index.
 8.3 Decoder settings
 --------------------
 
-DEC_NORM, DEC_MODE, DEC_GAMMA and DEC_CAP0..3 are copied when a job starts
-and hold for the whole job. A write during a job takes effect at the next
-job start.
+DEC_NORM, DEC_MODE, DEC_GAMMA, DEC_OSD and DEC_CAP0..3 are copied when a
+job starts and hold for the whole job, post-processing included. A write
+during a job takes effect at the next job start.
 
 8.4 Job descriptor and queue
 ----------------------------
@@ -753,12 +949,17 @@ SWAP and PUSH with no active context       The push is rejected (BAD_DESCRIPTOR)
 SWAP while a record waits under result     The swap can complete before the record
 backpressure                               leaves. The record belongs to the old context
                                            and the next window decodes on the new one
+SWAP while a window is post-processed      The post-processor reads the active context,
+                                           so the swap waits for the window boundary
+                                           after that window (section 6.3)
 W1C write and a new event on one bit       The bit stays set
 Write clearing ERR_STATUS and a new error  ERR_FIRST takes the new error's code
 Read and write of one register             The read returns the value of the cycle in
                                            which its address is accepted (section 2.4)
 Register write while a job runs            Staging and settings registers take the value,
-                                           and the running job keeps its copy
+                                           and the running job keeps its copy. A DEC_OSD
+                                           write while a window is post-processed
+                                           therefore changes nothing in the job
 Statistics read while a job ends           Every STAT register changes in the same cycle,
                                            so a read returns the values of the previous
                                            job or of the ending job, never a mix
@@ -766,7 +967,11 @@ Syndrome beats for a job not yet pushed    Held in the ring, and TREADY drops wh
                                            full
 Result backpressure at a window boundary   The next window's first leg capture waits until
                                            the record, dump included, has left
-Framing error while a window decodes       The decoding window finishes normally
+Result backpressure while a window is      The post-processed candidate is written only
+post-processed                             after the previous record, dump included, has
+                                           left
+Framing error while a window decodes       The decoding window finishes normally,
+                                           post-processing included
 =========================================  ==============================================
 
 9. Statistics
@@ -794,6 +999,20 @@ before its job started. STAT_LATENCY is the largest window latency of the
 job. A window whose record a framing error replaced never received its last
 beat and has no latency. BACKLOG is live.
 
+STAT_OSD_RUN counts the job's records with OSD code 2, 3 or 4, and
+STAT_OSD_SAT those with code 3. A window solved by the post-processor
+counts in STAT_SAT, and STAT_FAIL counts the windows that are still failed
+after it.
+
+The post-processor lengthens the decode of a window that it runs on. At the
+large build's maximum size (24,576 edges, column weight 12), with a radius
+of 2 and OSD_CS_ORDER 16, it adds at most 2,048 cycles from the selection
+after the last leg to the start of the window's commit (section 6.1), and
+the later windows of the job start correspondingly later. A skipped window (OSD code
+1) adds no more than that. A window in which a leg found a satisfying
+solution takes the same number of cycles with ENABLE set as with ENABLE
+clear, and with ENABLE clear every window takes the cycles of release 1.0.
+
 10. Limits and assumptions
 ==========================
 
@@ -816,3 +1035,12 @@ This is release 1.0 of the block (REVISION 0x10 in BUILD). Both decoding
 orders, one or more legs, selection, commit, the loader and the host
 interface are built in both builds. The tests and proofs run on them are
 given in the Lynton-BPD Verification Plan.
+
+The post-processor of sections 4.7 to 4.10, DEC_OSD, the OSD field of the
+record and the statistics STAT_OSD_RUN and STAT_OSD_SAT are specified here
+but are not yet in the RTL of this release. In the present RTL, offsets
+0x03C, 0x0A8 and 0x0AC are unmapped, so they read as zero and ignore
+writes (section 2.4). DEC_OSD therefore reads 0 after reset and after any
+write, instead of its reset value and the value written. Bits 39:37 of beat
+0 are zero in every record, which is code 0, and every window decodes as
+with ENABLE clear.
