@@ -441,7 +441,8 @@ solution. The candidates are:
 
 * OSD-0, with every free bit 0;
 * for each t of f_1 to f_m, where m = min(OSD_CS_ORDER, number of free
-  columns), the solution with d_t = 1 and every other free bit 0.
+  columns), the order-1 candidate of t, which is the solution with d_t = 1
+  and every other free bit 0.
 
 There are 1 + m candidates, and an OSD_CS_ORDER of 0 gives OSD-0 alone.
 
@@ -825,9 +826,10 @@ Offset    Name            Access  Fields
 Registers reset to zero unless the table says otherwise, and DEC_OSD
 resets to 0x40100100. Writable fields read back as written. SOL_TARGET
 values of 0 count as 1 and values above 16 count as 16. In DEC_OSD the
-radius is RADIUS - 1 plus one, OSD_CS_ORDER is CS_ORDER with values above
-16 counted as 16, and OSD_MAX_UNSAT is MAX_UNSAT with 0 counted as 1 and
-values above 64 counted as 64. BUILD reads 0x10041008 in the small build and 0x10104020
+radius is RADIUS - 1 plus one. CS_ORDER gives OSD_CS_ORDER, legal from 0
+to 16, and values above 16 count as 16. MAX_UNSAT gives OSD_MAX_UNSAT,
+legal from 1 to 64, and 0 counts as 1 and values above 64 count as 64.
+BUILD reads 0x10041008 in the small build and 0x10104020
 in the large build. SHADOW_VALID reads 0 while LOAD_BUSY is set. The STAT
 counters saturate at 0xFFFFFFFF.
 

@@ -195,12 +195,12 @@
 /* --------------------------------------------------------------------------
  * Result record, post-processor outcome in beat 0
  * -------------------------------------------------------------------------- */
-#define LBP_REC_OSD_SHIFT           37u
-#define LBP_REC_OSD_MASK            0x000000E000000000ull
-#define LBP_REC_OSD_NOT_RUN         0u
-#define LBP_REC_OSD_SKIPPED         1u
-#define LBP_REC_OSD_INCONSISTENT    2u
-#define LBP_REC_OSD_SOLVED          3u
-#define LBP_REC_OSD_NOT_BETTER      4u
+#define LBP_REC_OSD_SHIFT             37u
+#define LBP_REC_OSD_MASK              0x000000E000000000ull
+#define LBP_REC_OSD_NOT_RUN           0u
+#define LBP_REC_OSD_SKIPPED           1u
+#define LBP_REC_OSD_INCONSISTENT      2u
+#define LBP_REC_OSD_SOLVED            3u
+#define LBP_REC_OSD_NOT_BETTER        4u
 
 #endif /* LBP_REGS_H */
