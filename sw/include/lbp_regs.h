@@ -25,7 +25,6 @@
 #define LBP_DEC_NORM_OFFSET       0x030u
 #define LBP_DEC_MODE_OFFSET       0x034u
 #define LBP_DEC_GAMMA_OFFSET      0x038u
-#define LBP_DEC_OSD_OFFSET        0x03Cu
 #define LBP_DEC_CAP0_OFFSET       0x040u
 #define LBP_DEC_CAP1_OFFSET       0x044u
 #define LBP_DEC_CAP2_OFFSET       0x048u
@@ -44,8 +43,6 @@
 #define LBP_STAT_HOLDS_OFFSET     0x09Cu
 #define LBP_STAT_IN_STALL_OFFSET  0x0A0u
 #define LBP_STAT_OUT_STALL_OFFSET 0x0A4u
-#define LBP_STAT_OSD_RUN_OFFSET   0x0A8u
-#define LBP_STAT_OSD_SAT_OFFSET   0x0ACu
 #define LBP_BACKLOG_OFFSET        0x0B0u
 
 /* --------------------------------------------------------------------------
@@ -160,17 +157,6 @@
 #define LBP_DEC_GAMMA_G_MAX_SHIFT     8u
 #define LBP_DEC_GAMMA_G_MAX_MASK      0x0000FF00u
 
-/* CS_ORDER counts as at most 16, MAX_UNSAT as 1 to 64 */
-#define LBP_DEC_OSD_ENABLE_SHIFT      0u
-#define LBP_DEC_OSD_ENABLE_MASK       0x00000001u
-#define LBP_DEC_OSD_RADIUS_M1_SHIFT   8u
-#define LBP_DEC_OSD_RADIUS_M1_MASK    0x00000100u
-#define LBP_DEC_OSD_CS_ORDER_SHIFT    16u
-#define LBP_DEC_OSD_CS_ORDER_MASK     0x001F0000u
-#define LBP_DEC_OSD_MAX_UNSAT_SHIFT   24u
-#define LBP_DEC_OSD_MAX_UNSAT_MASK    0x7F000000u
-#define LBP_DEC_OSD_RESET             0x40100100u
-
 /* CAP[leg] sits in DEC_CAP(leg / 4) at bit 8 x (leg % 4) */
 #define LBP_DEC_CAP_FIELD_MASK        0x000000FFu
 #define LBP_DEC_CAP_RESET             0x10101010u
@@ -191,16 +177,5 @@
  * -------------------------------------------------------------------------- */
 #define LBP_STAT_JOB_MASK         0x0000FFFFu
 #define LBP_BACKLOG_MASK          0x0000007Fu
-
-/* --------------------------------------------------------------------------
- * Result record, post-processor outcome in beat 0
- * -------------------------------------------------------------------------- */
-#define LBP_REC_OSD_SHIFT             37u
-#define LBP_REC_OSD_MASK              0x000000E000000000ull
-#define LBP_REC_OSD_NOT_RUN           0u
-#define LBP_REC_OSD_SKIPPED           1u
-#define LBP_REC_OSD_INCONSISTENT      2u
-#define LBP_REC_OSD_SOLVED            3u
-#define LBP_REC_OSD_NOT_BETTER        4u
 
 #endif /* LBP_REGS_H */
