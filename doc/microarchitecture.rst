@@ -34,6 +34,9 @@ Solution selector     lbp_sol_select   Candidate weight, ranking, best select, s
 Commit unit           lbp_commit       Fold pass, observable sweep, record, dump, result stream
 ====================  ===============  ==========================================================
 
+The localized OSD post-processor of section 8 adds one more unit,
+lbp_osd, which is not yet in the RTL of this release.
+
 The submodules of the units are listed in the following table. Units not
 listed have none besides the RAM wrappers.
 
@@ -268,6 +271,8 @@ CAPTURE    1                    Candidate bits (the non-best array) take the sol
 LEG_END    STEPS, sweep order   Weight; clear D; with mix, P = effective prior
 =========  ===================  ===============================================================
 
+The post-processor adds the KEY and APPLY operations (section 8.4).
+
 The posterior unit keeps two arrays of solution bits and a select bit that
 names the best one. ``sel_flip`` toggles the select bit. The commit unit
 reads the best array on ``cmt_best_rd`` either in sweep order (observable
@@ -283,7 +288,9 @@ The ingest latches the geometry and window count, and raises
 after the first, its fold has been applied. The leg controller runs the
 INIT sweep ahead of the window, takes it with ``leg_win_take`` (ready
 falls the next cycle), runs the legs and selection, and reports
-``leg_win_done`` with the window's summary. The commit unit starts the
+``leg_win_done`` with the window's summary. A window that the
+post-processor takes is reported when lbp_osd hands it back
+(section 8.1). The commit unit starts the
 OUTPUT pass over the commit section (not for the last window, and not when
 L_CM is zero) and the observable sweep in the same cycle. Once both have
 ended and the record stage is free, it pulses ``cmt_win_release``. The
@@ -432,6 +439,9 @@ before a window reads them. A reset in mid-pass therefore leaves no read
 pending and no entry open, and P and D keep stale values until the next
 INIT. The WB registers of section 5.3 follow the same rule: the write
 enable is reset, and the entry and step registers are not.
+
+After the last leg of a window, D holds the post-processor's marks and
+local column index until the next INIT sweep (section 8.2).
 
 Every bank has one fold adder and one update adder, shared by its 16
 entries through a select on the entry number, and every entry has its own
@@ -727,7 +737,8 @@ passes HZ in the cycle after, so a hold lasts at most 69 cycles. Throttling
 on a full flight adds no time to this bound, because it only stops TF. The
 watchdog limit is 128 cycles, so it fires only for a table that breaks the
 limits of the specification, such as one whose segments conflict in a way
-the bank check cannot see.
+the bank check cannot see. The post-processor's SCAN pass adds a hold of
+its own, which lasts at most LANES + 4 cycles (section 8.3).
 
 5.8 Cases worked through
 ------------------------
@@ -1163,3 +1174,703 @@ the same cycle and both words return together. The observable data is
 defined only in the cycle after the read. ``cmt_ctx_busy`` is high
 in the cycle of every request, so no swap can change the active context
 between a request and its read.
+
+8. Localized OSD Post-Processor
+===============================
+
+This section is the design of the localized ordered-statistics (OSD)
+post-processor, which is not yet in the RTL of this release.
+
+A window whose legs found no satisfying solution is handed to a new unit,
+lbp_osd, after its last selection, when the post-processor is enabled and
+the best candidate leaves at most OSD_MAX_UNSAT rows unsatisfied. The unit
+marks the variables of the unsatisfied rows (radius 1) and of the rows that
+hold them (radius 2) in the D field of their posterior entries, chooses up
+to 64 of them by flip cost as local columns, and streams every row that
+touches a local column into a GF(2) elimination array. It then solves the
+local system for OSD-0 and for the order-1 combination sweep, picks the
+correction d of least weight change and writes e + d into the non-best
+solution array. An ordinary evaluation pass and selection rank that array
+against the best candidate, so a correction reaches the record only through
+the same count and weight hardware as the candidate of a leg. The settings,
+the record's outcome field, the statistics and the decoding rules are those
+of the Lynton-BPD Interface Specification, section on the post-processor.
+
+The work is done by the engine of sections 2 and 3. lbp_osd adds the
+column selector, the row collector, the elimination array, the solver and
+the metric, and it sequences the passes and sweeps that the other units
+run for it.
+
+8.1 Sequence
+------------
+
+The steps of a post-processed window are listed in the following table.
+Each starts after the one before it has ended, so no pass, sweep or index
+write of the post-processor ever meets another.
+
+====  ==================  ==============  ===================================================
+Step  Name                Engine          Work
+====  ==================  ==============  ===================================================
+1     Hand-over           lbp_leg_ctrl    After the last ``sel_done``, start lbp_osd
+2     MARK_NEAR pass      lbp_sched       Count the rows of U, set NEAR on their variables
+3     MARK_FAR pass       lbp_sched       Radius 2 only: set FAR on the variables of rows
+                                          that hold a NEAR variable
+4     Histogram sweeps    lbp_vpu (KEY)   High and low histograms of the key value, giving
+                                          the threshold T and the quota Q
+5     Count sweep         lbp_vpu (KEY)   Number of kept keys of every sweep step
+6     Pick                lbp_vpu (KEY)   One read a kept key, inserted into the sorter
+7     Index writes        lbp_vpu         LOCAL and INDEX of every local column, by ID
+8     SCAN pass           lbp_sched       Local rows and r_c into the elimination array
+9     Drain               lbp_osd         Last row through the 64 stages
+10    Free columns        lbp_osd         The first OSD_CS_ORDER non-pivot columns
+11    Back substitution   lbp_osd         1 + OSD_CS_ORDER solutions at once
+12    Metric and choice   lbp_osd         Weight change of every solution, least one kept
+13    APPLY sweep         lbp_vpu         Non-best array = e + d, its weight summed
+14    Evaluation          lbp_sched       EVAL pass over the non-best array, selection
+15    Hand-back           lbp_leg_ctrl    The window is reported
+====  ==================  ==============  ===================================================
+
+The leg controller hands a window over when ``sel_done`` ends its last leg
+with ``sel_found`` at 0 and the post-processor enabled. It enters a new
+state, ST_OSD, in place of the report, and pulses ``leg_osd_start``. While
+it is in ST_OSD, its pass request (``leg_pass_req``, ``leg_pass_mode``),
+its sweep outputs (``leg_sweep_*_sw0``) and its selection request
+(``leg_sel_req``, ``leg_sel_unsat``) are driven from the registers of
+lbp_osd (``osd_pass_req``, ``osd_sweep_*_sw0``, ``osd_sel_req``) through a
+select on the state. lbp_osd reads ``sel_best_unsat`` as \|U\|. When it
+exceeds OSD_MAX_UNSAT, step 2 is not started, and lbp_osd hands the window
+back at once with the outcome "skipped". The leg controller reports the
+window in the cycle after ``osd_done``, with the selector's best as the
+reported solution, as after any last leg.
+
+The residual count of the post-processor is the count of the MARK_NEAR
+pass. No separate pass is needed, because the selector already holds the
+best candidate's unsatisfied count, and that count decides whether the
+window is post-processed. lbp_osd checks that the MARK_NEAR count equals
+``sel_best_unsat``.
+
+An inconsistent system ends the window after step 9 with the outcome
+"inconsistent", and the non-best array is not written. A radius-1 setting
+leaves out step 3. An order of 0 leaves out step 10, and step 12 then has
+the OSD-0 solution only.
+
+The post-processor runs only when every one of the LEGS legs has run, so
+the last LEG_END sweep was made without the mix, and P holds the last
+leg's posterior (in layered order, after the UPDATE sweep has folded every
+sum). That P is the posterior of the flip cost k_v.
+
+8.2 D Field After the Last Leg
+------------------------------
+
+The last LEG_END sweep clears D in every posterior entry, and nothing
+writes D again until the next window's INIT sweep, which clears it. The
+post-processor keeps its marks and its local column index in that field,
+so no entry grows. D is 13 bits in both builds (``LBP_DELTA_W``), and the
+fields, listed in the following table, sit at the same positions in both.
+
+======  =====  ================================  ==========================================
+Field   Bits   Written by                        Use
+======  =====  ================================  ==========================================
+NEAR    0      MARK_NEAR write-back              Radius-1 variable, class 0
+FAR     1      MARK_FAR write-back               Radius-2 variable (class 1 without NEAR)
+LOCAL   2      Index write port                  The variable is a local column
+INDEX   8:3    Index write port                  Its local column j, 0 .. 63
+(none)  12:9   Never                             Stay 0
+======  =====  ================================  ==========================================
+
+The positions are named in ``lbp_defs.vh`` as ``LBP_D_NEAR``,
+``LBP_D_FAR``, ``LBP_D_LOCAL``, ``LBP_D_INDEX_LSB`` and
+``LBP_D_INDEX_W``.
+
+A mark is a set-bit write, D = D | (1 << NEAR) or D = D | (1 << FAR). The
+index write sets LOCAL and replaces INDEX, and leaves NEAR, FAR and bits
+12:9 as they were. Neither goes through the write-back adder. A variable
+in several marked rows takes one mark write for each row, and an add would
+carry the marks into the next field. In the chain c0 = {v1}, c1 = {v1, v2},
+c2 = {v2, v3}, c3 = {v3}, with e = {v1, v3} and U = {c1, c2}, v2 takes two
+NEAR writes, and an add would leave D = 2, which reads as FAR without NEAR.
+A variable of column weight 12 in twelve rows of U would get D = 12,
+which reads as LOCAL set and INDEX 1. With the set-bit write the mark is
+the same whatever number of rows wrote it.
+
+With the terms of section 5.3, the entry takes its next D from the first
+of these that holds:
+
+1. zero, when an INIT, LEG_END or UPDATE step writes the entry;
+2. the terms 2 to 4 of section 5.3, for ITER reads and write-backs only;
+3. D with the mark bit set, when the entry takes a MARK write-back whose
+   step bit is 1;
+4. D with LOCAL set and INDEX replaced, when the index port names the
+   entry;
+5. its own D.
+
+MARK and SCAN reads at HZ are plain reads. They make no fold, and COUNT,
+OPEN, TAG and SNAP do not move, because a fold would add the NEAR marks
+into P and clear them. A MARK write-back does not decrement COUNT, because
+its read never incremented it. The bank takes both rules from the mode of
+the segment (``sch_ctl_hz`` at HZ, ``sch_ctl_wb`` at WB), so the existing
+read and write enables keep their ITER meaning.
+
+The index port takes one variable a cycle. lbp_osd drives
+``osd_index_wr``, ``osd_index_wr_id`` (the physical ID) and
+``osd_index_wr_col`` (6 bits). lbp_vpu registers them (W1), decodes the
+ID into plane, bank and entry (ID = (plane x BANKS + bank) x 16 + entry),
+and the entry writes its fields in the next cycle (W2). The port is narrow,
+so it adds one ID decoder to the unit and one field write term to every
+entry.
+
+8.3 Pass Kinds
+--------------
+
+The mode field of the control word grows to three bits
+(``LBP_CTL_MODE_W`` = 3, ``LBP_CTL_W`` = 12, every later field one bit
+higher), and ``leg_pass_mode`` with it. The pass kinds are listed in the
+following table. Every unit that decodes the mode uses the named width.
+
+===========  ====  =====================  =================  ======================  ====================
+Mode         Code  Valids raised          Bit on the bit     Checker                 Write at WB
+                                          lane at HZ
+===========  ====  =====================  =================  ======================  ====================
+ITER         0     DEC .. WB              Section 5.2        Parity, iteration       D += R' - R
+EVAL         1     DEC .. RX              Candidate          Count                   None
+OUTPUT       2     DEC .. RX              Best               Fold                    None
+MARK_NEAR    3     DEC .. WB              Best               Count, row flag = r_c   NEAR
+MARK_FAR     4     DEC .. WB              NEAR               Row flag = OR of bits   FAR
+SCAN         5     DEC .. RX              Best               Count, r_c per row      None
+===========  ====  =====================  =================  ======================  ====================
+
+All three new kinds walk the iteration section from address 0, one
+address a cycle, like an EVAL pass. None sets ITER_START, ITER_END or
+LAYER_START, and none is a run. No interlock applies, because the
+posterior unit forms its pre-check terms for layered ITER segments only,
+and the scheduler's stall term takes ``vpu_hazard_hz`` only in ITER. The bank
+conflict check still runs at PC.
+
+A MARK pass reuses the write path of an ITER pass. The scheduler raises
+CN1 to WB for MARK segments as for ITER (its ``rx_iter`` term becomes
+ITER or MARK), the OUT queue, the route queue and the queues of the
+check-node array push and pop as for ITER, and each segment retires at WB.
+The row flag of each lane is formed in the checker: for MARK_NEAR the row
+result r_c (parity of the best bits and the syndrome bit), for MARK_FAR the
+OR of the NEAR bits over the row's valid slots. The checker registers it
+one cycle after RX of the group's last segment (``chk_row_flag``, one bit a
+lane), and the check-node array delays it by two cycles to FN, where it
+joins the row state in the row queue (23 to 24 bits a lane). The distance
+is fixed, because nothing holds a segment after HZ. At OUT the row queue
+head gives ``cnp_mark_out`` (one bit a lane) for every segment of the
+group, and the posterior unit puts it in bit 0 of the step of every slot
+of that lane, in place of R' - R. The write crossbar carries it at WX like
+any step, only valid slots are written, and at WB the entry sets its mark
+bit when the step bit is 1. The message store is not written in a MARK
+pass, because its write enable is gated with ITER. Two marks to one entry
+land in different cycles and commute, and a MARK pass never reads its own
+field, so the order of the writes does not matter.
+
+A SCAN pass is a bit-mode pass. It ends at RX, and its segments retire two
+cycles after RX. At HZ the bank read port returns {LOCAL, INDEX, best} in
+place of P, with LOCAL and INDEX on the low bits of the 12-bit P lane and
+the best bit on the bit lane, as in OUTPUT. The read crossbar selects them for
+every slot, and at RX the posterior unit loads the CN1 register of each
+slot with {LOCAL and slot valid, INDEX} in place of Q (``vpu_scan_cn1``,
+7 bits a slot). The checker counts U as in EVAL and gives each lane's r_c
+on ``chk_row_flag`` one cycle after RX of the group's last segment. Both go
+to the row collector of section 8.6.
+
+chk_unsat is cleared and counted by ITER, EVAL, MARK_NEAR and SCAN passes.
+A MARK_FAR pass neither clears nor counts it, because its bits are marks.
+
+SCAN has a hold cause of its own. The row collector registers
+``osd_hold_hz`` at PC for the segment that will be at HZ in the next cycle,
+in the way the posterior unit registers ``vpu_hazard_hz``, and the
+scheduler stalls HZ on it in a SCAN pass. ``sch_stall`` is high for either
+cause, and the watchdog counts either as a hold. ``sch_hold_cycle``, which
+feeds the interlock hold statistic, stays the interlock stall alone. A
+collector hold lasts at most LANES + 4 cycles (36 in the large build, 12 in
+the small build, section 8.6), so the watchdog limit of 128 cycles is never
+reached on a legal table.
+
+A fatal error cannot start in these passes. They walk the iteration
+section that the legs walked without a bank conflict in the same context,
+a MARK pass is never held (it has no interlock, and its flight stays within
+the bound of section 2.5), and a SCAN hold is bounded as above. The
+scheduler still stops on either cause as in section 2.2, and lbp_osd then
+hands the window back with ``osd_abort``, so the leg controller reports the
+error record with ``sch_abort_code``.
+
+8.4 Sweep Operations
+--------------------
+
+The post-processor adds the sweep operations listed in the following
+table. They use the sweep pipeline of section 3.
+
+=========  ====  =====================  ==============================================================
+Op         Code  Steps                  Work
+=========  ====  =====================  ==============================================================
+KEY        5     Any, one a cycle       Return {P, best, NEAR, FAR} of the step's 64 positions on
+                                        ``vpu_key_sw1``, beside the priors on ``ctx_prior_sw1``.
+                                        No write
+APPLY      6     STEPS, sweep order     Non-best bit = best XOR (LOCAL and d[INDEX]), returned on
+                                        ``vpu_apply_sw3`` and written at SW3
+=========  ====  =====================  ==============================================================
+
+Each sweep position selects P by the step at SW1 (section 3). It now also
+selects NEAR, FAR, LOCAL, INDEX and the best bit of the same entry. For
+KEY the selected fields are the output. For APPLY the position registers
+{LOCAL, INDEX, best} at SW1, forms best XOR (LOCAL and
+``osd_apply_d[INDEX]``) at SW2, where ``osd_apply_d`` is the chosen
+correction over the 64 local columns, held stable by lbp_osd for the whole
+sweep, and registers the bit into SW3 (``vpu_apply_sw3``). At SW3 the bank
+write select of the sweep (``sw_en_sw3``, ``sw_entry_sw3``) writes it into
+the non-best array with a new candidate write enable, as INIT and LEG_END
+write P, so every write is made within ``LBP_SWEEP_LAT``.
+
+The selector sums the weight of an APPLY sweep over the bits that it
+writes. APPLY steps enter its weight pipeline two cycles later than LEG_END
+steps, taking ``vpu_apply_sw3`` and its own copy of the step's priors,
+delayed by two registers from ``ctx_prior_sw1``. The group and step trees and the
+accumulator are those of LEG_END. In an APPLY step the selector never reads
+``vpu_cand_sw1``, which still holds the array's earlier contents. With the
+best of leg 0 (3 unsatisfied, weight 150) and leg 1's candidate (7
+unsatisfied, weight 400) in the non-best array, an APPLY that writes
+e + d of weight 162 therefore gives 162, not 400.
+
+APPLY writes the non-best array, so it follows the CAPTURE rule of
+section 4: its first step waits while ``cmt_dump_busy`` is high.
+
+8.5 Column Selector
+-------------------
+
+Every marked variable has the key (class, k_v, sweep index), where the
+class is 0 with NEAR set and 1 otherwise, k_v is P when the best bit is 0
+and -P when it is 1, and the sweep index is step x 64 + position. A
+variable is marked when NEAR is set, or, at radius 2, when FAR is set. The
+local columns are the first 64 marked variables in key order, column j
+being the variable of rank j.
+
+At SW2 lbp_osd registers ``vpu_key_sw1`` and the priors and forms the
+13-bit key value V = {class, k_v + 2047}. P is symmetric within plus or
+minus 2047, so k_v + 2047 fits 12 unsigned bits, and V orders the keys by
+class and then k_v. Keys of one step arrive together in position order and
+steps arrive in ascending order, so keys of equal V arrive in sweep index
+order. The selector uses that order in place of comparing sweep indices.
+
+Two histogram sweeps find the threshold T, the V of the 64th key in key
+order, and the number B of keys with V below T. The first counts the
+marked keys by V[12:6] in 128 bins. The second counts the marked keys
+whose V[12:6] equals the chosen high digit by V[5:0] in 64 bins of the
+same array. Each bin is a 7-bit counter that saturates at 64. The
+quota is Q = 64 - B, at least 1. Fewer than 64 marked keys leave no bin
+reaching 64 in the first sweep, and then every marked key is kept and the
+second sweep is not run.
+
+The histogram pipeline is listed in the following table.
+
+=======  =======================================================================
+Stage    Work
+=======  =======================================================================
+SW2      Register ``vpu_key_sw1`` and the priors, form V
+SW3      Register V and the marked bit of the 64 positions
+H1       Every bin compares the 64 digits with its own number and compresses the
+         64 match bits into a 7-bit count (full-adder tree, ten levels)
+H2       Every bin adds its count to its counter, saturating at 64
+S1       Sums of 8 bins (16 groups in the high sweep, 8 in the low one)
+S2       Prefix sums over the groups (Sklansky, four levels, saturating)
+S3       First group whose prefix reaches the need, and its 8 bins
+S4       Prefix within the group, first bin reaching the need, count below it
+=======  =======================================================================
+
+The need is 64 in the high sweep and 64 minus the count below the high
+bin in the low sweep. Saturation at 64 keeps the comparison exact, because
+the need is at most 64. The count below the chosen bin is below the need,
+so it is never saturated. T is {high bin, low bin}, and B is the count
+below the low bin plus the count below the high bin.
+
+The kept keys are every marked key with V below T, and the first Q keys
+with V equal to T in sweep order, which are exactly the first 64 in key
+order. With saturated posteriors (1,000 marked variables of class 0, each
+with P = 2047 and best bit 0) T is that V, B is 0 and Q is 64, so the first 64
+in sweep order are kept.
+
+The count sweep reads every step again. For each step it counts L_s, the
+keys below T, and E_s, the keys equal to T, keeps K_s = L_s + min(E_s,
+Q_left) in a table of STEPS 7-bit entries, and lowers Q_left by
+min(E_s, Q_left). Q_left starts at Q.
+
+The pick then reads each step with K_s above 0, K_s times in consecutive
+cycles, in ascending step order (a priority encoder over the nonzero
+entries of the table). For each read the picker forms the mask (below T,
+or equal to T while fewer than Q_s equal keys of the step have been taken)
+and not yet taken, takes its lowest set position, and sets that position's
+taken bit. Q_s is Q_left at the start of the step, and the taken bits and
+the equal count clear when the step changes. The taken loop is one
+priority encoder and one OR a cycle. The chosen position's V, sweep index,
+best bit and prior go to the sorter, so the sorter takes exactly one key a
+cycle and never more than 64 in all.
+
+The sorter holds 64 entries in ascending key order. A new key is compared
+with every entry's V, and lt_i is set when the new V is below entry i's V.
+A new key of equal V goes behind, because its sweep index is higher. Entry
+i takes entry i - 1 when lt_(i-1) is set, the new key when lt_i is set and
+lt_(i-1) is not, and otherwise holds. An empty entry compares as larger
+than every key. After the last insert entry j is local column j, and it
+keeps the variable's sweep index, best bit and prior for the index writes
+and the metric.
+
+The index writer then writes entry j = 0 .. \|L\| - 1 in order, one a cycle,
+converting the sweep index into the physical ID. Position p of step s is
+plane p / 8, bank (s / 16) x 8 + p mod 8 and entry s mod 16, as in
+``lbp_vpu_sweep``.
+
+8.6 Row Collector
+-----------------
+
+The row collector turns the SCAN pass into rows of the local system, one
+per lane and row group. Its stages are listed in the following table.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+RX     Segment at RX. The posterior unit loads the slot's CN1 register
+C1     Each slot with LOCAL set decodes INDEX into a 64-bit one-hot word.
+       Each lane ORs its 8 words and its running row word (cleared by
+       GRP_FIRST) into the row word. ``chk_row_flag`` gives r_c
+C2     Row end (GRP_LAST at C1 the cycle before). A lane offers
+       {row word, r_c} when the row word is not zero or r_c is 1, and pushes
+       it into its own row FIFO
+E0     The arbiter takes one row a cycle into the input register of the
+       elimination array
+=====  =====================================================================
+
+A row that touches no local column and whose check is satisfied is not
+offered. An unsatisfied row that touches no local column is offered as an
+all-zero row with r_c = 1, which makes the system inconsistent, so a
+correction never leaves a row of U unsatisfied.
+
+Every lane has a row FIFO of 4 rows of 65 bits. The arbiter takes, in
+each cycle, the lowest lane whose FIFO is full, or when none is full the
+lowest lane with a row. At most one row a cycle leaves, while a row group
+can close LANES rows in one cycle, so the SCAN pass is held. The hold
+term is registered at PC for the segment G that will be at HZ next cycle.
+It is set when G carries GRP_LAST and some lane's occupancy, plus its push
+of this cycle, plus the GRP_LAST segments other than G at HZ, RX and C1,
+plus 1, is above 4. Pops are not counted, so the term never lets a row in that finds
+its FIFO full. A lane with no rows and no offers is never the cause,
+because at most three group ends can be between HZ and C2, so the hold
+never stops the issue while every FIFO is empty.
+
+Once a hold starts, at most three admitted group ends are still to push,
+and each found room when it passed HZ. From the last of these pushes, no
+lane fills again, and every full lane gives a row before any lane that is
+not full, so every FIFO is below full within LANES cycles. A hold
+therefore lasts at most LANES + 4 cycles, 36 in the large build and 12 in
+the small build.
+
+In the large build the rows of the local system number at most
+64 x 12 = 768 that touch a local column, plus at most 63 unsatisfied rows
+that touch none (at most 64 unsatisfied rows, and when a row of U misses
+L, L holds 64 radius-1 variables of other rows of U). That is R = 831 rows
+at most.
+
+8.7 Elimination Array
+---------------------
+
+The array has 64 stages in column order, and a row moves one stage a
+cycle from E0. Stage j holds a pass register and a basis register. Both
+keep only columns j .. 63 and r, because every row at or past stage j has
+zero in the columns before j. The basis register's valid bit is the
+stage's occupied flag. In the cycle a valid row sits at stage j:
+
+* with column j clear, it moves on unchanged;
+* with column j set and the stage empty, the stage takes it as its basis
+  row, and no row moves on;
+* with column j set and the stage occupied, the row XOR the basis row
+  moves on, with column j now clear.
+
+Column j and the occupied flag select among the 65 - j bits of the stage
+only, so the pivot broadcast never leaves the stage. A basis row, once
+taken, never changes. A row that leaves stage 63 carries r only. With r = 1
+it sets the sticky inconsistent flag, and with r = 0 it is dropped.
+
+Stage j then holds the basis row whose leading 1 is column j, or nothing.
+The occupied stages are the pivot columns, the columns that are not in the
+span of the columns before them. They depend on the matrix and the column
+order only, never on the order in which the rows arrive, so the arbiter's
+order does not change the result.
+
+The drain ends when the SCAN pass has ended, the collector is empty and no
+stage holds a valid row. The last row leaves stage 63 64 cycles after it
+enters stage 0.
+
+8.8 Solver and Metric
+---------------------
+
+The free columns are the non-pivot columns below \|L\|. A priority encoder
+over the free mask takes the lowest one each cycle, up to OSD_CS_ORDER of
+them, t_1 to t_n. Columns at or above \|L\| hold no variable and are never
+candidates.
+
+The solver holds one 64-bit solution vector for each candidate c = 0 .. n.
+x_0 starts at zero (OSD-0), and x_c starts with bit t_c set. Back
+substitution visits j = 63 down to 0, one stage a cycle. The basis row of
+stage j is selected by the visit counter one cycle ahead and registered.
+For every candidate at once, when stage j is occupied, x_c[j] takes r_j
+XOR the parity of (basis row bits j + 1 .. 63 AND x_c bits j + 1 .. 63),
+and otherwise keeps its value. A basis row has no bit below j, so a set
+free bit t_c below j never enters row j, and x_c solves the system with
+r plus column t_c on the right, as the combination sweep needs. The
+feedback path is one 64-bit AND and a parity tree of six levels.
+
+The metric of candidate c is dw_c = the sum over x_c[j] = 1 of w_j, with
+w_j = -lambda_j when the sorter entry's best bit is 1 and +lambda_j when
+it is 0. A prior is never -128, so w_j fits 8 bits. Its pipeline is listed in the following table. It takes one
+candidate a cycle, starting with c = 0.
+
+=====  ================================================================
+Stage  Work
+=====  ================================================================
+M1     Mask the 64 terms of 8 bits, three adder levels to 8 sums of
+       11 bits, register
+M2     Three adder levels to one sum of 14 bits, register
+M3     Keep the candidate when c = 0 or dw_c is below the kept one
+=====  ================================================================
+
+A tie therefore keeps OSD-0, then the lower t. The kept x becomes
+``osd_apply_d``. The metric decides only which candidate is written. The
+reported weight comes from the APPLY sweep.
+
+8.9 Rules Between the Parts
+---------------------------
+
+The rules listed in the following table hold between lbp_osd and the
+units around it.
+
+================================  ==================================================================
+Case                              Rule
+================================  ==================================================================
+Context swap                      ``leg_ctx_busy`` stays high from the take of the window to its
+                                  report, and the hand-over lies inside, so a swap waits for the
+                                  window boundary. lbp_osd needs no busy term of its own
+Dump of the previous window       APPLY waits while ``cmt_dump_busy`` is high, as CAPTURE does
+Passes, sweeps and index writes   One at a time, each after the one before has ended. SCAN is
+                                  requested after the last index write has landed, and the EVAL
+                                  pass after the last APPLY step, so its first HZ read comes after
+                                  the last APPLY write
+Selection                         ``osd_sel_req`` is a selection with ``leg_sel_osd`` set. The
+                                  selector ranks it by (unsatisfied count, weight) as a leg, and
+                                  does not count it in ``sel_found``, so SOLUTIONS still counts
+                                  satisfying legs
+Reset                             Every mark and index lives in D, which the next INIT clears.
+                                  The sequencer, the collector's pointers and counts, the array's
+                                  valid and occupied bits and the selector's counters are reset
+                                  state. Data registers are used only under a valid bit
+Fatal error                       ``osd_abort`` and the error record of section 4
+Record order                      The report follows the hand-back. The OUTPUT pass, the release
+                                  and the next INIT follow as in section 4
+================================  ==================================================================
+
+The outcome that lbp_osd hands back is "not run" for a window that it
+did not take, "skipped" for \|U\| above OSD_MAX_UNSAT, "inconsistent" for a
+system flagged in the drain, "solved" when the evaluation count is 0, and
+"not better" when the selection keeps the best. A consistent system
+satisfies every row that touches a local column, and leaves the other rows
+as they were, all of them satisfied, so on a table whose rows name each
+variable once the evaluation count is 0 and the outcome is "solved".
+
+8.10 Cycle Budget
+-----------------
+
+The budget is taken at the large build's maximum size: L_IT = 128 in 32
+row groups of 4 addresses (the slot use of the throughput target), 1,024
+rows, 2,048 variables of column weight 12, radius 2, order 16,
+\|U\| = 64, \|L\| = 64 and R = 831 rows, with no result backpressure. The
+cycles from the last ``sel_done`` to the report that starts the OUTPUT pass
+are listed in the following table. n_g is the number of addresses in the
+last row group.
+
+====================  ======================================================  =======
+Step                  Stage structure                                         Cycles
+====================  ======================================================  =======
+Hand-over             Start pulse, first request                              2
+MARK_NEAR pass        Request, L_IT issues, HZ to WB of the last group's      143
+                      n_g segments, pass end (L_IT + n_g + 11)
+MARK_FAR pass         As MARK_NEAR                                            143
+High histogram        STEPS steps, SW1 to H2 (5), S1 to S4 (4)                73
+Low histogram         As the high histogram                                   73
+Count sweep           STEPS steps, SW1 to the table write (5)                 69
+Pick                  \|L\| reads, SW1 to the sorter insert (5)               69
+Index writes          \|L\| writes, W1 and W2                                 66
+SCAN and drain        Request, L_IT issues and R rows at most, first row      1,035
+                      at E0 after 12, 64 stages (L_IT + R + 76)
+Free columns          OSD_CS_ORDER encodes and one to hand over               17
+Back substitution     64 visits, select and register ahead                    66
+Metric and choice     17 candidates, M1 to M3 and the hand-over               21
+APPLY sweep           STEPS steps, EVAL request after the last                65
+Evaluation            Request, L_IT issues, RX, pass end, selection           138
+Hand-back             ``osd_done``, report                                    2
+Total                                                                         1,982
+====================  ======================================================  =======
+
+The total is within the bound of 2,048 added cycles, with 66 to spare.
+The SCAN row is a bound. Every cycle of the pass is either an issue or a
+hold, every hold cycle moves a row into the array, and the last row then
+needs 64 cycles in the array. With groups of 4 addresses the arbiter never
+waits for rows, and the SCAN takes about R + 75 = 906 cycles, for a total
+of about 1,853. Radius 1 takes 143 cycles and most of the R rows off.
+A window that converges, or runs with the post-processor disabled, keeps
+the release figures, because the hand-over happens only after the last
+selection of a window with no satisfying leg.
+
+The bound assumes that the previous window's dump has ended when APPLY
+is due, as the leg figures assume for CAPTURE. A dump held by result
+backpressure holds APPLY for as long.
+
+8.11 Area and Timing
+--------------------
+
+The estimate of lbp_osd in the large build is listed in the following
+table. It is counted from the structure above, and no synthesis run has
+measured it.
+
+=====================  ============  ===============  ============
+Submodule              Flip-flops    Other cells      Total
+=====================  ============  ===============  ============
+Column selector        6,900         35,600           42,500
+Index writer           20            300              320
+Row collector          10,500        19,000           29,500
+Elimination array      4,400         5,000            9,400
+Solver                 1,250         4,600            5,850
+Metric                 200           3,500            3,700
+Sequencer              300           1,500            1,800
+Total                  23,570        69,500           93,070
+=====================  ============  ===============  ============
+
+The histogram (128 bins, each a 64-input compressor and a saturating
+counter) is about 18,000 cells of the selector, and the one-hot decode of
+the collector's 256 slots into 64-bit words about 10,000. The elimination
+array keeps 4,288 basis and row bits, half the square, because each stage
+stores only its own columns and those after them. The whole unit is
+estimated at 93,070 cells, under the limit of 100,000 cells, with about
+7 % to spare. The selects of KEY and APPLY in the 64 sweep positions add
+about 44,000 cells to the large lbp_vpu (about 2 %).
+
+The three paths to watch are listed in the following table with their
+structure.
+
+==========================  ====================================================================
+Path                        Structure for 450 MHz
+==========================  ====================================================================
+Pivot broadcast             Column j and the occupied flag of one stage drive the select of at
+                            most 65 bits of that stage only. No net spans two stages
+Metric adder tree           Six levels of 9- to 14-bit adders, registered after the third (M1)
+                            and the sixth (M2)
+Histogram adders            Bin match and the 64-to-7 compressor in H1, the 7-bit saturating
+                            add in H2, and the prefix sums split over S1 to S4
+==========================  ====================================================================
+
+Other paths of note are the sorter's broadcast of the new V to 64
+comparators, the picker's taken loop and the collector's arbiter and
+32-to-1 row select, each within one stage.
+
+8.12 Units
+----------
+
+lbp_osd is split into the submodules listed in the following table.
+
+======================  ========================================================================
+Submodule               Job
+======================  ========================================================================
+lbp_osd_select          Key value, histograms, threshold, count table, picker and sorter
+lbp_osd_index           Index writes of the local columns by ID
+lbp_osd_collect         Row words, row FIFOs, arbiter and the SCAN hold term
+lbp_osd_eliminate            64-stage elimination array and the inconsistent flag
+lbp_osd_solve           Free columns and back substitution of all candidates
+lbp_osd_metric          Weight change of every candidate and the choice
+lbp_osd (top)           Sequencer of steps 1 to 15, requests, hand-over and outcome
+======================  ========================================================================
+
+The changes to the other units are listed in the following table.
+
+==============  ====================================================================================
+Unit            Change
+==============  ====================================================================================
+lbp_sched       Three-bit mode. MARK raises CN1 to WB. No interlock outside ITER. Stall on
+                ``osd_hold_hz`` in SCAN, counted by the watchdog, not by ``sch_hold_cycle``
+lbp_vpu         Plain reads and set-bit writes in MARK and SCAN. SCAN read of {LOCAL, INDEX, best}
+                into the CN1 registers. Mark step at OUT. Index write port. KEY and APPLY in the
+                sweep positions, candidate write at SW3
+lbp_synd_check  Row flag per lane one cycle after RX (r_c, or the OR of NEAR bits in MARK_FAR).
+                MARK_FAR leaves ``chk_unsat`` alone
+lbp_cnp_array   Row flag delayed to FN and carried in the row queue, ``cnp_mark_out`` at OUT
+lbp_edge_mem    Route queue pushes for MARK, message store written in ITER only
+lbp_leg_ctrl    ST_OSD, hand-over and hand-back, select of the pass, sweep and selection requests
+lbp_sol_select  APPLY steps summed from ``vpu_apply_sw3`` two stages later. ``leg_sel_osd`` ranks
+                without counting a solution
+lbp_commit      Outcome field of the record, outcome to the statistics
+lbp_host        OSD control register latched at job start, the two statistics
+lbp_top         lbp_osd instance and its nets
+==============  ====================================================================================
+
+8.13 Assertions
+---------------
+
+The concurrent assertions that the bound checkers of lbp_osd and of the
+changed units carry are listed in the following table.
+
+=============================  ========================================================================
+Assertion                      Property
+=============================  ========================================================================
+a_osd_basis_lead               The basis row of an occupied stage j has column j set
+a_osd_basis_stable             An occupied stage's basis row never changes until the next start
+a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63
+a_osd_collect_no_drop          Every offered row is pushed, never into a full FIFO, and every push
+                               is popped into E0 exactly once
+a_osd_hold_bound               A collector hold lasts at most LANES + 4 cycles
+a_osd_field_only               A mark write changes only its mark bit, and an index write only LOCAL
+                               and INDEX, of the named entry, and no other entry's D
+a_osd_mark_no_count            COUNT, OPEN, TAG, SNAP and P do not move in MARK or SCAN
+a_osd_solved_count             An outcome of solved implies an evaluation count of 0
+a_osd_unsat_match              The MARK_NEAR count equals ``sel_best_unsat``
+a_osd_keep_count               The sorter takes min(64, marked) keys, in ascending sweep index
+a_osd_sorted                   Sorter entries stay in ascending (V, sweep index) order
+a_osd_one_engine               No pass, sweep step and index write of the post-processor overlap
+a_osd_apply_dump               No APPLY step while ``cmt_dump_busy`` is high
+a_osd_no_solution_count        A selection with ``leg_sel_osd`` leaves ``sel_found`` unchanged
+=============================  ========================================================================
+
+8.14 Cases Worked Through
+-------------------------
+
+The cases listed in the following table were worked through the design
+above. The first six were faults of the plan, fixed here.
+
+===============================================  =======================================================
+Case                                             Outcome
+===============================================  =======================================================
+Layered job, MARK segments read at HZ as ITER    Would fold D into P (P of a NEAR variable rises by 1
+reads                                            and its mark clears) and move COUNT. MARK and SCAN
+                                                 reads are plain, and MARK write-backs move no COUNT
+100 marked variables of equal V (saturated       Keeping keys below T keeps none, and keeping keys up
+posteriors)                                      to T keeps 100. The quota Q keeps the first 64 in
+                                                 sweep order
+64 kept keys in one sweep step                   A collection that ranks keys as they arrive would need
+                                                 64 inserts in a cycle. The count sweep and the pick
+                                                 give one insert a cycle, 64 cycles in all
+Satisfying correction counted by the selector    ``sel_found`` would rise and SOLUTIONS count it. The
+                                                 request carries ``leg_sel_osd`` and is not counted
+SCAN rows of U that touch no local column        The SCAN budget grows from 768 to 831 rows
+Collector hold through ``sch_stall``             The interlock hold statistic would count it.
+                                                 ``sch_hold_cycle`` stays the interlock stall, and
+                                                 the watchdog counts both
+Chain c0 .. c3 of section 8.2                    v2 takes two NEAR writes and stays NEAR, so it is a
+                                                 local column and the fix is found
+Last leg's LEG_END made with the mix             Cannot happen. The post-processor runs only after
+                                                 all LEGS legs, and the last has no mix, so P is
+                                                 its posterior
+Fewer marked variables than 64                   Every marked variable is local, and the low
+                                                 histogram sweep is not run
+A row of U with no local variable                Offered as an all-zero row with r = 1, flagged
+                                                 inconsistent at stage 63
+Free column at or above \|L\|                    Never a candidate
+Swap requested during the post-processor         ``leg_ctx_busy`` is high, the swap waits
+Reset in any step                                Control state resets, and D is cleared by the next INIT
+===============================================  =======================================================
