@@ -1186,8 +1186,8 @@ lbp_osd, after its last selection, when the post-processor is enabled and
 the best candidate leaves at most OSD_MAX_UNSAT rows unsatisfied. The unit
 marks the variables of the unsatisfied rows (radius 1) and of the rows that
 hold them (radius 2) in the D field of their posterior entries, chooses up
-to 64 of them by flip cost as local columns, and streams every row that
-touches a local column into a GF(2) elimination array. It then solves the
+to 64 of them by flip cost as local columns, and streams the rows that
+touch a local column into a GF(2) elimination array. It then solves the
 local system for OSD-0 and for the order-1 combination sweep, picks the
 correction d of least weight change and writes e + d into the non-best
 solution array. An ordinary evaluation pass and selection rank that array
@@ -1205,15 +1205,15 @@ run for it.
 ------------
 
 The steps of a post-processed window are listed in the following table.
-Each starts after the one before it has ended, so no pass, sweep or index
-write of the post-processor ever meets another.
+Each starts after the one before it has ended, so no two passes, sweeps
+or index writes of the post-processor meet.
 
 ====  ==================  ==============  ===================================================
 Step  Name                Engine          Work
 ====  ==================  ==============  ===================================================
 1     Hand-over           lbp_leg_ctrl    After the last ``sel_done``, start lbp_osd
 2     MARK_NEAR pass      lbp_sched       Count the rows of U, set NEAR on their variables
-3     MARK_FAR pass       lbp_sched       Radius 2 only: set FAR on the variables of rows
+3     MARK_FAR pass       lbp_sched       At radius 2, set FAR on the variables of rows
                                           that hold a NEAR variable
 4     Histogram sweeps    lbp_vpu (KEY)   High and low histograms of the key value, giving
                                           the threshold T and the quota Q
@@ -1230,13 +1230,20 @@ Step  Name                Engine          Work
 15    Hand-back           lbp_leg_ctrl    The window is reported
 ====  ==================  ==============  ===================================================
 
+Steps 2 and 3 give the residual and the neighborhood, steps 4 to 7 the
+local columns, steps 8 and 9 the local system and its elimination, steps
+10 to 12 the candidates, and steps 13 and 14 apply and check the
+correction. lbp_osd sequences them with one state a step, and each step is
+a pipeline that takes a key, a row, a visit or a candidate every cycle.
+
 The leg controller hands a window over when ``sel_done`` ends its last leg
 with ``sel_found`` at 0 and the post-processor enabled. It enters a new
 state, ST_OSD, in place of the report, and pulses ``leg_osd_start``. While
 it is in ST_OSD, its pass request (``leg_pass_req``, ``leg_pass_mode``),
 its sweep outputs (``leg_sweep_*_sw0``) and its selection request
 (``leg_sel_req``, ``leg_sel_unsat``) are driven from the registers of
-lbp_osd (``osd_pass_req``, ``osd_sweep_*_sw0``, ``osd_sel_req``) through a
+lbp_osd (``osd_pass_req``, ``osd_pass_mode``, ``osd_sweep_*_sw0``,
+``osd_sel_req``, ``osd_sel_unsat``) through a
 select on the state. lbp_osd reads ``sel_best_unsat`` as \|U\|. When it
 exceeds OSD_MAX_UNSAT, step 2 is not started, and lbp_osd hands the window
 back at once with the outcome "skipped". The leg controller reports the
@@ -1254,18 +1261,18 @@ An inconsistent system ends the window after step 9 with the outcome
 leaves out step 3. An order of 0 leaves out step 10, and step 12 then has
 the OSD-0 solution only.
 
-The post-processor runs only when every one of the LEGS legs has run, so
+The post-processor runs only when all LEGS legs have run, so
 the last LEG_END sweep was made without the mix, and P holds the last
-leg's posterior (in layered order, after the UPDATE sweep has folded every
-sum). That P is the posterior of the flip cost k_v.
+leg's posterior (in layered order, after the UPDATE sweep has folded the
+remaining sums). That P is the posterior of the flip cost k_v.
 
 8.2 D Field After the Last Leg
 ------------------------------
 
-The last LEG_END sweep clears D in every posterior entry, and nothing
+The last LEG_END sweep clears D in all posterior entries, and nothing
 writes D again until the next window's INIT sweep, which clears it. The
 post-processor keeps its marks and its local column index in that field,
-so no entry grows. D is 13 bits in both builds (``LBP_DELTA_W``), and the
+and no entry grows. D is 13 bits in both builds (``LBP_DELTA_W``), and the
 fields, listed in the following table, sit at the same positions in both.
 
 ======  =====  ================================  ==========================================
@@ -1307,7 +1314,7 @@ of these that holds:
 MARK and SCAN reads at HZ are plain reads. They make no fold, and COUNT,
 OPEN, TAG and SNAP do not move, because a fold would add the NEAR marks
 into P and clear them. A MARK write-back does not decrement COUNT, because
-its read never incremented it. The bank takes both rules from the mode of
+its read did not increment it. The bank takes both rules from the mode of
 the segment (``sch_ctl_hz`` at HZ, ``sch_ctl_wb`` at WB), so the existing
 read and write enables keep their ITER meaning.
 
@@ -1316,16 +1323,16 @@ The index port takes one variable a cycle. lbp_osd drives
 ``osd_index_wr_col`` (6 bits). lbp_vpu registers them (W1), decodes the
 ID into plane, bank and entry (ID = (plane x BANKS + bank) x 16 + entry),
 and the entry writes its fields in the next cycle (W2). The port is narrow,
-so it adds one ID decoder to the unit and one field write term to every
+so it adds one ID decoder to the unit and one field write term to each
 entry.
 
 8.3 Pass Kinds
 --------------
 
 The mode field of the control word grows to three bits
-(``LBP_CTL_MODE_W`` = 3, ``LBP_CTL_W`` = 12, every later field one bit
+(``LBP_CTL_MODE_W`` = 3, ``LBP_CTL_W`` = 12, the later fields one bit
 higher), and ``leg_pass_mode`` with it. The pass kinds are listed in the
-following table. Every unit that decodes the mode uses the named width.
+following table. The units that decode the mode use the named width.
 
 ===========  ====  =====================  =================  ======================  ====================
 Mode         Code  Valids raised          Bit on the bit     Checker                 Write at WB
@@ -1350,27 +1357,27 @@ A MARK pass reuses the write path of an ITER pass. The scheduler raises
 CN1 to WB for MARK segments as for ITER (its ``rx_iter`` term becomes
 ITER or MARK), the OUT queue, the route queue and the queues of the
 check-node array push and pop as for ITER, and each segment retires at WB.
-The row flag of each lane is formed in the checker: for MARK_NEAR the row
-result r_c (parity of the best bits and the syndrome bit), for MARK_FAR the
-OR of the NEAR bits over the row's valid slots. The checker registers it
+The checker forms the row flag of each lane. It is the row result r_c
+(parity of the best bits and the syndrome bit) in MARK_NEAR, and the OR of
+the NEAR bits over the row's valid slots in MARK_FAR. The checker registers it
 one cycle after RX of the group's last segment (``chk_row_flag``, one bit a
 lane), and the check-node array delays it by two cycles to FN, where it
 joins the row state in the row queue (23 to 24 bits a lane). The distance
 is fixed, because nothing holds a segment after HZ. At OUT the row queue
-head gives ``cnp_mark_out`` (one bit a lane) for every segment of the
-group, and the posterior unit puts it in bit 0 of the step of every slot
+head gives ``cnp_mark_out`` (one bit a lane) for each segment of the
+group, and the posterior unit puts it in bit 0 of the step of each slot
 of that lane, in place of R' - R. The write crossbar carries it at WX like
 any step, only valid slots are written, and at WB the entry sets its mark
 bit when the step bit is 1. The message store is not written in a MARK
 pass, because its write enable is gated with ITER. Two marks to one entry
-land in different cycles and commute, and a MARK pass never reads its own
+land in different cycles and commute, and a MARK pass does not read its own
 field, so the order of the writes does not matter.
 
 A SCAN pass is a bit-mode pass. It ends at RX, and its segments retire two
 cycles after RX. At HZ the bank read port returns {LOCAL, INDEX, best} in
 place of P, with LOCAL and INDEX on the low bits of the 12-bit P lane and
 the best bit on the bit lane, as in OUTPUT. The read crossbar selects them for
-every slot, and at RX the posterior unit loads the CN1 register of each
+each slot, and at RX the posterior unit loads the CN1 register of each
 slot with {LOCAL and slot valid, INDEX} in place of Q (``vpu_scan_cn1``,
 7 bits a slot). The checker counts U as in EVAL and gives each lane's r_c
 on ``chk_row_flag`` one cycle after RX of the group's last segment. Both go
@@ -1386,12 +1393,12 @@ scheduler stalls HZ on it in a SCAN pass. ``sch_stall`` is high for either
 cause, and the watchdog counts either as a hold. ``sch_hold_cycle``, which
 feeds the interlock hold statistic, stays the interlock stall alone. A
 collector hold lasts at most LANES + 4 cycles (36 in the large build, 12 in
-the small build, section 8.6), so the watchdog limit of 128 cycles is never
+the small build, section 8.6), so the watchdog limit of 128 cycles is not
 reached on a legal table.
 
 A fatal error cannot start in these passes. They walk the iteration
 section that the legs walked without a bank conflict in the same context,
-a MARK pass is never held (it has no interlock, and its flight stays within
+a MARK pass is not held (it has no interlock, and its flight stays within
 the bound of section 2.5), and a SCAN hold is bounded as above. The
 scheduler still stops on either cause as in section 2.2, and lbp_osd then
 hands the window back with ``osd_abort``, so the leg controller reports the
@@ -1422,20 +1429,22 @@ correction over the 64 local columns, held stable by lbp_osd for the whole
 sweep, and registers the bit into SW3 (``vpu_apply_sw3``). At SW3 the bank
 write select of the sweep (``sw_en_sw3``, ``sw_entry_sw3``) writes it into
 the non-best array with a new candidate write enable, as INIT and LEG_END
-write P, so every write is made within ``LBP_SWEEP_LAT``.
+write P, so each write is made within ``LBP_SWEEP_LAT``. lbp_osd raises
+the sweep's last bit on the last APPLY step, so the selector's weight
+restarts with the sweep as it does for LEG_END.
 
 The selector sums the weight of an APPLY sweep over the bits that it
 writes. APPLY steps enter its weight pipeline two cycles later than LEG_END
 steps, taking ``vpu_apply_sw3`` and its own copy of the step's priors,
 delayed by two registers from ``ctx_prior_sw1``. The group and step trees and the
-accumulator are those of LEG_END. In an APPLY step the selector never reads
+accumulator are those of LEG_END. In an APPLY step the selector does not read
 ``vpu_cand_sw1``, which still holds the array's earlier contents. With the
 best of leg 0 (3 unsatisfied, weight 150) and leg 1's candidate (7
 unsatisfied, weight 400) in the non-best array, an APPLY that writes
 e + d of weight 162 therefore gives 162, not 400.
 
 APPLY writes the non-best array, so it follows the CAPTURE rule of
-section 4: its first step waits while ``cmt_dump_busy`` is high.
+section 4, and its first step waits while ``cmt_dump_busy`` is high.
 
 8.5 Column Selector
 -------------------
@@ -1460,7 +1469,7 @@ marked keys by V[12:6] in 128 bins. The second counts the marked keys
 whose V[12:6] equals the chosen high digit by V[5:0] in 64 bins of the
 same array. Each bin is a 7-bit counter that saturates at 64. The
 quota is Q = 64 - B, at least 1. Fewer than 64 marked keys leave no bin
-reaching 64 in the first sweep, and then every marked key is kept and the
+reaching 64 in the first sweep, and then all marked keys are kept and the
 second sweep is not run.
 
 The histogram pipeline is listed in the following table.
@@ -1470,9 +1479,9 @@ Stage    Work
 =======  =======================================================================
 SW2      Register ``vpu_key_sw1`` and the priors, form V
 SW3      Register V and the marked bit of the 64 positions
-H1       Every bin compares the 64 digits with its own number and compresses the
+H1       Each bin compares the 64 digits with its own number and compresses the
          64 match bits into a 7-bit count (full-adder tree, ten levels)
-H2       Every bin adds its count to its counter, saturating at 64
+H2       Each bin adds its count to its counter, saturating at 64
 S1       Sums of 8 bins (16 groups in the high sweep, 8 in the low one)
 S2       Prefix sums over the groups (Sklansky, four levels, saturating)
 S3       First group whose prefix reaches the need, and its 8 bins
@@ -1482,37 +1491,39 @@ S4       Prefix within the group, first bin reaching the need, count below it
 The need is 64 in the high sweep and 64 minus the count below the high
 bin in the low sweep. Saturation at 64 keeps the comparison exact, because
 the need is at most 64. The count below the chosen bin is below the need,
-so it is never saturated. T is {high bin, low bin}, and B is the count
+so it is not saturated. T is {high bin, low bin}, and B is the count
 below the low bin plus the count below the high bin.
 
-The kept keys are every marked key with V below T, and the first Q keys
+The kept keys are the marked keys with V below T, and the first Q keys
 with V equal to T in sweep order, which are exactly the first 64 in key
 order. With saturated posteriors (1,000 marked variables of class 0, each
 with P = 2047 and best bit 0) T is that V, B is 0 and Q is 64, so the first 64
 in sweep order are kept.
 
-The count sweep reads every step again. For each step it counts L_s, the
+The count sweep reads all steps again. For each step it counts L_s, the
 keys below T, and E_s, the keys equal to T, keeps K_s = L_s + min(E_s,
 Q_left) in a table of STEPS 7-bit entries, and lowers Q_left by
-min(E_s, Q_left). Q_left starts at Q.
+min(E_s, Q_left). Q_left starts at Q. With fewer than 64 marked keys,
+all marked keys count as below T.
 
 The pick then reads each step with K_s above 0, K_s times in consecutive
 cycles, in ascending step order (a priority encoder over the nonzero
 entries of the table). For each read the picker forms the mask (below T,
 or equal to T while fewer than Q_s equal keys of the step have been taken)
 and not yet taken, takes its lowest set position, and sets that position's
-taken bit. Q_s is Q_left at the start of the step, and the taken bits and
-the equal count clear when the step changes. The taken loop is one
+taken bit. The picker keeps its own Q_left, which starts at Q and falls by
+one for each equal key taken, and Q_s is its value at the start of the
+step. The taken bits and the equal count clear when the step changes. The taken loop is one
 priority encoder and one OR a cycle. The chosen position's V, sweep index,
 best bit and prior go to the sorter, so the sorter takes exactly one key a
-cycle and never more than 64 in all.
+cycle and at most 64 in all.
 
 The sorter holds 64 entries in ascending key order. A new key is compared
-with every entry's V, and lt_i is set when the new V is below entry i's V.
+with the V of each entry, and lt_i is set when the new V is below entry i's V.
 A new key of equal V goes behind, because its sweep index is higher. Entry
 i takes entry i - 1 when lt_(i-1) is set, the new key when lt_i is set and
 lt_(i-1) is not, and otherwise holds. An empty entry compares as larger
-than every key. After the last insert entry j is local column j, and it
+than any key. After the last insert entry j is local column j, and it
 keeps the variable's sweep index, best bit and prior for the index writes
 and the metric.
 
@@ -1544,24 +1555,33 @@ E0     The arbiter takes one row a cycle into the input register of the
 A row that touches no local column and whose check is satisfied is not
 offered. An unsatisfied row that touches no local column is offered as an
 all-zero row with r_c = 1, which makes the system inconsistent, so a
-correction never leaves a row of U unsatisfied.
+correction cannot leave a row of U unsatisfied.
 
-Every lane has a row FIFO of 4 rows of 65 bits. The arbiter takes, in
+The OR equals the GF(2) sum of the row's local columns when the row names
+each variable once. A row that named one variable twice would get a 1
+where the code has none, but the evaluation pass counts with parity, so
+such a table can lose a correction and cannot report a false one.
+
+Each lane has a row FIFO of 4 rows of 65 bits. The arbiter takes, in
 each cycle, the lowest lane whose FIFO is full, or when none is full the
 lowest lane with a row. At most one row a cycle leaves, while a row group
 can close LANES rows in one cycle, so the SCAN pass is held. The hold
 term is registered at PC for the segment G that will be at HZ next cycle.
 It is set when G carries GRP_LAST and some lane's occupancy, plus its push
 of this cycle, plus the GRP_LAST segments other than G at HZ, RX and C1,
-plus 1, is above 4. Pops are not counted, so the term never lets a row in that finds
-its FIFO full. A lane with no rows and no offers is never the cause,
-because at most three group ends can be between HZ and C2, so the hold
-never stops the issue while every FIFO is empty.
+plus 1, is above 4. Pops are not counted, so no row is let in that would find its FIFO full.
+With every FIFO empty and no push in the cycle, the sum is at most 4,
+because at most three group ends other than G can be between HZ and C1,
+so the hold cannot stop the issue while the collector is idle. With row
+groups of three or more addresses, at most one other group end is between
+HZ and C1, so a hold needs a lane that holds at least two rows, and the
+arbiter moves a row in each cycle of a hold. Groups of one or two
+addresses can also be held for one cycle when a push meets empty FIFOs.
 
 Once a hold starts, at most three admitted group ends are still to push,
 and each found room when it passed HZ. From the last of these pushes, no
-lane fills again, and every full lane gives a row before any lane that is
-not full, so every FIFO is below full within LANES cycles. A hold
+lane fills again, and each full lane gives a row before any lane that is
+not full, so all FIFOs are below full within LANES cycles. A hold
 therefore lasts at most LANES + 4 cycles, 36 in the large build and 12 in
 the small build.
 
@@ -1576,7 +1596,7 @@ at most.
 
 The array has 64 stages in column order, and a row moves one stage a
 cycle from E0. Stage j holds a pass register and a basis register. Both
-keep only columns j .. 63 and r, because every row at or past stage j has
+keep only columns j .. 63 and r, because a row at or past stage j has
 zero in the columns before j. The basis register's valid bit is the
 stage's occupied flag. In the cycle a valid row sits at stage j:
 
@@ -1587,14 +1607,14 @@ stage's occupied flag. In the cycle a valid row sits at stage j:
   moves on, with column j now clear.
 
 Column j and the occupied flag select among the 65 - j bits of the stage
-only, so the pivot broadcast never leaves the stage. A basis row, once
-taken, never changes. A row that leaves stage 63 carries r only. With r = 1
+only, so the pivot broadcast stays within the stage. A basis row does not
+change once taken. A row that leaves stage 63 carries r only. With r = 1
 it sets the sticky inconsistent flag, and with r = 0 it is dropped.
 
 Stage j then holds the basis row whose leading 1 is column j, or nothing.
 The occupied stages are the pivot columns, the columns that are not in the
 span of the columns before them. They depend on the matrix and the column
-order only, never on the order in which the rows arrive, so the arbiter's
+order only, not on the order in which the rows arrive, so the arbiter's
 order does not change the result.
 
 The drain ends when the SCAN pass has ended, the collector is empty and no
@@ -1606,24 +1626,25 @@ enters stage 0.
 
 The free columns are the non-pivot columns below \|L\|. A priority encoder
 over the free mask takes the lowest one each cycle, up to OSD_CS_ORDER of
-them, t_1 to t_n. Columns at or above \|L\| hold no variable and are never
+them, t_1 to t_n. Columns at or above \|L\| hold no variable and are not
 candidates.
 
 The solver holds one 64-bit solution vector for each candidate c = 0 .. n.
 x_0 starts at zero (OSD-0), and x_c starts with bit t_c set. Back
 substitution visits j = 63 down to 0, one stage a cycle. The basis row of
 stage j is selected by the visit counter one cycle ahead and registered.
-For every candidate at once, when stage j is occupied, x_c[j] takes r_j
+For all candidates at once, when stage j is occupied, x_c[j] takes r_j
 XOR the parity of (basis row bits j + 1 .. 63 AND x_c bits j + 1 .. 63),
 and otherwise keeps its value. A basis row has no bit below j, so a set
-free bit t_c below j never enters row j, and x_c solves the system with
+free bit t_c below j does not enter row j, and x_c solves the system with
 r plus column t_c on the right, as the combination sweep needs. The
 feedback path is one 64-bit AND and a parity tree of six levels.
 
 The metric of candidate c is dw_c = the sum over x_c[j] = 1 of w_j, with
 w_j = -lambda_j when the sorter entry's best bit is 1 and +lambda_j when
-it is 0. A prior is never -128, so w_j fits 8 bits. Its pipeline is listed in the following table. It takes one
-candidate a cycle, starting with c = 0.
+it is 0. A prior cannot be -128, so w_j fits 8 bits. The metric pipeline
+is listed in the following table. It takes one candidate a cycle, from
+c = 0.
 
 =====  ================================================================
 Stage  Work
@@ -1657,11 +1678,11 @@ Passes, sweeps and index writes   One at a time, each after the one before has e
                                   the last APPLY write
 Selection                         ``osd_sel_req`` is a selection with ``leg_sel_osd`` set. The
                                   selector ranks it by (unsatisfied count, weight) as a leg, and
-                                  does not count it in ``sel_found``, so SOLUTIONS still counts
+                                  does not count it in ``sel_found``. SOLUTIONS still counts
                                   satisfying legs
 Reset                             Every mark and index lives in D, which the next INIT clears.
                                   The sequencer, the collector's pointers and counts, the array's
-                                  valid and occupied bits and the selector's counters are reset
+                                  valid and occupied bits and the column selector's counters are reset
                                   state. Data registers are used only under a valid bit
 Fatal error                       ``osd_abort`` and the error record of section 4
 Record order                      The report follows the hand-back. The OUTPUT pass, the release
@@ -1679,7 +1700,7 @@ variable once the evaluation count is 0 and the outcome is "solved".
 8.10 Cycle Budget
 -----------------
 
-The budget is taken at the large build's maximum size: L_IT = 128 in 32
+The budget is taken at the large build's maximum size, with L_IT = 128 in 32
 row groups of 4 addresses (the slot use of the throughput target), 1,024
 rows, 2,048 variables of column weight 12, radius 2, order 16,
 \|U\| = 64, \|L\| = 64 and R = 831 rows, with no result backpressure. The
@@ -1711,11 +1732,14 @@ Total                                                                         1,
 ====================  ======================================================  =======
 
 The total is within the bound of 2,048 added cycles, with 66 to spare.
-The SCAN row is a bound. Every cycle of the pass is either an issue or a
-hold, every hold cycle moves a row into the array, and the last row then
-needs 64 cycles in the array. With groups of 4 addresses the arbiter never
-waits for rows, and the SCAN takes about R + 75 = 906 cycles, for a total
-of about 1,853. Radius 1 takes 143 cycles and most of the R rows off.
+The SCAN row is a bound. With groups of 4 addresses each cycle of the pass
+is an issue or a hold, each hold cycle moves a row into the array
+(section 8.6), and the last row then needs 64 cycles in the array. When
+the rows are spread over the groups so that the arbiter has a row in each
+cycle from the first row on, the SCAN takes R + 75 = 906 cycles, for a
+total of 1,853. A table with groups of one or two addresses adds at most
+one cycle for each such group. Radius 1 leaves out the MARK_FAR pass
+(143 cycles).
 A window that converges, or runs with the post-processor disabled, keeps
 the release figures, because the hand-over happens only after the last
 selection of a window with no satisfying leg.
@@ -1784,7 +1808,7 @@ lbp_osd_index           Index writes of the local columns by ID
 lbp_osd_collect         Row words, row FIFOs, arbiter and the SCAN hold term
 lbp_osd_eliminate            64-stage elimination array and the inconsistent flag
 lbp_osd_solve           Free columns and back substitution of all candidates
-lbp_osd_metric          Weight change of every candidate and the choice
+lbp_osd_metric          Weight change of each candidate and the choice
 lbp_osd (top)           Sequencer of steps 1 to 15, requests, hand-over and outcome
 ======================  ========================================================================
 
@@ -1820,10 +1844,10 @@ changed units carry are listed in the following table.
 Assertion                      Property
 =============================  ========================================================================
 a_osd_basis_lead               The basis row of an occupied stage j has column j set
-a_osd_basis_stable             An occupied stage's basis row never changes until the next start
+a_osd_basis_stable             An occupied stage's basis row does not change until the next start
 a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63
-a_osd_collect_no_drop          Every offered row is pushed, never into a full FIFO, and every push
-                               is popped into E0 exactly once
+a_osd_collect_no_drop          Each offered row is pushed, not into a full FIFO, and each push is
+                               popped into E0 once
 a_osd_hold_bound               A collector hold lasts at most LANES + 4 cycles
 a_osd_field_only               A mark write changes only its mark bit, and an index write only LOCAL
                                and INDEX, of the named entry, and no other entry's D
@@ -1841,7 +1865,7 @@ a_osd_no_solution_count        A selection with ``leg_sel_osd`` leaves ``sel_fou
 -------------------------
 
 The cases listed in the following table were worked through the design
-above. The first six were faults of the plan, fixed here.
+above.
 
 ===============================================  =======================================================
 Case                                             Outcome
@@ -1866,11 +1890,11 @@ Chain c0 .. c3 of section 8.2                    v2 takes two NEAR writes and st
 Last leg's LEG_END made with the mix             Cannot happen. The post-processor runs only after
                                                  all LEGS legs, and the last has no mix, so P is
                                                  its posterior
-Fewer marked variables than 64                   Every marked variable is local, and the low
+Fewer marked variables than 64                   All marked variables are local, and the low
                                                  histogram sweep is not run
 A row of U with no local variable                Offered as an all-zero row with r = 1, flagged
                                                  inconsistent at stage 63
-Free column at or above \|L\|                    Never a candidate
+Free column at or above \|L\|                    Not a candidate
 Swap requested during the post-processor         ``leg_ctx_busy`` is high, the swap waits
 Reset in any step                                Control state resets, and D is cleared by the next INIT
 ===============================================  =======================================================
