@@ -1692,10 +1692,12 @@ Record order                      The report follows the hand-back. The OUTPUT p
 The outcome that lbp_osd hands back is "not run" for a window that it
 did not take, "skipped" for \|U\| above OSD_MAX_UNSAT, "inconsistent" for a
 system flagged in the drain, "solved" when the evaluation count is 0, and
-"not better" when the selection keeps the best. A consistent system
-satisfies every row that touches a local column, and leaves the other rows
-as they were, all of them satisfied, so on a table whose rows name each
-variable once the evaluation count is 0 and the outcome is "solved".
+"not better" when it is not 0. The selection ranks the corrected array in
+either case. A consistent system satisfies every row that touches a local
+column, and leaves the other rows as they were, all of them satisfied, so
+on a table whose rows name each variable once the evaluation count is 0
+and the outcome is "solved". A solved correction has fewer unsatisfied
+rows than the best candidate, so the selection always takes it.
 
 8.10 Cycle Budget
 -----------------
