@@ -1569,10 +1569,11 @@ can close LANES rows in one cycle, so the SCAN pass is held. The hold
 term is registered at PC for the segment G that will be at HZ next cycle.
 It is set when G carries GRP_LAST and some lane's occupancy, plus its push
 of this cycle, plus the GRP_LAST segments other than G at HZ, RX and C1,
-plus 1, is above 4. Pops are not counted, so no row is let in that would find its FIFO full.
-With every FIFO empty and no push in the cycle, the sum is at most 4,
-because at most three group ends other than G can be between HZ and C1,
-so the hold cannot stop the issue while the collector is idle. With row
+plus 1, is above 4. Pops are not counted, so no row is let in that would
+find its FIFO full. With every FIFO empty and no push in the cycle, the
+sum is at most 4, because at most three group ends other than G can be
+between HZ and C1, so the hold cannot stop the issue while the collector
+is idle. With row
 groups of three or more addresses, at most one other group end is between
 HZ and C1, so a hold needs a lane that holds at least two rows, and the
 arbiter moves a row in each cycle of a hold. Groups of one or two
@@ -1808,7 +1809,7 @@ Submodule               Job
 lbp_osd_select          Key value, histograms, threshold, count table, picker and sorter
 lbp_osd_index           Index writes of the local columns by ID
 lbp_osd_collect         Row words, row FIFOs, arbiter and the SCAN hold term
-lbp_osd_eliminate            64-stage elimination array and the inconsistent flag
+lbp_osd_eliminate       64-stage elimination array and the inconsistent flag
 lbp_osd_solve           Free columns and back substitution of all candidates
 lbp_osd_metric          Weight change of each candidate and the choice
 lbp_osd (top)           Sequencer of steps 1 to 15, requests, hand-over and outcome
@@ -1883,7 +1884,8 @@ posteriors)                                      to T keeps 100. The quota Q kee
                                                  give one insert a cycle, 64 cycles in all
 Satisfying correction counted by the selector    ``sel_found`` would rise and SOLUTIONS count it. The
                                                  request carries ``leg_sel_osd`` and is not counted
-SCAN rows of U that touch no local column        The SCAN budget grows from 768 to 831 rows
+SCAN rows of U that touch no local column        Up to 63 all-zero rows join the 768 rows that
+                                                 touch L, so R = 831
 Collector hold through ``sch_stall``             The interlock hold statistic would count it.
                                                  ``sch_hold_cycle`` stays the interlock stall, and
                                                  the watchdog counts both
