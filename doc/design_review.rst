@@ -108,8 +108,8 @@ The findings of the second review are listed in the following table.
 =======================
 
 The layered order of the Microarchitecture, section 5, was reviewed before
-its RTL by a reviewer who read only the requirements and that section.
-The findings are listed in the following table.
+its RTL against the requirements and that section alone. The findings are
+listed in the following table.
 
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
@@ -148,8 +148,8 @@ The findings are listed in the following table.
 =========================================
 
 The context store of the Microarchitecture, section 7, and the address
-copies of the edge memory, section 2.4, were reviewed by a reviewer who
-read only the requirements and those sections. The findings are listed in
+copies of the edge memory, section 2.4, were reviewed against the
+requirements and those sections alone. The findings are listed in
 the following table.
 
 ====  ==============================================  =========  ==============================================  ==============================================
@@ -182,10 +182,10 @@ the following table.
 ==================================
 
 The one write-back adder per posterior bank of the Microarchitecture,
-sections 5.1, 5.3 and 6.6, was reviewed before its RTL by a reviewer who
-read only the requirements and those sections, worked write-backs to
-consecutive banks through them cycle by cycle and recomputed the timing
-budget. The findings are listed in the following table.
+sections 5.1, 5.3 and 6.6, was reviewed before its RTL against the
+requirements and those sections alone. Write-backs to consecutive banks
+were worked through them cycle by cycle, and the timing budget was
+recomputed. The findings are listed in the following table.
 
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
@@ -220,10 +220,9 @@ budget. The findings are listed in the following table.
                                                                  be left behind.
 ====  ==============================================  =========  ==============================================  ==============================================
 
-The reviewer did not work a reset in mid-pass through the text beyond
-finding 1. Section 5.1 now states that COUNT, OPEN, TAG, SNAP and the WB
-enable registers are reset, and that P, D and the WB entry and step
-registers are not.
+No reset in mid-pass was worked through the text beyond finding 1. Section
+5.1 now states that COUNT, OPEN, TAG, SNAP and the WB enable registers are
+reset, and that P, D and the WB entry and step registers are not.
 
 7. Iteration Decision, Padding and Leg Controller Review
 ========================================================
@@ -231,13 +230,12 @@ registers are not.
 The iteration decision after an early go (Microarchitecture, section 5.5),
 the read-after-write rule of the message store at an address whose every
 lane is padding (section 5.3) and the leg controller without clamps or an
-abort path for the evaluation pass (section 4.1) were reviewed by a
-reviewer who read only the requirements and sections 4 and 5 of the
-Microarchitecture. The RTL, the tests and the Interface Specification were
-not read, so the host's clamps and the row-group rule that the text cites
-were taken as stated. Concrete table shapes, holds, caps and aborts were
-worked through the text cycle by cycle. The findings are listed in the
-following table.
+abort path for the evaluation pass (section 4.1) were reviewed against the
+requirements and sections 4 and 5 of the Microarchitecture alone. The RTL,
+the tests and the Interface Specification were not read, so the host's
+clamps and the row-group rule that the text cites were taken as stated.
+Concrete table shapes, holds, caps and aborts were worked through the text
+cycle by cycle. The findings are listed in the following table.
 
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
@@ -315,12 +313,12 @@ seven of them are in flight against the limit of 64.
 ========================
 
 The localized ordered-statistics post-processor of the Interface
-Specification, sections 4.7 to 4.10, was reviewed as a plan before its RTL
-by one reviewer who had no part in that plan. The reviewer worked cases
-through it in ordinary operation, at limits and mode changes, and against
-its budgets. The findings continue the numbering of the first review and
-are listed in the following table. Each is fixed in the plan except
-finding 14, which gives the reason for no change.
+Specification, sections 4.7 to 4.10, was reviewed as a plan before its
+RTL, independently of its writing. Cases were worked through it in
+ordinary operation, at limits and mode changes, and against its budgets.
+The findings continue the numbering of the first review and are listed in
+the following table. Each is fixed in the plan except finding 14, which
+gives the reason for no change.
 
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
@@ -362,3 +360,139 @@ finding 14, which gives the reason for no change.
       radix select on 24-bit keys needs five sweeps,             collection sweep keeps the V_MAX smallest, and  keys (saturated posteriors). None is run or
       which passes the 2,048-cycle bound.                        the kept keys are ranked as they arrive.        written yet
 ====  ==============================================  =========  ==============================================  ==============================================
+
+9. OUT Pop Review
+=================
+
+The OUT pop of the Microarchitecture, sections 2.2, 2.4, 2.5 and 6.4, was
+changed to give every plane its own OUT queue, popped by a registered
+plane copy of the scheduler's early OUT valid, with WX copies loaded from
+the OUT copies. The change was reviewed against the requirements and the
+changed sections of the Microarchitecture. Group shapes, stalls, stops and
+resets were worked through it cycle by cycle, and the loads of the copies
+were recomputed. The findings are listed in the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     A walk of 96 addresses (L_IT of 96 at full      Serious    The scheduler closes an open row group at its   Planned top-level case with a 96-address walk
+      size) without GROUP_LAST forms one group. The              32nd address and marks it GRP_LAST, as at the   without GROUP_LAST, whose job ends and is
+      flight limit stops the issue after address 63,             end of the walk, so every group in the          followed by a clean job matched against the
+      the group never reaches FN, nothing pops, and              pipeline keeps the limit of the Interface       model. Not written yet
+      the OUT, route, control and segment queues                 Specification, section 5.4. A table that
+      fill at 64. A watchdog stop then marks address             breaks the limit gives undefined records but
+      63 GRP_LAST after it has left CN2, so no FN                never hangs, as section 10 of the
+      follows, the pass neither ends nor aborts, and             specification requires, and a stop drains as
+      only a reset recovers. Every group of 65 or                with a legal table.
+      more addresses hangs, and the load checksum
+      does not check group length.
+2     The flight budget of section 2.5 leaves out     Minor      Section 2.5 counts TF and gives 42. The bound   No test. The fix is to the text only
+      TF. Two groups of 32 issued back to back keep              stays below 64, so the throttle still never
+      36 + 4 + 2 = 42 segments in flight, not 41.                acts on a legal table.
+3     The reset of the OUT and WX copies is not       Minor      Sections 2.2 and 6.4, corrected with the RTL    Assertions, added with the RTL change, that
+      stated. A copy without reset that leaves a                 change, state that every OUT and WX copy is     every OUT copy equals sch_valid_out and every
+      reset with no clock edge at 1 pops its plane's             control state, reset to 0 by the same           WX copy equals sch_valid_wx from the first
+      empty queue in the first cycle, and that                   asynchronous reset as sch_valid_out.            cycle after reset, in the bound checkers of
+      plane's R then comes from the wrong segment                                                                lbp_vpu and lbp_edge_mem
+      for the rest of the job with no error raised.
+4     Drivers and consumers are misnamed. Section     Minor      Sections 2.4 and 6.4 are corrected with the     No test. The fix is to the text only
+      6.4 lets the pop drive the route queue's write             RTL change. The pop drives the read pointer
+      pointer, so with no pop a second push                      and the counter and the push the write pointer
+      overwrites the first. Section 2.4 says no port             and the counter, the two port nets are said to
+      drives every queue macro, while sch_valid_hz               load one gate per plane, and the driver of the
+      and sch_stall each load one gate per plane.                lane RAMs' write enable is named and listed in
+      Neither names the driver of the write enable               section 6.4.
+      of the 32 lane RAMs at WB.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The change survived back-to-back groups of 32 and mixes of groups of 1 and
+32, whose OUT queue peaks at 34 and route queue at 36 as section 2.5
+states, the push-to-pop distances of both queues (at least three cycles
+for the OUT queue and five for the route queue, so a pop never finds a
+queue empty), ``sch_stall`` in the cycle of an early pop, a reset in
+mid-pass with the copies reset to 0, the iteration wrap and the pass
+boundaries, a stop in mid-drain with a table that keeps the group limit,
+and drift between plane queues, which share the push and pop from copies
+of one next state.
+
+The recomputed loads are about 560 for an OUT copy of a lbp_vpu plane, 416
+for a WX copy, 64 for a lane copy of lbp_edge_mem and 43 D pins for
+``sch_valid_out_early``. Each is well below the 2,048 R' bits that
+``sch_valid_out`` loaded in the large lbp_edge_mem, which met with 387.2
+ps of slack (``make synth`` on commit 8f7d15c, Microarchitecture, section
+6.4). No synthesis run has timed the changed RTL, so the slack of the
+early net and of the copies is not yet measured.
+
+10. Post-Processor Microarchitecture Review
+===========================================
+
+The post-processor of the Microarchitecture, section 8, was reviewed
+before its RTL against the requirements and that section alone. The stage
+distances, the watchdog rule and the setting ranges that section 8 takes
+from sections 2 to 5 and from the Interface Specification were taken as
+stated. The findings are listed in the following table. Each is fixed in
+the text except finding 1, which gives the reason for no change.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     Four rows of U of weight 24 with disjoint       Serious    None. The column order of the Interface         make accuracy with and without the
+      supports give 96 radius-1 variables, and the               Specification, section 4.8 (radius-1 variables  post-processor measures the effect on the
+      72 of three of them are cheaper than every                 first, then flip cost), is kept as specified.   failure counts. Not run, because the model has
+      variable of the fourth. The 64 local columns               An uncovered row of U makes the system          no post-processor yet. The planned case
+      miss the fourth row, which enters as an                    inconsistent by design (section 4.9), so no     osd_uncovered_row (section 8, finding 12)
+      all-zero row with r = 1, so the window is                  false solved is reported. This is a known       checks the inconsistent outcome
+      inconsistent and a correction that flips one               limit. Code 2 says that the local system has
+      of its variables is never tried. This can                  no solution, not that the window has none. A
+      happen whenever more than 64 radius-1                      host can bound the limit with OSD_MAX_UNSAT,
+      variables exist, for example with three rows               because rows of U of weight w are all covered
+      of U of weight 24, and radius 2 then has no                when OSD_MAX_UNSAT x w is at most 64.
+      effect.
+2     A recount of the row collector (one-hot decode  Serious    The limit of 100,000 cells is for lbp_osd. The  Planned make synth of lbp_osd in the large
+      of 256 slots, FIFO read selects, the arbiter's             cells that the feature adds to lbp_vpu and      build, whose cell count replaces the estimate.
+      row select and load enables on 8,320                       lbp_sol_select are reported separately by make  Not run, because lbp_osd is not yet in the RTL
+      flip-flops, for which ASAP7 has no enable                  synth. If lbp_osd synthesizes over the limit,
+      flip-flop) and of the elimination array gives              the collector decodes after the arbiter, with
+      3,000 to 11,000 cells above the estimate of                one shared decoder at E0 and the slot fields
+      section 8.11, so lbp_osd can reach about                   in the lane FIFOs. Section 8.11 says so.
+      96,000 to 104,000 cells. The plan also left
+      out about 44,000 cells in lbp_vpu and 1,024
+      flip-flops in lbp_sol_select.
+3     SCAN segments retire at C2, in the cycle in     Serious    Rows at C1, C2 and E0 count as not empty for    Planned assertion a_osd_drain_balance (at the
+      which C2 pushes the last group's rows. With                the drain end. The row FIFOs, the stages'       drain end, rows pushed equal rows taken as
+      every earlier row eliminated, the pass has                 valid and occupied bits, the inconsistent flag  basis rows plus rows out of stage 63) and a
+      ended, the FIFOs read empty and no stage holds             and the histogram counters are cleared at       planned unit test of lbp_osd whose last row is
+      a row, so the drain ends and the last row is               every start of lbp_osd as well as at reset      in the last group. Neither is written yet
+      never eliminated. It stays in its FIFO, which              (sections 8.7 and 8.9).
+      only a reset clears, and enters the next
+      post-processed window's system. An abort in
+      SCAN leaves rows behind in the same way.
+4     100 marked keys, 50 in each of two high bins.   Minor      The test is the total marked count, the prefix  No test. The fix is to the text only. The
+      No bin reaches 64, so under the rule of                    over all 128 bins of the high sweep, below 64.  planned assertion a_osd_keep_count (section
+      section 8.5 all 100 are kept and the 64-entry              S3 and S4 already use the prefix, so the fix    8.13) fails on the case
+      sorter takes 100 inserts.                                  is to the text of sections 8.5 and 8.14.
+5     One 16-iteration leg without a satisfying       Minor      The target is for one 16-iteration leg and is   make perf, the added cycles of a worst-case
+      solution, post-processed at maximum size,                  measured as before. The cycles that the         window at large size beside the latency
+      takes the leg's latency plus up to 1,982                   post-processor adds have their own bound of     target. Not measured, because the
+      cycles, and the text did not say how the                   2,048 (Interface Specification, section 9),     post-processor is not yet in the RTL
+      2,400-cycle latency target of the requirements             reported beside the target. Section 8.10 says
+      applies to such a window.                                  so.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The design survived a mark write and an index write to one entry, MARK
+passes that read the marks of the other kind, APPLY against the previous
+window's dump under backpressure with one leg, a swap request during the
+post-processor, and the next window's INIT after the report. The
+collector's hold term was worked with FIFOs of 4 rows and groups of 1 to 4
+addresses. An idle collector never holds, and a hold lasts at most LANES +
+4 cycles, within the watchdog limit of 128. The selection was worked with
+more than 64 marked keys, 1,000 equal saturated keys, ties at the 64th key
+across steps, exactly 64 keys and fewer than 64 (with the test of finding
+4), and it keeps exactly the first 64 in key order without overflowing the
+sorter. Rank-deficient and inconsistent systems, order 16 with no free
+column, one row and 768 rows, a reset in every step and an abort in a pass
+also passed, and OSD-0 and order 1 were checked by hand on small systems.
+The cycle table sums to 1,982, and the worst mix of groups of one address
+at 24,576 edges adds at most 32 cycles, within the bound of 2,048. The 450
+MHz paths of section 8.11 each fit in one period by structure. The area
+counts other than those of finding 2 agree with the table of section 8.11.
