@@ -440,8 +440,8 @@ the text except finding 1, which gives the reason for no change.
       supports give 96 radius-1 variables, and the               Specification, section 4.8 (radius-1 variables  post-processor measures the effect on the
       72 of three of them are cheaper than every                 first, then flip cost), is kept as specified.   failure counts. Not run, because the model has
       variable of the fourth. The 64 local columns               An uncovered row of U makes the system          no post-processor yet. The planned case
-      miss the fourth row, which enters as an                    inconsistent by design (section 4.9), so no     osd_uncovered_row (section 8, finding 12)
-      all-zero row with r = 1, so the window is                  false solved is reported. This is a known       checks the inconsistent outcome
+      miss the fourth row, which enters as an                    inconsistent by design (section 4.9), so no     osd_uncovered_row (finding 12 above) checks
+      all-zero row with r = 1, so the window is                  false solved is reported. This is a known       the inconsistent outcome
       inconsistent and a correction that flips one               limit. Code 2 says that the local system has
       of its variables is never tried. This can                  no solution, not that the window has none. A
       happen whenever more than 64 radius-1                      host can bound the limit with OSD_MAX_UNSAT,
@@ -450,20 +450,19 @@ the text except finding 1, which gives the reason for no change.
       effect.
 2     A recount of the row collector (one-hot decode  Serious    The limit of 100,000 cells is for lbp_osd. The  Planned make synth of lbp_osd in the large
       of 256 slots, FIFO read selects, the arbiter's             cells that the feature adds to lbp_vpu and      build, whose cell count replaces the estimate.
-      row select and load enables on 8,320                       lbp_sol_select are reported separately by make  Not run, because lbp_osd is not yet in the RTL
-      flip-flops, for which ASAP7 has no enable                  synth. If lbp_osd synthesizes over the limit,
-      flip-flop) and of the elimination array gives              the collector decodes after the arbiter, with
-      3,000 to 11,000 cells above the estimate of                one shared decoder at E0 and the slot fields
-      section 8.11, so lbp_osd can reach about                   in the lane FIFOs. Section 8.11 says so.
-      96,000 to 104,000 cells. The plan also left
+      row select and a load mux on each of 8,320                 lbp_sol_select are reported separately by make  Not run, because lbp_osd is not yet in the RTL
+      FIFO flip-flops) and of the elimination array              synth. If lbp_osd synthesizes over the limit,
+      gives 3,000 to 11,000 cells above the estimate             the collector decodes after the arbiter, with
+      of section 8.11, so lbp_osd can reach about                one shared decoder feeding E0 in place of one
+      96,000 to 104,000 cells. The plan also left                for each slot. Section 8.11 says so.
       out about 44,000 cells in lbp_vpu and 1,024
       flip-flops in lbp_sol_select.
-3     SCAN segments retire at C2, in the cycle in     Serious    Rows at C1, C2 and E0 count as not empty for    Planned assertion a_osd_drain_balance (at the
+3     SCAN segments retire at C2, in the cycle in     Serious    Rows at C1, C2 and E0 count as not empty for    Planned assertions a_osd_drain_balance (at the
       which C2 pushes the last group's rows. With                the drain end. The row FIFOs, the stages'       drain end, rows pushed equal rows taken as
-      every earlier row eliminated, the pass has                 valid and occupied bits, the inconsistent flag  basis rows plus rows out of stage 63) and a
-      ended, the FIFOs read empty and no stage holds             and the histogram counters are cleared at       planned unit test of lbp_osd whose last row is
-      a row, so the drain ends and the last row is               every start of lbp_osd as well as at reset      in the last group. Neither is written yet
-      never eliminated. It stays in its FIFO, which              (sections 8.7 and 8.9).
+      every earlier row eliminated, the pass has                 valid and occupied bits, the inconsistent flag  basis rows plus rows out of stage 63) and
+      ended, the FIFOs read empty and no stage holds             and the histogram counters are cleared at       a_osd_start_clear, and a planned unit test of
+      a row, so the drain ends and the last row is               every start of lbp_osd as well as at reset      lbp_osd whose last row is in the last group.
+      never eliminated. It stays in its FIFO, which              (sections 8.7 and 8.9).                         None is written yet
       only a reset clears, and enters the next
       post-processed window's system. An abort in
       SCAN leaves rows behind in the same way.

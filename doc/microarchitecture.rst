@@ -1246,9 +1246,9 @@ lbp_osd (``osd_pass_req``, ``osd_pass_mode``, ``osd_sweep_*_sw0``,
 ``osd_sel_req``, ``osd_sel_unsat``) through a
 select on the state. lbp_osd reads ``sel_best_unsat`` as \|U\|. When it
 exceeds OSD_MAX_UNSAT, step 2 is not started, and lbp_osd hands the window
-back at once with the outcome "skipped". The leg controller reports the
-window in the cycle after ``osd_done``, with the selector's best as the
-reported solution, as after any last leg.
+back at once with the outcome "skipped" (OSD code 1). The leg controller
+reports the window in the cycle after ``osd_done``, with the selector's
+best as the reported solution, as after any last leg.
 
 The residual count of the post-processor is the count of the MARK_NEAR
 pass. No separate pass is needed, because the selector already holds the
@@ -1257,9 +1257,9 @@ window is post-processed. lbp_osd checks that the MARK_NEAR count equals
 ``sel_best_unsat``.
 
 An inconsistent system ends the window after step 9 with the outcome
-"inconsistent", and the non-best array is not written. A radius-1 setting
-leaves out step 3. An order of 0 leaves out step 10, and step 12 then has
-the OSD-0 solution only.
+"inconsistent" (OSD code 2), and the non-best array is not written. A
+radius-1 setting leaves out step 3. An order of 0 leaves out step 10, and
+step 12 then has the OSD-0 solution only.
 
 The post-processor runs only when all LEGS legs have run, so
 the last LEG_END sweep was made without the mix, and P holds the last
@@ -1468,9 +1468,11 @@ order, and the number B of keys with V below T. The first counts the
 marked keys by V[12:6] in 128 bins. The second counts the marked keys
 whose V[12:6] equals the chosen high digit by V[5:0] in 64 bins of the
 same array. Each bin is a 7-bit counter that saturates at 64. The
-quota is Q = 64 - B, at least 1. Fewer than 64 marked keys leave no bin
-reaching 64 in the first sweep, and then all marked keys are kept and the
-second sweep is not run.
+quota is Q = 64 - B, at least 1. When the total marked count, the prefix
+over all 128 bins of the first sweep, is below 64, all marked keys are
+kept and the second sweep is not run. A test on single bins would not
+do, because 100 marked keys can fall 50 into each of two bins and leave
+every bin below 64.
 
 The histogram pipeline is listed in the following table.
 
@@ -1503,7 +1505,7 @@ in sweep order are kept.
 The count sweep reads all steps again. For each step it counts L_s, the
 keys below T, and E_s, the keys equal to T, keeps K_s = L_s + min(E_s,
 Q_left) in a table of STEPS 7-bit entries, and lowers Q_left by
-min(E_s, Q_left). Q_left starts at Q. With fewer than 64 marked keys,
+min(E_s, Q_left). Q_left starts at Q. With a total marked count below 64,
 all marked keys count as below T.
 
 The pick then reads each step with K_s above 0, K_s times in consecutive
@@ -1619,8 +1621,18 @@ order only, not on the order in which the rows arrive, so the arbiter's
 order does not change the result.
 
 The drain ends when the SCAN pass has ended, the collector is empty and no
-stage holds a valid row. The last row leaves stage 63 64 cycles after it
-enters stage 0.
+stage holds a valid row. The collector is empty when no valid row is at C1
+or C2, every row FIFO is empty and E0 holds no row. Rows at C1 and C2 must
+count, because SCAN segments retire two cycles after RX, in the cycle in
+which C2 pushes the last group's rows, so the pass can end while the last
+row is still on its way to its FIFO. The last row leaves stage 63 64
+cycles after it enters stage 0.
+
+The row FIFOs (pointers and occupancy), the valid bits of E0 and of the
+stages, the occupied bits, the inconsistent flag and the histogram
+counters are cleared at every start of lbp_osd as well as at reset. A
+SCAN cut short by an abort can leave rows in the collector, and without
+the clear they would enter the next post-processed window's system.
 
 8.8 Solver and Metric
 ---------------------
@@ -1681,24 +1693,44 @@ Selection                         ``osd_sel_req`` is a selection with ``leg_sel_
                                   selector ranks it by (unsatisfied count, weight) as a leg, and
                                   does not count it in ``sel_found``. SOLUTIONS still counts
                                   satisfying legs
-Reset                             Every mark and index lives in D, which the next INIT clears.
+Reset and start                   Every mark and index lives in D, which the next INIT clears.
                                   The sequencer, the collector's pointers and counts, the array's
-                                  valid and occupied bits and the column selector's counters are reset
-                                  state. Data registers are used only under a valid bit
-Fatal error                       ``osd_abort`` and the error record of section 4
+                                  valid and occupied bits, the inconsistent flag and the column
+                                  selector's counters are reset state. All but the sequencer are
+                                  also cleared at every start of lbp_osd (section 8.7). Data
+                                  registers are used only under a valid bit
+Fatal error                       ``osd_abort`` and the error record of section 4, with OSD code 0
 Record order                      The report follows the hand-back. The OUTPUT pass, the release
                                   and the next INIT follow as in section 4
 ================================  ==================================================================
 
-The outcome that lbp_osd hands back is "not run" for a window that it
-did not take, "skipped" for \|U\| above OSD_MAX_UNSAT, "inconsistent" for a
-system flagged in the drain, "solved" when the evaluation count is 0, and
-"not better" when it is not 0. The selection ranks the corrected array in
-either case. A consistent system satisfies every row that touches a local
-column, and leaves the other rows as they were, all of them satisfied, so
-on a table whose rows name each variable once the evaluation count is 0
-and the outcome is "solved". A solved correction has fewer unsatisfied
-rows than the best candidate, so the selection always takes it.
+The outcomes that lbp_osd hands back, with their OSD codes, are listed in
+the following table.
+
+====  ==============  ==================================================================
+Code  Outcome         Window
+====  ==============  ==================================================================
+0     Not run         Not taken by lbp_osd, or ended by a fatal error
+1     Skipped         \|U\| above OSD_MAX_UNSAT
+2     Inconsistent    The inconsistent flag was set in the drain
+3     Solved          The selection of step 14 took the corrected array as the best
+4     Not better      The selection of step 14 kept the best
+====  ==============  ==================================================================
+
+The selector takes the corrected array (``sel_flip``) only when it ranks
+strictly better than the best by (unsatisfied count, weight), as for a
+leg, so code 3 follows the selection and not the evaluation count. A
+consistent system satisfies every row that touches a local column and
+leaves the other rows as they were, all of them satisfied, so on a table
+whose rows name each variable once the evaluation count is 0, the
+corrected array ranks ahead of the best and the code is 3. Code 4 needs a
+row that names a variable twice.
+
+The record is formed from the reported best as after any last leg. UNSAT
+is its unsatisfied count, CONVERGED is set exactly when that count is 0,
+and FAILED is the complement of CONVERGED on every record that is not an
+error record. A window whose corrected array leaves no row unsatisfied
+therefore has CONVERGED set, although ``sel_found`` is 0.
 
 8.10 Cycle Budget
 -----------------
@@ -1751,12 +1783,25 @@ The bound assumes that the previous window's dump has ended when APPLY
 is due, as the leg figures assume for CAPTURE. A dump held by result
 backpressure holds APPLY for as long.
 
+The latency target of the requirements, 2,400 cycles for one 16-iteration
+leg, is defined for a window that is not post-processed and is measured
+as before, with the post-processor disabled. A post-processed window
+takes the leg's latency plus the cycles above, which have their own bound
+of 2,048 added cycles (Interface Specification, section 9). ``make perf``
+measures the added cycles on a worst-case window at the large build's
+maximum size and reports them beside the target. No figure is given here,
+because the post-processor is not yet in the RTL.
+
 8.11 Area and Timing
 --------------------
 
-The estimate of lbp_osd in the large build is listed in the following
-table. It is counted from the structure above, and no synthesis run has
-measured it.
+The limit of 100,000 cells in the large build is for lbp_osd. The cells
+that the post-processor adds to other units, about 44,000 in lbp_vpu for
+the selects of KEY and APPLY and 1,024 flip-flops in lbp_sol_select for
+the prior copy of APPLY, are not part of it, and ``make synth`` reports
+them separately with those units. The estimate of lbp_osd in the large
+build is listed in the following table. It is counted from the structure
+above, and no synthesis run has measured it.
 
 =====================  ============  ===============  ============
 Submodule              Flip-flops    Other cells      Total
@@ -1776,9 +1821,18 @@ counter) is about 18,000 cells of the selector, and the one-hot decode of
 the collector's 256 slots into 64-bit words about 10,000. The elimination
 array keeps 4,288 basis and row bits, half the square, because each stage
 stores only its own columns and those after them. The whole unit is
-estimated at 93,070 cells, under the limit of 100,000 cells, with about
-7 % to spare. The selects of KEY and APPLY in the 64 sweep positions add
-about 44,000 cells to the large lbp_vpu (about 2 %).
+estimated at 93,070 cells, under the limit with about 7 % to spare. A
+recount of the collector gives more than the table. The one-hot decode and
+the 8-way OR come to about 16,000 cells, the FIFO read selects and the
+arbiter's row select to about 6,000, and a load mux on each of the 8,320
+FIFO flip-flops to about 8,300 unless the entries are clock gated. The
+elimination array also needs an XOR and an output select for each kept
+bit. With these, lbp_osd can reach about 96,000 to 104,000 cells, so only
+``make synth`` of lbp_osd decides. If it synthesizes over the limit, the
+collector decodes after the arbiter, with one shared decoder feeding E0 in
+place of one for each slot, and the hold term and the cycle budget are
+worked again for that structure. The selects of KEY and APPLY add about
+2 % to the large lbp_vpu.
 
 The three paths to watch are listed in the following table with their
 structure.
@@ -1832,8 +1886,8 @@ lbp_edge_mem    Route queue pushes for MARK, message store written in ITER only
 lbp_leg_ctrl    ST_OSD, hand-over and hand-back, select of the pass, sweep and selection requests
 lbp_sol_select  APPLY steps summed from ``vpu_apply_sw3`` two stages later. ``leg_sel_osd`` ranks
                 without counting a solution
-lbp_commit      Outcome field of the record, outcome to the statistics
-lbp_host        OSD control register latched at job start, the two statistics
+lbp_commit      OSD field of the record (beat 0, bits 39:37), outcome to the statistics
+lbp_host        DEC_OSD copied at job start, STAT_OSD_RUN and STAT_OSD_SAT
 lbp_top         lbp_osd instance and its nets
 ==============  ====================================================================================
 
@@ -1849,13 +1903,20 @@ Assertion                      Property
 a_osd_basis_lead               The basis row of an occupied stage j has column j set
 a_osd_basis_stable             An occupied stage's basis row does not change until the next start
 a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63
+a_osd_drain_balance            At the drain end, rows pushed into the row FIFOs = rows taken by
+                               stages + rows out of stage 63
+a_osd_start_clear              In the cycle after a start, every row FIFO, E0 and every stage are
+                               empty and the inconsistent flag is clear
 a_osd_collect_no_drop          Each offered row is pushed, not into a full FIFO, and each push is
                                popped into E0 once
 a_osd_hold_bound               A collector hold lasts at most LANES + 4 cycles
 a_osd_field_only               A mark write changes only its mark bit, and an index write only LOCAL
                                and INDEX, of the named entry, and no other entry's D
 a_osd_mark_no_count            COUNT, OPEN, TAG, SNAP and P do not move in MARK or SCAN
-a_osd_solved_count             An outcome of solved implies an evaluation count of 0
+a_osd_outcome_rank             The outcome is solved exactly when the selection of step 14 raises
+                               ``sel_flip``
+a_osd_solved_count             An evaluation count of 0 gives the outcome solved. On a table whose
+                               rows name each variable once, solved implies a count of 0
 a_osd_unsat_match              The MARK_NEAR count equals ``sel_best_unsat``
 a_osd_keep_count               The sorter takes min(64, marked) keys, in ascending sweep index
 a_osd_sorted                   Sorter entries stay in ascending (V, sweep index) order
@@ -1894,8 +1955,16 @@ Chain c0 .. c3 of section 8.2                    v2 takes two NEAR writes and st
 Last leg's LEG_END made with the mix             Cannot happen. The post-processor runs only after
                                                  all LEGS legs, and the last has no mix, so P is
                                                  its posterior
-Fewer marked variables than 64                   All marked variables are local, and the low
+Total marked count below 64                      All marked variables are local, and the low
                                                  histogram sweep is not run
+100 marked keys, 50 in each of two high bins     No bin reaches 64, but the prefix does in the
+                                                 second bin, so the low sweep runs there and the
+                                                 sorter takes 64 keys
+Last row of the SCAN in the last row group       C2 pushes it in the cycle in which the last
+                                                 segment retires. It counts at C2 and in its FIFO,
+                                                 so the drain waits for it
+Rows left in the collector by an abort in SCAN   Cleared at the next start, so no stale row enters
+                                                 the next window's system
 A row of U with no local variable                Offered as an all-zero row with r = 1, flagged
                                                  inconsistent at stage 63
 Free column at or above \|L\|                    Not a candidate
