@@ -725,14 +725,20 @@ The errors that end a job are listed in the following table.
 CODE   Error           Raised when
 =====  ==============  ======================================================
 1      Bank conflict   An issued segment address breaks the bank rule
-2      Watchdog        Segment issue is held (by the interlock or a full
-                       pipeline) for more than 128 consecutive cycles
+2      Watchdog        Segment issue is held (by the interlock, a full
+                       pipeline or the post-processor's row collector) for
+                       more than 128 consecutive cycles
 3      Framing         Section 2.2
 =====  ==============  ======================================================
 
-A legal table never holds a read for more than 69 cycles, so the watchdog
-is raised only by a table outside the rules of section 5.4. On a bank
-conflict or watchdog error, the segments already issued finish, no later
+A legal table never holds a read for more than 69 cycles. While the
+post-processor gathers the local rows of section 4.9, it also holds the
+issue whenever a lane's row buffer could overflow, for at most LANES + 4
+consecutive cycles (36 in the large build and 12 in the small build). The
+watchdog counts both holds, so it is raised only by a table outside the
+rules of section 5.4.
+
+On a bank conflict or watchdog error, the segments already issued finish, no later
 segment is issued, and the record of the window being decoded is an error
 record. This holds for the pass over the commit section as well. A conflict
 found there replaces the record of the window being committed, although its
@@ -997,9 +1003,11 @@ been pushed yet, as the window latency counts them.
 The window latency is the number of cycles from the acceptance of a
 window's last syndrome beat to the acceptance of the last beat of its
 record. It includes any time the beat waited in the syndrome ring, even
-before its job started. STAT_LATENCY is the largest window latency of the
-job. A window whose record a framing error replaced never received its last
-beat and has no latency. BACKLOG is live.
+before its job started. The latency of a window that the post-processor
+runs on includes the cycles that it adds (below), and so does
+STAT_LATENCY, the largest window latency of the job. A window whose record
+a framing error replaced never received its last beat and has no latency.
+BACKLOG is live.
 
 STAT_OSD_RUN counts the job's records with OSD code 2, 3 or 4, and
 STAT_OSD_SAT those with code 3. A window solved by the post-processor
