@@ -11,10 +11,11 @@ cases through it. No case below was found by simulation.
 Each row gives the failing case, its severity, the fix taken and the test
 or run that covers it. A name in parentheses after a unit test is a phase,
 test or run of that testbench. Unit tests, top-level cases, model
-self-checks and assertions named here run in ``make test``, and proofs in
-``make formal``. ``make perf``, ``make lengths``, ``make synth`` and
-``make gls`` run outside it, and their figures are those of the Lynton-BPD
-Verification Plan.
+self-checks and assertions named here run in ``make test``, and proofs
+in ``make formal``. ``make perf``, ``make lengths``,
+``make accuracy``, ``make synth`` and ``make gls`` run outside it, and their
+figures are those of the Lynton-BPD Verification Plan. A row marked
+planned names a test or run that does not exist yet.
 
 2. First review
 ===============
