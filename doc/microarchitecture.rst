@@ -1557,7 +1557,11 @@ E0     The arbiter takes one row a cycle into the input register of the
 A row that touches no local column and whose check is satisfied is not
 offered. An unsatisfied row that touches no local column is offered as an
 all-zero row with r_c = 1, which makes the system inconsistent, so a
-correction cannot leave a row of U unsatisfied.
+correction cannot leave a row of U unsatisfied. This is a known limit of
+the column order of the specification. When there are more than 64
+radius-1 variables and the 64 cheapest miss a row of U, the window ends
+inconsistent although a correction may exist. Rows of U of weight w are
+all covered when OSD_MAX_UNSAT x w is at most 64.
 
 The OR equals the GF(2) sum of the row's local columns when the row names
 each variable once. A row that named one variable twice would get a 1
