@@ -446,9 +446,9 @@ the text except finding 1, which gives the reason for no change.
       inconsistent and a correction that flips one               limit. Code 2 says that the local system has
       of its variables is never tried. This can                  no solution, not that the window has none. A
       happen whenever more than 64 radius-1                      host can bound the limit with OSD_MAX_UNSAT,
-      variables exist, for example with three rows               because rows of U of weight w are all covered
-      of U of weight 24, and radius 2 then has no                when OSD_MAX_UNSAT x w is at most 64.
-      effect.
+      variables exist, for example with three rows               because every row of U is covered when
+      of U of weight 24, and radius 2 then has no                OSD_MAX_UNSAT times the largest row weight is
+      effect.                                                    at most 64.
 2     A recount of the row collector (one-hot decode  Serious    The limit of 100,000 cells is for lbp_osd. The  Planned make synth of lbp_osd in the large
       of 256 slots, FIFO read selects, the arbiter's             cells that the feature adds to lbp_vpu and      build, whose cell count replaces the estimate.
       row select and a load mux on each of 8,320                 lbp_sol_select are reported separately by make  Not run, because lbp_osd is not yet in the RTL

@@ -1560,8 +1560,8 @@ all-zero row with r_c = 1, which makes the system inconsistent, so a
 correction cannot leave a row of U unsatisfied. This is a known limit of
 the column order of the specification. When there are more than 64
 radius-1 variables and the 64 cheapest miss a row of U, the window ends
-inconsistent although a correction may exist. Rows of U of weight w are
-all covered when OSD_MAX_UNSAT x w is at most 64.
+inconsistent although a correction may exist. Rows of U are all covered
+when OSD_MAX_UNSAT times the largest row weight is at most 64.
 
 The OR equals the GF(2) sum of the row's local columns when the row names
 each variable once. A row that named one variable twice would get a 1
