@@ -101,11 +101,12 @@ address after a LAYER_END (section 5.2). The group bits of
 ``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``, and every
 later control word is registered. In a layered run PASS_LAST is set on the
 ITER_END address of every iteration, so the units that count per pass
-count per iteration. ``sch_addr_pc``, ``sch_addr_hz``, ``sch_addr_wx`` and
-``sch_addr_wb`` carry the segment address in PC, HZ, WX and WB. The HZ
-and WB addresses and the FN and WX control words are read only by the
-bound checkers and the proofs. ``lbp_top`` leaves them open, and synthesis
-removes the two address registers.
+count per iteration. ``sch_addr_pc`` and ``sch_addr_wx`` carry the
+segment address in PC and WX. The scheduler has no HZ or WB address
+register. A checker or proof that needs the address at HZ or WB registers
+its own copy of the PC or WX address. The FN and WX control words are read
+only by the bound checkers and the proofs, and ``lbp_top`` leaves them
+open.
 
 Segments of every mode pass TF, DEC, PC, HZ and RX. The valids of CN1,
 CN2, FN, OUT, WX and WB are raised for ITER segments only. Bit-mode
@@ -117,8 +118,12 @@ high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
 ``sch_stall`` low. In the flooding order ``sch_stall`` is always low.
 
 ``sch_valid_fn`` is high in the cycle after CN2 of an ITER group's last
-segment. ``sch_valid_out`` pops the oldest segment from every OUT queue. The
-scheduler pops a segment only once its group has passed FN and every older
+segment. ``sch_valid_out`` pops the oldest segment from every OUT queue.
+``sch_valid_out_early`` is the next state of ``sch_valid_out`` and leads it
+by one cycle. The units that pop a wide queue or load a wide register at
+OUT or WX take the early valid and register their own copies of it
+(section 6.4). Every copy equals ``sch_valid_out`` in every cycle, and a
+WX copy loaded from it equals ``sch_valid_wx``. The scheduler pops a segment only once its group has passed FN and every older
 segment has left, at most one a cycle, so write groups equal read groups
 and each bank sees at most one write a cycle. The scheduler counts every
 segment from its issue at TF until it retires (at WB for ITER, two cycles
@@ -179,8 +184,7 @@ segment address of the iteration section. It is read at HZ and written at
 WB. Every lane has its own read and write address registers. The read
 address is loaded from ``sch_addr_pc`` in every cycle with ``sch_stall``
 low, and the write address from ``sch_addr_wx`` in every cycle, so they
-hold the addresses that the scheduler drives on ``sch_addr_hz`` and
-``sch_addr_wb``. The copies are kept as separate flip-flops, because in the
+hold the addresses of the segments at HZ and WB. The copies are kept as separate flip-flops, because in the
 large build one net to the address pins of all 32 lane RAMs and to their
 same-address bypass cannot meet the clock.
 
@@ -198,13 +202,20 @@ no single gate or port drives the enable pins of every queue macro:
   before its pop, so its read is always enabled, and a read without a pop
   is ignored.
 
+The bank write enables at WX are gated with a WX copy of the valid in
+each plane. R' of the popped segment passes through a WX and a WB register
+to the write data of the lane RAMs, and every lane loads its own word of
+both under a pair of its own registers. The OUT copy is loaded from
+``sch_valid_out_early`` and the WX copy from the OUT copy.
+
 2.5 OUT and Route Queues
 ------------------------
 
 Two queues hold every ITER segment until OUT pops it. The OUT queue of
 ``lbp_vpu`` takes R of the segment at CN1, and the route queue of
 ``lbp_edge_mem`` takes its write routing at HZ. Both are 64 entries deep,
-the depth of the flight limit, and both pop on ``sch_valid_out``. A table
+the depth of the flight limit, and both pop in the cycles with
+``sch_valid_out`` high. A table
 within the row-group limit of the Interface Specification, section 5.4
 (at most 32 addresses a group), never fills either of them. Their
 occupancy bounds are listed in the following table.
@@ -231,6 +242,17 @@ enters before the closed group starts to leave, so the OUT queue holds
 at most 34. The route queue also holds the segments at RX and CN1, one
 each at most, so it holds at most 36.
 
+The OUT queue is built as one queue per plane. The queue of plane p holds
+slot p of every lane (64 bits in the small build, 256 in the large), with
+its own pointers, counter and RAM wrapper. Every plane queue pushes at CN1
+in the same cycles, and its pop is a register of its own plane, loaded
+from ``sch_valid_out_early`` and kept apart from the other planes' copies.
+The same register gates the load of that plane's slots into the WX step
+register. The plane queues therefore hold the same number of segments and
+show a head in the same cycles, and they behave as one queue of the full
+width. A pop never finds its queue empty, because the scheduler pops only
+segments that have passed FN.
+
 In an ITER pass every segment in flight is in the route queue, at DEC, PC
 or HZ, or at WX or WB, so a table within the group limit keeps at most
 36 + 3 + 2 = 41 segments in flight and never reaches the flight limit of
@@ -241,9 +263,10 @@ are reached when two groups of 32 addresses issue back to back.
 
 Three more queues of the same depth hold a part of the same segments.
 The control queue of ``lbp_sched`` and the segment queue of
-``lbp_cnp_array`` are written at CN2 and pop on ``sch_valid_out``. The
-row queue of ``lbp_cnp_array`` is written at FN, one entry a group, and
-pops with the segment that carries GRP_LAST. Every segment in the first
+``lbp_cnp_array`` are written at CN2 and pop with ``sch_valid_out``, the
+segment queue through a copy of its own. The row queue of
+``lbp_cnp_array`` is written at FN, one entry a group, and pops with the
+segment that carries GRP_LAST, through a second copy. Every segment in the first
 two is also in the OUT queue, and every group in the row queue still has
 its last segment there, so the bound of the OUT queue covers all three.
 
@@ -495,7 +518,7 @@ as listed in the following table.
 Register        Bits   Loaded at WX with                           Reset
 ==============  =====  ==========================================  ===========
 Write enable    1      The bank's bit of ``emem_bank_wr_en_wx``,   0
-                       which carries ``sch_valid_wx``
+                       which carries the WX valid
 Entry           4      The bank's ``emem_bank_wr_entry_wx``        None
 Step            9      R' - R of the lane named by                 None
                        ``emem_bank_wr_lane_wx``
@@ -505,8 +528,9 @@ The write enable is reloaded in every cycle, so a bank that no lane writes
 takes 0 even while its entry and step registers still hold an earlier
 write. Only the write enable selects the write terms below and decrements
 COUNT. It is high only in a WB cycle, because WB follows WX by one cycle
-with no hold, so ``sch_valid_wb`` adds nothing to it. The entry and step
-registers are used only under the enable and need no reset.
+with no hold, so a WB valid would add nothing to it. The entry and step
+registers load under the WX copy of the valid of their own plane, are
+used only under the enable and need no reset.
 
 At WB the entry named by the entry register of a bank with its write
 enable set adds the sign-extended R' - R to its own D in its own adder. In
@@ -832,9 +856,11 @@ small build.
 -----------
 
 The figures of this section come from the default ``make synth`` on
-commit 8f7d15c. Its RTL differs from the current RTL only by a register
-slice module (``lbp_reg_slice``) that no unit instantiated and that was
-removed later.
+commit 8f7d15c. Its RTL differs from the current RTL by a register slice
+module (``lbp_reg_slice``) that no unit instantiated and by the OUT pop.
+The pop has since been moved onto registered copies, with one OUT queue
+per plane (sections 2.5 and 6.4), so the figures of this section for the
+OUT queue and the OUT and WX registers do not time the current RTL.
 
 The figures of the small build, synthesized whole, are listed in the
 following table. Slack is the worst setup slack of the paths that end in
@@ -950,7 +976,37 @@ lbp_ctx_store   Context select of the segment and prior RAMs   One per lane RAM 
 lbp_ctx_store   Segment write address and data                 One per pair of lanes
 lbp_edge_mem    Message store read and write address           One per lane (section 2.4)
 lbp_edge_mem    Route queue write and read enable              One per plane (section 2.4)
+lbp_edge_mem    Bank write enables at WX                       One per plane (section 2.4)
+lbp_edge_mem    Load enables of the R' registers at WX and WB  One per lane (section 2.4)
+lbp_vpu         OUT queue pop and WX step load enable          One per plane (section 2.5)
+lbp_vpu         WB entry and step load enable                  One per plane
+lbp_cnp_array   Segment queue and row queue pop                One per queue
 ==============  =============================================  ==================================
+
+The OUT and WX valids cross from lbp_sched into the wide registers of
+three units. The rows of lbp_vpu, lbp_cnp_array and the R' registers and
+write enables of lbp_edge_mem take ``sch_valid_out_early`` at the unit's
+port and register it, so that ``sch_valid_out`` and ``sch_valid_wx``
+drive no wide load. ``sch_valid_out`` was the worst path of the large
+build, because one net loaded the 2,048 bypass data bits of the OUT
+queue's RAM wrapper, the 2,304 bits of the WX step register and the 2,048
+bits of the R' register of lbp_edge_mem.
+
+The following nets keep their single driver, because their loads are few
+and stay in one unit:
+
+* ``sch_valid_out`` in lbp_edge_mem drives the route queue's read and write
+  pointers and counter.
+* ``sch_valid_out`` in lbp_sched drives the control queue's read pointer,
+  the ready counter, the OUT address and the WX valid.
+* The GRP_LAST bit of ``sch_ctl_out`` is gated with the row queue's own
+  copy of the pop and has one load.
+* lbp_cnp takes ``sch_valid_out`` only for its bound checker.
+
+``sch_stall``, ``sch_valid_hz`` and ``sch_valid_rx`` also load wide
+registers of lbp_vpu (the HZ read registers and the CN1 registers). They
+have not been changed, and their stages meet 450 MHz in the unit run of
+section 6.3.
 
 The observable tables of both contexts sit in fakeregfile tiles (section
 7.1). With its observable masks in 130 flip-flop arrays of 1,024 bits,
