@@ -172,9 +172,9 @@ module lbp_top (
   wire                                 sch_valid_cn2;
   wire [                LBP_CTL_W-1:0] sch_ctl_cn2;
   wire                                 sch_valid_fn;
+  wire                                 sch_valid_out_early;
   wire                                 sch_valid_out;
   wire [                LBP_CTL_W-1:0] sch_ctl_out;
-  wire                                 sch_valid_wx;
   wire                                 sch_valid_wb;
   wire [                LBP_CTL_W-1:0] sch_ctl_wb;
   wire [           LBP_SEG_ADDR_W-1:0] sch_addr_wx;
@@ -496,7 +496,6 @@ module lbp_top (
       .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
-      .sch_addr_hz        (),
       .sch_valid_rx       (sch_valid_rx),
       .sch_ctl_rx         (sch_ctl_rx),
       .sch_valid_cn1      (sch_valid_cn1),
@@ -505,14 +504,14 @@ module lbp_top (
       .sch_ctl_cn2        (sch_ctl_cn2),
       .sch_valid_fn       (sch_valid_fn),
       .sch_ctl_fn         (),
+      .sch_valid_out_early(sch_valid_out_early),
       .sch_valid_out      (sch_valid_out),
       .sch_ctl_out        (sch_ctl_out),
-      .sch_valid_wx       (sch_valid_wx),
+      .sch_valid_wx       (),
       .sch_ctl_wx         (),
       .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
-      .sch_addr_wb        (),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
@@ -536,8 +535,8 @@ module lbp_top (
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
-      .sch_valid_wx         (sch_valid_wx),
       .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
       .ctx_seg_dec          (ctx_seg_dec),
@@ -569,10 +568,7 @@ module lbp_top (
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
       .sch_ctl_rx           (sch_ctl_rx),
-      .sch_valid_out        (sch_valid_out),
-      .sch_ctl_out          (sch_ctl_out),
-      .sch_valid_wx         (sch_valid_wx),
-      .sch_valid_wb         (sch_valid_wb),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_ctl_wb           (sch_ctl_wb),
       .emem_bank_rd_en_pc   (emem_bank_rd_en_pc),
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),

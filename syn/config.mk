@@ -49,13 +49,12 @@ export SYNTH_CANONICALIZE_TCL = $(LBP_REPO)/syn/share_modules.tcl
 export ADDER_MAP_FILE     =
 
 # Submodule tops
-# A module run as its own top takes its parameter defaults. The OUT queue
-# of lbp_vpu is one message a lane slot wide (LBP_LANE_SLOTS x 8 bits), so
-# its run gets that width here. Its default of 64 bits would lay out one
-# register-file tile instead of the 8 (small) or 32 (large) of lbp_vpu.
-LBP_QUEUE_WIDTH_small   = 512
-LBP_QUEUE_WIDTH_reduced = 512
-LBP_QUEUE_WIDTH_large   = 2048
+# A module run as its own top takes its parameter defaults. lbp_vpu has one
+# OUT queue per plane, one message a lane wide (LBP_LANES x 8 bits), so the
+# queue's run gets that width here.
+LBP_QUEUE_WIDTH_small   = 64
+LBP_QUEUE_WIDTH_reduced = 64
+LBP_QUEUE_WIDTH_large   = 256
 ifeq ($(LBP_TOP),lbp_vpu_out_queue)
   export VERILOG_TOP_PARAMS = WIDTH $(LBP_QUEUE_WIDTH_$(LBP_BUILD)) DEPTH 64 ADDR_W 6
 endif

@@ -150,12 +150,16 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .slot_valid_hz     (slot_valid_hz_q),
     .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
     .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx),
+    .lane_valid_out    (lane_valid_out),
+    .lane_valid_wx     (lane_valid_wx),
+    .plane_valid_wx    (plane_valid_wx),
     .sch_stopped       (lbp_top.u_sched.pass_abort_q)
   );
 
 bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
 ) u_checker (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -163,7 +167,8 @@ bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
     .push_data (push_data),
     .pop       (pop),
     .head_valid(head_valid),
-    .head_data (head_data)
+    .head_data (head_data),
+    .stored    (stored_q)
 );
 
 bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
@@ -200,8 +205,11 @@ bind lbp_vpu lbp_vpu_checker u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .host_cfg_flooding  (host_cfg_flooding),
-    .sch_valid_out      (sch_valid_out),
-    .sch_valid_wb       (sch_valid_wb),
+    .sch_valid_out      (lbp_top.sch_valid_out),
+    .sch_valid_wx       (lbp_top.u_sched.sch_valid_wx),
+    .sch_valid_wb       (lbp_top.sch_valid_wb),
+    .plane_valid_out    (plane_valid_out),
+    .plane_valid_wx     (plane_valid_wx),
     .vpu_q8_cn1         (vpu_q8_cn1),
     .vpu_hazard_hz      (vpu_hazard_hz),
     .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
@@ -257,20 +265,19 @@ bind lbp_sched lbp_sched_checker #(
     .sch_addr_pc   (sch_addr_pc),
     .sch_valid_hz  (sch_valid_hz),
     .sch_ctl_hz    (sch_ctl_hz),
-    .sch_addr_hz   (sch_addr_hz),
     .sch_valid_rx  (sch_valid_rx),
     .sch_ctl_rx    (sch_ctl_rx),
     .sch_valid_cn1 (sch_valid_cn1),
     .sch_valid_cn2 (sch_valid_cn2),
     .sch_ctl_cn2   (sch_ctl_cn2),
     .sch_valid_fn  (sch_valid_fn),
+    .sch_valid_out_early(sch_valid_out_early),
     .sch_valid_out (sch_valid_out),
     .sch_ctl_out   (sch_ctl_out),
     .sch_valid_wx  (sch_valid_wx),
     .sch_addr_wx   (sch_addr_wx),
     .sch_valid_wb  (sch_valid_wb),
     .sch_ctl_wb    (sch_ctl_wb),
-    .sch_addr_wb   (sch_addr_wb),
     .sch_busy      (sch_busy),
     .sch_pass_done (sch_pass_done),
     .sch_pass_abort(sch_pass_abort),

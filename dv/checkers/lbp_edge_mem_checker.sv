@@ -36,6 +36,9 @@ module lbp_edge_mem_checker (
     slot_valid_hz,
     emem_bank_wr_lane_wx,
     emem_bank_wr_entry_wx,
+    lane_valid_out,
+    lane_valid_wx,
+    plane_valid_wx,
     sch_stopped
 );
 
@@ -78,6 +81,9 @@ module lbp_edge_mem_checker (
   input logic [LBP_LANE_SLOTS-1:0] slot_valid_hz;
   input logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
+  input logic [LBP_LANES-1:0] lane_valid_out;
+  input logic [LBP_LANES-1:0] lane_valid_wx;
+  input logic [LBP_PLANES-1:0] plane_valid_wx;
   // The scheduler's stop, high from the cycle after a conflict or watchdog
   // stop until the next pass request
   input logic sch_stopped;
@@ -452,6 +458,26 @@ module lbp_edge_mem_checker (
       route_held <= LBP_FLIGHT_DEPTH);
   a_route_bound : assert property (@(posedge clk) disable iff (!rst_n)
       !long_group && !pops_off |-> route_held <= ROUTE_BOUND);
+
+  // ==========================================================================
+  // Lane and plane copies of the OUT and WX valids
+  // ==========================================================================
+  logic valid_wx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_wx <= 1'b0;
+    end else begin
+      valid_wx <= sch_valid_out;
+    end
+  end
+
+  a_lane_out_copy : assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_out == {LBP_LANES{sch_valid_out}});
+  a_lane_wx_copy : assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid_wx == {LBP_LANES{valid_wx}});
+  a_plane_wx_copy : assert property (@(posedge clk) disable iff (!rst_n)
+      plane_valid_wx == {LBP_PLANES{valid_wx}});
 
   // ==========================================================================
   // Cover points

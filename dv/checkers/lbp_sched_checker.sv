@@ -34,20 +34,19 @@ module lbp_sched_checker #(
     input logic [ADDR_W-1:0] sch_addr_pc,
     input logic              sch_valid_hz,
     input logic [ CTL_W-1:0] sch_ctl_hz,
-    input logic [ADDR_W-1:0] sch_addr_hz,
     input logic              sch_valid_rx,
     input logic [ CTL_W-1:0] sch_ctl_rx,
     input logic              sch_valid_cn1,
     input logic              sch_valid_cn2,
     input logic [ CTL_W-1:0] sch_ctl_cn2,
     input logic              sch_valid_fn,
+    input logic              sch_valid_out_early,
     input logic              sch_valid_out,
     input logic [ CTL_W-1:0] sch_ctl_out,
     input logic              sch_valid_wx,
     input logic [ADDR_W-1:0] sch_addr_wx,
     input logic              sch_valid_wb,
     input logic [ CTL_W-1:0] sch_ctl_wb,
-    input logic [ADDR_W-1:0] sch_addr_wb,
     input logic              sch_busy,
     input logic              sch_pass_done,
     input logic              sch_pass_abort,
@@ -77,6 +76,20 @@ module lbp_sched_checker #(
     logic [ADDR_W-1:0] addr;
     logic [CTL_W-1:0]  ctl;
   } segment_t;
+
+  // HZ and WB addresses, rebuilt from PC and WX
+  logic [ADDR_W-1:0] addr_hz;
+  logic [ADDR_W-1:0] addr_wb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_hz <= '0;
+      addr_wb <= '0;
+    end else begin
+      if (!sch_stall) addr_hz <= sch_addr_pc;
+      addr_wb <= sch_addr_wx;
+    end
+  end
 
   // Counters, read by testbenches to confirm the checker is bound
   int unsigned passes_checked;
@@ -275,7 +288,7 @@ module lbp_sched_checker #(
 
   always_ff @(posedge clk) begin
     if (sch_valid_hz && !sch_stall) begin
-      addr_rx <= sch_addr_hz;
+      addr_rx <= addr_hz;
     end
   end
 
@@ -299,14 +312,14 @@ module lbp_sched_checker #(
         if (in_flight.size() > 0) begin
           // The marks of a fatal stop may be added after RX
           a_wb_order :
-          assert (in_flight[0].addr == sch_addr_wb &&
+          assert (in_flight[0].addr == addr_wb &&
                                (in_flight[0].ctl & ~CTL_END_MARK) == (sch_ctl_wb & ~CTL_END_MARK) &&
                                (in_flight[0].ctl & ~sch_ctl_wb) == '0 &&
                                (wb_aborted || in_flight[0].ctl == sch_ctl_wb))
           else
             $error(
                 "write-back of address %0d ctl %02h, expected address %0d ctl %02h",
-                sch_addr_wb,
+                addr_wb,
                 sch_ctl_wb,
                 in_flight[0].addr,
                 in_flight[0].ctl
@@ -378,7 +391,7 @@ module lbp_sched_checker #(
         end
         if (sch_valid_wb) begin
           wb_count <= wb_count + 1;
-          wb_next  <= (int'(sch_addr_wb) == l_it - 1) ? 0 : int'(sch_addr_wb) + 1;
+          wb_next  <= (int'(addr_wb) == l_it - 1) ? 0 : int'(addr_wb) + 1;
         end
         if (sch_valid_rx && sch_ctl_rx[1:0] == MODE_ITER && sch_ctl_rx[CTL_ITER_END]) begin
           rx_ends <= rx_ends + 1;
@@ -413,8 +426,8 @@ module lbp_sched_checker #(
 
   a_wb_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_wb |-> int'(sch_addr_wb) == wb_next && int'(sch_addr_wb) < l_it)
-  else $error("write-back address %0d, expected %0d", sch_addr_wb, wb_next);
+      sch_valid_wb |-> int'(addr_wb) == wb_next && int'(addr_wb) < l_it)
+  else $error("write-back address %0d, expected %0d", addr_wb, wb_next);
 
   a_run_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -444,24 +457,18 @@ module lbp_sched_checker #(
       sch_pass_done && sch_run_converged |-> pass_run && !sch_pass_abort)
   else $error("converged flag outside a layered run");
 
-  // Stage addresses. The edge memory keeps its own copies of the HZ and WB
-  // addresses, loaded from PC and WX.
-  a_addr_pc_to_hz :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_addr_hz == $past(sch_stall ? sch_addr_hz : sch_addr_pc))
-  else $error("HZ address %0d does not follow PC", sch_addr_hz);
-
-  a_addr_wx_to_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_addr_wb == $past(sch_addr_wx))
-  else $error("WB address %0d does not follow WX", sch_addr_wb);
+  // The units copy the OUT valid from its early form
+  a_out_early :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_valid_out == $past(sch_valid_out_early))
+  else $error("OUT valid does not follow its early form");
 
   // Iteration and layer marks at HZ
   a_iter_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_valid_hz && sch_ctl_hz[1:0] == MODE_ITER |->
-      sch_ctl_hz[CTL_ITER_START] == (sch_addr_hz == '0) &&
-      sch_ctl_hz[CTL_ITER_END] == (int'(sch_addr_hz) == l_it - 1))
-  else $error("iteration marks %02h at address %0d", sch_ctl_hz, sch_addr_hz);
+      sch_ctl_hz[CTL_ITER_START] == (addr_hz == '0) &&
+      sch_ctl_hz[CTL_ITER_END] == (int'(addr_hz) == l_it - 1))
+  else $error("iteration marks %02h at address %0d", sch_ctl_hz, addr_hz);
 
   a_bit_mode_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -483,7 +490,7 @@ module lbp_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_valid_hz && sch_ctl_hz[CTL_LAYER_START] && !sch_ctl_hz[CTL_ITER_START] |->
       sch_ctl_hz[CTL_GRP_FIRST] || pass_aborted)
-  else $error("LAYER_START inside a group at address %0d", sch_addr_hz);
+  else $error("LAYER_START inside a group at address %0d", addr_hz);
 
   // --------------------------------------------------------------------------
   // Pass length
@@ -558,8 +565,7 @@ module lbp_sched_checker #(
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |->
       !sch_busy && !sch_pass_start && !sch_valid_dec && !sch_valid_pc && !sch_valid_hz &&
       !sch_valid_rx && !sch_valid_fn && !sch_valid_out && !sch_valid_wx && !sch_valid_wb &&
-      !sch_hold_cycle && !sch_stall && sch_ctl_wb == '0 && sch_addr_wb == '0 &&
-      sch_addr_hz == '0)
+      !sch_hold_cycle && !sch_stall && sch_ctl_wb == '0 && !sch_valid_out_early)
   else $error("scheduler output away from its reset value during reset");
 
   // ==========================================================================

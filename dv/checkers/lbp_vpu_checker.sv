@@ -7,7 +7,10 @@ module lbp_vpu_checker (
     rst_n,
     host_cfg_flooding,
     sch_valid_out,
+    sch_valid_wx,
     sch_valid_wb,
+    plane_valid_out,
+    plane_valid_wx,
     vpu_q8_cn1,
     vpu_hazard_hz,
     leg_sweep_valid_sw0,
@@ -41,7 +44,10 @@ module lbp_vpu_checker (
   input logic rst_n;
   input logic host_cfg_flooding;
   input logic sch_valid_out;
+  input logic sch_valid_wx;
   input logic sch_valid_wb;
+  input logic [LBP_PLANES-1:0] plane_valid_out;
+  input logic [LBP_PLANES-1:0] plane_valid_wx;
   input logic [MSGS_W-1:0] vpu_q8_cn1;
   input logic [LBP_PLANES-1:0] vpu_hazard_hz;
   input logic leg_sweep_valid_sw0;
@@ -53,7 +59,7 @@ module lbp_vpu_checker (
   input logic upd_en_sw1;
   input logic cap_en_sw1;
   input logic push_cn1_q;
-  input logic queue_head_valid;
+  input logic [LBP_PLANES-1:0] queue_head_valid;
   input logic sch_stall;
   input logic sch_valid_hz;
   input logic [LBP_CTL_W-1:0] sch_ctl_hz;
@@ -247,22 +253,71 @@ module lbp_vpu_checker (
                                LBP_SWEEP_LEG_END});
 
   // ==========================================================================
-  // OUT queue
+  // Plane copies of the OUT and WX valids
   // ==========================================================================
+  // The valids are the scheduler's, taken from the design above this unit
+  a_plane_out_copy : assert property (@(posedge clk) disable iff (!rst_n)
+      plane_valid_out == {LBP_PLANES{sch_valid_out}});
+  a_plane_wx_copy : assert property (@(posedge clk) disable iff (!rst_n)
+      plane_valid_wx == {LBP_PLANES{sch_valid_wx}});
+
+  // ==========================================================================
+  // OUT queues
+  // ==========================================================================
+  // One count for the whole OUT stage and one for every plane queue, each
+  // moved by that queue's own pop
   int queued;
+  int plane_queued [LBP_PLANES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued <= 0;
+      for (int plane = 0; plane < LBP_PLANES; plane++) plane_queued[plane] <= 0;
     end else begin
       queued <= queued + int'(push_cn1_q) - int'(sch_valid_out);
+      for (int plane = 0; plane < LBP_PLANES; plane++) begin
+        plane_queued[plane] <= plane_queued[plane] + int'(push_cn1_q) -
+            int'(plane_valid_out[plane]);
+      end
     end
   end
 
+  function automatic bit planes_apart();
+    for (int plane = 1; plane < LBP_PLANES; plane++) begin
+      if (plane_queued[plane] != plane_queued[0]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit plane_pop_empty();
+    for (int plane = 0; plane < LBP_PLANES; plane++) begin
+      if (plane_valid_out[plane] && plane_queued[plane] == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit plane_push_full();
+    for (int plane = 0; plane < LBP_PLANES; plane++) begin
+      if (push_cn1_q && !plane_valid_out[plane] && plane_queued[plane] >= LBP_FLIGHT_DEPTH) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The plane queues move in step and show their heads together
+  a_planes_in_step : assert property (@(posedge clk) disable iff (!rst_n) !planes_apart());
+  a_plane_heads_together : assert property (@(posedge clk) disable iff (!rst_n)
+      queue_head_valid == '0 || queue_head_valid == '1);
+
   a_pop_has_head : assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_out |-> queue_head_valid);
+      sch_valid_out |-> queue_head_valid == '1);
   a_pop_nonempty : assert property (@(posedge clk) disable iff (!rst_n)
       sch_valid_out |-> queued > 0);
+  a_plane_pop_nonempty : assert property (@(posedge clk) disable iff (!rst_n)
+      !plane_pop_empty());
+  a_plane_push_room : assert property (@(posedge clk) disable iff (!rst_n)
+      !plane_push_full());
   a_queue_depth : assert property (@(posedge clk) disable iff (!rst_n)
       queued <= LBP_FLIGHT_DEPTH);
 

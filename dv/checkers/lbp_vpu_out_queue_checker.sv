@@ -4,7 +4,8 @@
 
 module lbp_vpu_out_queue_checker #(
     parameter int WIDTH = 64,
-    parameter int DEPTH = 64
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = 6
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -12,7 +13,8 @@ module lbp_vpu_out_queue_checker #(
     input logic [WIDTH-1:0] push_data,
     input logic             pop,
     input logic             head_valid,
-    input logic [WIDTH-1:0] head_data
+    input logic [WIDTH-1:0] head_data,
+    input logic [ ADDR_W:0] stored
 );
 
   // Segments in the queue, in push order
@@ -32,9 +34,16 @@ module lbp_vpu_out_queue_checker #(
     end
   end
 
-  // Pops only of a head, never past the depth
+  // Pops only of a head, pushes only with room, never past the depth
   a_pop_head : assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  a_pop_nonempty : assert property (@(posedge clk) disable iff (!rst_n) pop |-> order_count != 0);
+  a_push_room : assert property (@(posedge clk) disable iff (!rst_n)
+      push && !pop |-> order_count < DEPTH);
   a_depth : assert property (@(posedge clk) disable iff (!rst_n) order_count <= DEPTH);
+
+  // The RAM count and the head hold exactly the queued segments
+  a_held : assert property (@(posedge clk) disable iff (!rst_n)
+      order_count == int'(stored) + int'(head_valid));
 
   // Segments leave in push order, none lost or repeated
   a_head_order : assert property (@(posedge clk) disable iff (!rst_n)

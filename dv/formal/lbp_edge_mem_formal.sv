@@ -13,8 +13,8 @@ module lbp_edge_mem_formal (
     sch_valid_hz,
     sch_ctl_hz,
     sch_valid_rx,
+    sch_valid_out_early,
     sch_valid_out,
-    sch_valid_wx,
     sch_addr_wx,
     sch_valid_wb,
     ctx_seg_dec,
@@ -43,8 +43,8 @@ module lbp_edge_mem_formal (
   input logic sch_valid_hz;
   input logic [LBP_CTL_W-1:0] sch_ctl_hz;
   input logic sch_valid_rx;
+  input logic sch_valid_out_early;
   input logic sch_valid_out;
-  input logic sch_valid_wx;
   input logic [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
   input logic sch_valid_wb;
   input logic [SEGS_W-1:0] ctx_seg_dec;
@@ -73,8 +73,8 @@ module lbp_edge_mem_formal (
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
-      .sch_valid_wx         (sch_valid_wx),
       .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
       .ctx_seg_dec          (ctx_seg_dec),
@@ -99,11 +99,14 @@ module lbp_edge_mem_formal (
 
   always @(*) assume (rst_n == started);
 
-  // Scheduler: DEC, PC and HZ advance together unless HZ stalls, WX follows
-  // OUT, and the ITER mode travels with the segment
+  // Scheduler: DEC, PC and HZ advance together unless HZ stalls, OUT follows
+  // its early valid, WX follows OUT, and the ITER mode travels with the
+  // segment
   logic valid_pc_next = 1'b0;
   logic valid_hz_next = 1'b0;
+  logic valid_out_next = 1'b0;
   logic valid_wx_next = 1'b0;
+  logic sch_valid_wx;
   logic iter_pc;
   logic iter_hz;
 
@@ -111,8 +114,10 @@ module lbp_edge_mem_formal (
     if (!rst_n) begin
       valid_pc_next <= 1'b0;
       valid_hz_next <= 1'b0;
+      valid_out_next <= 1'b0;
       valid_wx_next <= 1'b0;
     end else begin
+      valid_out_next <= sch_valid_out_early;
       valid_wx_next <= sch_valid_out;
       if (!sch_stall) begin
         valid_pc_next <= sch_valid_dec;
@@ -126,7 +131,7 @@ module lbp_edge_mem_formal (
   always @(*) begin
     if (rst_n) begin
       assume (sch_valid_pc == valid_pc_next && sch_valid_hz == valid_hz_next);
-      assume (sch_valid_wx == valid_wx_next);
+      assume (sch_valid_out == valid_out_next);
       if (sch_valid_hz) assume ((sch_ctl_hz[1:0] == LBP_MODE_ITER) == iter_hz);
       if (sch_stall) assume (sch_valid_hz);
     end
@@ -208,6 +213,8 @@ module lbp_edge_mem_formal (
 
   always @(*) assume (pushes != 8'hff);
 
+  assign sch_valid_wx = valid_wx_next;
+
   // Properties: the queue follows the reads at HZ, and the routing used at
   // WX is the one pushed by the same segment
   always @(posedge clk) begin
@@ -215,6 +222,9 @@ module lbp_edge_mem_formal (
       p_push_iter : assert (dut.route_push == push);
       p_count : assert (dut.route_count_q == held && held <= QUEUE_DEPTH);
       if (tracked_out_wx) p_route_order : assert (wx_route == tracked_route && sch_valid_wx);
+      p_out_copies : assert (dut.lane_valid_out == {LBP_LANES{sch_valid_out}});
+      p_wx_copies : assert (dut.lane_valid_wx == {LBP_LANES{sch_valid_wx}} &&
+                            dut.plane_valid_wx == {LBP_PLANES{sch_valid_wx}});
     end
   end
 

@@ -70,6 +70,7 @@ module lbp_queue_bound_formal (
   logic [CTL_W-1:0] sch_ctl_cn2;
   logic sch_valid_fn;
   logic [CTL_W-1:0] sch_ctl_fn;
+  logic sch_valid_out_early;
   logic sch_valid_out;
   logic [CTL_W-1:0] sch_ctl_out;
   logic sch_valid_wx;
@@ -113,7 +114,6 @@ module lbp_queue_bound_formal (
       .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
-      .sch_addr_hz        (sch_addr_hz),
       .sch_valid_rx       (sch_valid_rx),
       .sch_ctl_rx         (sch_ctl_rx),
       .sch_valid_cn1      (sch_valid_cn1),
@@ -122,6 +122,7 @@ module lbp_queue_bound_formal (
       .sch_ctl_cn2        (sch_ctl_cn2),
       .sch_valid_fn       (sch_valid_fn),
       .sch_ctl_fn         (sch_ctl_fn),
+      .sch_valid_out_early(sch_valid_out_early),
       .sch_valid_out      (sch_valid_out),
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
@@ -129,7 +130,6 @@ module lbp_queue_bound_formal (
       .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
-      .sch_addr_wb        (sch_addr_wb),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
@@ -138,6 +138,17 @@ module lbp_queue_bound_formal (
       .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
   );
+
+  // The scheduler keeps no HZ or WB address, so the harness rebuilds them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_addr_hz <= '0;
+      sch_addr_wb <= '0;
+    end else begin
+      if (!sch_stall) sch_addr_hz <= sch_addr_pc;
+      sch_addr_wb <= sch_addr_wx;
+    end
+  end
 
   // Reset in the first cycle only
   logic started = 1'b0;

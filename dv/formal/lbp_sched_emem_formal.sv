@@ -90,6 +90,7 @@ module lbp_sched_emem_formal (
   logic [CTL_W-1:0] sch_ctl_cn2;
   logic sch_valid_fn;
   logic [CTL_W-1:0] sch_ctl_fn;
+  logic sch_valid_out_early;
   logic sch_valid_out;
   logic [CTL_W-1:0] sch_ctl_out;
   logic sch_valid_wx;
@@ -145,7 +146,6 @@ module lbp_sched_emem_formal (
       .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
-      .sch_addr_hz        (sch_addr_hz),
       .sch_valid_rx       (sch_valid_rx),
       .sch_ctl_rx         (sch_ctl_rx),
       .sch_valid_cn1      (sch_valid_cn1),
@@ -154,6 +154,7 @@ module lbp_sched_emem_formal (
       .sch_ctl_cn2        (sch_ctl_cn2),
       .sch_valid_fn       (sch_valid_fn),
       .sch_ctl_fn         (sch_ctl_fn),
+      .sch_valid_out_early(sch_valid_out_early),
       .sch_valid_out      (sch_valid_out),
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
@@ -161,7 +162,6 @@ module lbp_sched_emem_formal (
       .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
-      .sch_addr_wb        (sch_addr_wb),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
@@ -170,6 +170,17 @@ module lbp_sched_emem_formal (
       .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
   );
+
+  // The scheduler keeps no HZ or WB address, so the harness rebuilds them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_addr_hz <= '0;
+      sch_addr_wb <= '0;
+    end else begin
+      if (!sch_stall) sch_addr_hz <= sch_addr_pc;
+      sch_addr_wb <= sch_addr_wx;
+    end
+  end
 
 `ifdef NO_EDGE_MEM
   assign emem_conflict = sch_valid_pc && free_conflict;
@@ -185,8 +196,8 @@ module lbp_sched_emem_formal (
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
-      .sch_valid_wx         (sch_valid_wx),
       .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
       .ctx_seg_dec          (ctx_seg_dec),
@@ -566,8 +577,14 @@ module lbp_sched_emem_formal (
                               sch_addr_hz[LBP_ITER_ADDR_W-1:0]);
         p_write_copy : assert (u_edge_mem.g_store[lane].wr_addr_wb_q ==
                                sch_addr_wb[LBP_ITER_ADDR_W-1:0]);
+        p_valid_copy : assert (u_edge_mem.lane_valid_out[lane] == sch_valid_out &&
+                               u_edge_mem.lane_valid_wx[lane] == sch_valid_wx);
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) p_plane_copy : assert (u_edge_mem.plane_valid_wx == {LBP_PLANES{sch_valid_wx}});
   end
 `endif
 

@@ -13,10 +13,7 @@ module lbp_vpu_formal (
     sch_ctl_hz,
     sch_valid_rx,
     sch_ctl_rx,
-    sch_valid_out,
-    sch_ctl_out,
-    sch_valid_wx,
-    sch_valid_wb,
+    sch_valid_out_early,
     sch_ctl_wb,
     emem_bank_rd_en_pc,
     emem_bank_rd_entry_pc,
@@ -59,10 +56,7 @@ module lbp_vpu_formal (
   input logic [LBP_CTL_W-1:0] sch_ctl_hz;
   input logic sch_valid_rx;
   input logic [LBP_CTL_W-1:0] sch_ctl_rx;
-  input logic sch_valid_out;
-  input logic [LBP_CTL_W-1:0] sch_ctl_out;
-  input logic sch_valid_wx;
-  input logic sch_valid_wb;
+  input logic sch_valid_out_early;
   input logic [LBP_CTL_W-1:0] sch_ctl_wb;
   input logic [PBANKS-1:0] emem_bank_rd_en_pc;
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
@@ -104,10 +98,7 @@ module lbp_vpu_formal (
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
       .sch_ctl_rx           (sch_ctl_rx),
-      .sch_valid_out        (sch_valid_out),
-      .sch_ctl_out          (sch_ctl_out),
-      .sch_valid_wx         (sch_valid_wx),
-      .sch_valid_wb         (sch_valid_wb),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_ctl_wb           (sch_ctl_wb),
       .emem_bank_rd_en_pc   (emem_bank_rd_en_pc),
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),

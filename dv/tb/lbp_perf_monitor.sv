@@ -15,7 +15,7 @@ module lbp_perf_monitor #(
     input logic              sch_valid_hz,
     input logic              sch_stall,
     input logic [ CTL_W-1:0] sch_ctl_hz,
-    input logic [ADDR_W-1:0] sch_addr_hz
+    input logic [ADDR_W-1:0] sch_addr_pc
 );
 
   // --------------------------------------------------------------------------
@@ -24,12 +24,22 @@ module lbp_perf_monitor #(
   // An iteration starts with the HZ read of address 0 of the iteration
   // section. The period of an iteration runs to the next such read of the
   // same leg, so the last iteration of a leg has no period.
-  logic iter_start;
-  logic iter_first;
-  logic iter_flooding;
+  logic              iter_start;
+  logic              iter_first;
+  logic              iter_flooding;
+  logic [ADDR_W-1:0] addr_hz;
+
+  // HZ address, rebuilt from PC
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_hz <= '0;
+    end else if (!sch_stall) begin
+      addr_hz <= sch_addr_pc;
+    end
+  end
 
   assign iter_start    = sch_valid_hz && !sch_stall &&
-      sch_ctl_hz[MODE_LSB+:2] == MODE_ITER && sch_addr_hz == '0;
+      sch_ctl_hz[MODE_LSB+:2] == MODE_ITER && addr_hz == '0;
   assign iter_first = sch_ctl_hz[FIRST_IT_BIT];
   assign iter_flooding = sch_ctl_hz[FLOODING_BIT];
 
@@ -119,5 +129,5 @@ bind lbp_sched lbp_perf_monitor #(
     .sch_valid_hz(sch_valid_hz),
     .sch_stall   (sch_stall),
     .sch_ctl_hz  (sch_ctl_hz),
-    .sch_addr_hz (sch_addr_hz)
+    .sch_addr_pc (sch_addr_pc)
 );

@@ -13,8 +13,8 @@ module lbp_edge_mem (
     sch_valid_hz,
     sch_ctl_hz,
     sch_valid_rx,
+    sch_valid_out_early,
     sch_valid_out,
-    sch_valid_wx,
     sch_addr_wx,
     sch_valid_wb,
     ctx_seg_dec,
@@ -66,8 +66,8 @@ module lbp_edge_mem (
   input wire sch_valid_hz;
   input wire [LBP_CTL_W-1:0] sch_ctl_hz;
   input wire sch_valid_rx;
+  input wire sch_valid_out_early;
   input wire sch_valid_out;
-  input wire sch_valid_wx;
   input wire [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
   input wire sch_valid_wb;
   input wire [SEGS_W-1:0] ctx_seg_dec;
@@ -295,23 +295,19 @@ module lbp_edge_mem (
     end
   end
 
-  // R' from OUT through WX to WB
-  always @(posedge clk) begin
-    if (sch_valid_out) begin
-      msg_r_wx_q <= cnp_r_out;
-    end
-    if (sch_valid_wx) begin
-      msg_r_wb_q <= msg_r_wx_q;
-    end
-  end
+  // Every lane loads its own copy of the HZ and WB addresses a stage early,
+  // and its own copies of the OUT and WX valids for its word of R'. One net
+  // to the pins of every lane RAM or to every R' register is too slow, and
+  // the keep attribute stops synthesis from merging the copies back into it.
+  wire [LBP_LANES-1:0] lane_valid_out;
+  wire [LBP_LANES-1:0] lane_valid_wx;
 
-  // Every lane loads its own copy of the HZ and WB addresses a stage early.
-  // One net to the address pins of every lane RAM is too slow, and the keep
-  // attribute stops synthesis from merging the copies back into it.
   generate
     for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_store
       reg [LBP_ITER_ADDR_W-1:0] rd_addr_hz_q;
       reg [LBP_ITER_ADDR_W-1:0] wr_addr_wb_q;
+      reg                       valid_out_q;
+      reg                       valid_wx_q;
 
       (* keep *)
       always @(posedge clk) begin
@@ -323,6 +319,37 @@ module lbp_edge_mem (
       (* keep *)
       always @(posedge clk) begin
         wr_addr_wb_q <= sch_addr_wx[LBP_ITER_ADDR_W-1:0];
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_out_q <= 1'b0;
+        end else begin
+          valid_out_q <= sch_valid_out_early;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_wx_q <= 1'b0;
+        end else begin
+          valid_wx_q <= valid_out_q;
+        end
+      end
+
+      assign lane_valid_out[lane] = valid_out_q;
+      assign lane_valid_wx[lane]  = valid_wx_q;
+
+      // R' from OUT through WX to WB
+      always @(posedge clk) begin
+        if (lane_valid_out[lane]) begin
+          msg_r_wx_q[lane*WORD_W+:WORD_W] <= cnp_r_out[lane*WORD_W+:WORD_W];
+        end
+        if (lane_valid_wx[lane]) begin
+          msg_r_wb_q[lane*WORD_W+:WORD_W] <= msg_r_wx_q[lane*WORD_W+:WORD_W];
+        end
       end
 
       assign msg_lane_rd_en[lane] = msg_rd_en_hz;
@@ -357,6 +384,7 @@ module lbp_edge_mem (
   wire                     route_pop;
   wire [   LBP_PLANES-1:0] route_plane_push;
   wire [   LBP_PLANES-1:0] route_plane_read;
+  wire [   LBP_PLANES-1:0] plane_valid_wx;
   wire [QUEUE_COUNT_W-1:0] route_count_next;
   reg                      route_push_pc_q;
   reg  [QUEUE_COUNT_W-1:0] route_count_q;
@@ -394,13 +422,15 @@ module lbp_edge_mem (
   // because one net on the enables of every queue macro leaves no margin in
   // the large build. A plane reads in every cycle that starts with a segment
   // held. The popped segment is always among them, and other reads are
-  // ignored.
+  // ignored. The bank write enables at WX are gated with the plane's own
+  // copy of the WX valid.
   generate
     for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_queue
       wire [PLANE_QUEUE_W-1:0] push_data;
       wire [PLANE_QUEUE_W-1:0] head_wx;
       reg                      push_hz_q;
       reg                      read_q;
+      reg                      valid_wx_q;
 
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
@@ -420,8 +450,18 @@ module lbp_edge_mem (
         end
       end
 
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_wx_q <= 1'b0;
+        end else begin
+          valid_wx_q <= sch_valid_out;
+        end
+      end
+
       assign route_plane_push[plane] = push_hz_q & sch_valid_hz & ~sch_stall;
       assign route_plane_read[plane] = read_q;
+      assign plane_valid_wx[plane]   = valid_wx_q;
 
       for (bank = 0; bank < LBP_BANKS; bank = bank + 1) begin : g_pack_bank
         localparam integer PB = plane * LBP_BANKS + bank;
@@ -432,7 +472,7 @@ module lbp_edge_mem (
           bank_entry_hz_q[PB*LBP_ENTRY_W+:LBP_ENTRY_W]
         };
 
-        assign emem_bank_wr_en_wx[PB] = head_wx[bank*ROUTE_W+LBP_LANE_W+LBP_ENTRY_W] & sch_valid_wx;
+        assign emem_bank_wr_en_wx[PB] = head_wx[bank*ROUTE_W+LBP_LANE_W+LBP_ENTRY_W] & plane_valid_wx[plane];
         assign emem_bank_wr_lane_wx[PB*LBP_LANE_W+:LBP_LANE_W] =
             head_wx[bank*ROUTE_W+LBP_ENTRY_W+:LBP_LANE_W];
         assign emem_bank_wr_entry_wx[PB*LBP_ENTRY_W+:LBP_ENTRY_W] =

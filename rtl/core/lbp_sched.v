@@ -29,7 +29,6 @@ module lbp_sched (
     sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
-    sch_addr_hz,
     sch_valid_rx,
     sch_ctl_rx,
     sch_valid_cn1,
@@ -38,6 +37,7 @@ module lbp_sched (
     sch_ctl_cn2,
     sch_valid_fn,
     sch_ctl_fn,
+    sch_valid_out_early,
     sch_valid_out,
     sch_ctl_out,
     sch_valid_wx,
@@ -45,7 +45,6 @@ module lbp_sched (
     sch_addr_wx,
     sch_valid_wb,
     sch_ctl_wb,
-    sch_addr_wb,
     sch_busy,
     sch_pass_done,
     sch_pass_abort,
@@ -113,7 +112,6 @@ module lbp_sched (
   output wire [ADDR_W-1:0] sch_addr_pc;
   output wire sch_valid_hz;
   output wire [CTL_W-1:0] sch_ctl_hz;
-  output wire [ADDR_W-1:0] sch_addr_hz;
   output wire sch_valid_rx;
   output wire [CTL_W-1:0] sch_ctl_rx;
   output wire sch_valid_cn1;
@@ -122,6 +120,7 @@ module lbp_sched (
   output wire [CTL_W-1:0] sch_ctl_cn2;
   output wire sch_valid_fn;
   output wire [CTL_W-1:0] sch_ctl_fn;
+  output wire sch_valid_out_early;
   output wire sch_valid_out;
   output wire [CTL_W-1:0] sch_ctl_out;
   output wire sch_valid_wx;
@@ -129,7 +128,6 @@ module lbp_sched (
   output wire [ADDR_W-1:0] sch_addr_wx;
   output wire sch_valid_wb;
   output wire [CTL_W-1:0] sch_ctl_wb;
-  output wire [ADDR_W-1:0] sch_addr_wb;
   output wire sch_busy;
   output wire sch_pass_done;
   output wire sch_pass_abort;
@@ -191,7 +189,6 @@ module lbp_sched (
   reg  [ ADDR_W-1:0] addr_pc_q;
   reg                valid_hz_q;
   reg  [  CTL_W-1:0] ctl_hz_q;
-  reg  [ ADDR_W-1:0] addr_hz_q;
 
   reg                valid_rx_q;
   reg  [  CTL_W-1:0] ctl_rx_q;
@@ -464,7 +461,6 @@ module lbp_sched (
       addr_pc_q    <= {ADDR_W{1'b0}};
       valid_hz_q   <= 1'b0;
       ctl_hz_q     <= {CTL_W{1'b0}};
-      addr_hz_q    <= {ADDR_W{1'b0}};
     end else if (!sch_stall) begin
       valid_dec_q <= issue_go;
       if (issue_go) begin
@@ -484,7 +480,6 @@ module lbp_sched (
 
       valid_hz_q <= valid_pc_q;
       ctl_hz_q   <= ctl_pc_q | (mark_hz ? CTL_END_MARK : {CTL_W{1'b0}});
-      addr_hz_q  <= addr_pc_q;
     end
   end
 
@@ -497,7 +492,6 @@ module lbp_sched (
   assign sch_addr_pc    = addr_pc_q;
   assign sch_valid_hz   = valid_hz_q;
   assign sch_ctl_hz     = ctl_hz_q;
-  assign sch_addr_hz    = addr_hz_q;
 
   // ==========================================================================
   // RX, CN1, CN2 and FN
@@ -596,7 +590,6 @@ module lbp_sched (
   reg  [     ADDR_W-1:0] addr_wx_q;
   reg                    valid_wb_q;
   reg  [      CTL_W-1:0] ctl_wb_q;
-  reg  [     ADDR_W-1:0] addr_wb_q;
 
   wire [    COUNT_W-1:0] ready_add;
   wire [    COUNT_W-1:0] ready_sub;
@@ -632,7 +625,6 @@ module lbp_sched (
       addr_wx_q     <= {ADDR_W{1'b0}};
       valid_wb_q    <= 1'b0;
       ctl_wb_q      <= {CTL_W{1'b0}};
-      addr_wb_q     <= {ADDR_W{1'b0}};
     end else begin
       if (valid_cn2_q) begin
         queue_wr_q <= queue_wr_q + QUEUE_PTR_ONE;
@@ -641,7 +633,7 @@ module lbp_sched (
         queue_rd_q <= queue_rd_q + QUEUE_PTR_ONE;
       end
       ready_count_q <= ready_next;
-      out_valid_q   <= ready_next != COUNT_ZERO;
+      out_valid_q   <= sch_valid_out_early;
 
       if (req_accept) begin
         out_addr_q <= {ADDR_W{1'b0}};
@@ -656,18 +648,19 @@ module lbp_sched (
       addr_wx_q  <= out_addr_q;
       valid_wb_q <= valid_wx_q;
       ctl_wb_q   <= ctl_wx_q;
-      addr_wb_q  <= addr_wx_q;
     end
   end
 
-  assign sch_valid_out = out_valid_q;
-  assign sch_ctl_out   = ctl_out;
-  assign sch_valid_wx  = valid_wx_q;
-  assign sch_ctl_wx    = ctl_wx_q;
-  assign sch_addr_wx   = addr_wx_q;
-  assign sch_valid_wb  = valid_wb_q;
-  assign sch_ctl_wb    = ctl_wb_q;
-  assign sch_addr_wb   = addr_wb_q;
+  // The units with wide OUT loads register their own copies of the next
+  // OUT valid, so this flip-flop drives none of them
+  assign sch_valid_out_early = ready_next != COUNT_ZERO;
+  assign sch_valid_out       = out_valid_q;
+  assign sch_ctl_out         = ctl_out;
+  assign sch_valid_wx        = valid_wx_q;
+  assign sch_ctl_wx          = ctl_wx_q;
+  assign sch_addr_wx         = addr_wx_q;
+  assign sch_valid_wb        = valid_wb_q;
+  assign sch_ctl_wb          = ctl_wb_q;
 
   // ==========================================================================
   // Segments in flight and pass end

@@ -13,10 +13,7 @@ module lbp_vpu (
     sch_ctl_hz,
     sch_valid_rx,
     sch_ctl_rx,
-    sch_valid_out,
-    sch_ctl_out,
-    sch_valid_wx,
-    sch_valid_wb,
+    sch_valid_out_early,
     sch_ctl_wb,
     emem_bank_rd_en_pc,
     emem_bank_rd_entry_pc,
@@ -59,7 +56,7 @@ module lbp_vpu (
   localparam integer TAG_W = 2;
   localparam integer COUNT_W = 4;
   localparam integer STEP_W = LBP_MSG_W + 1;
-  localparam integer QUEUE_W = LBP_LANE_SLOTS * LBP_MSG_W;
+  localparam integer PLANE_QUEUE_W = LBP_LANES * LBP_MSG_W;
 
   localparam [TAG_W-1:0] TAG_CLEAR = 0;
   localparam [TAG_W-1:0] TAG_FIRST = 1;
@@ -82,10 +79,7 @@ module lbp_vpu (
   input wire [LBP_CTL_W-1:0] sch_ctl_hz;
   input wire sch_valid_rx;
   input wire [LBP_CTL_W-1:0] sch_ctl_rx;
-  input wire sch_valid_out;
-  input wire [LBP_CTL_W-1:0] sch_ctl_out;
-  input wire sch_valid_wx;
-  input wire sch_valid_wb;
+  input wire sch_valid_out_early;
   input wire [LBP_CTL_W-1:0] sch_ctl_wb;
   input wire [PBANKS-1:0] emem_bank_rd_en_pc;
   input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
@@ -115,13 +109,11 @@ module lbp_vpu (
   input wire [5:0] cmt_best_rd_index;
   output wire [POSITIONS-1:0] vpu_best_rd_data;
 
-  // Only a few control bits matter here, the OUT word not at all, and the
-  // small build reads only the low bits of the beat index. The WB valid is
-  // carried by the bank write enables registered at WX.
+  // Only a few control bits matter here, and the small build reads only the
+  // low bits of the beat index
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
-  assign unused_inputs = &{1'b0, sch_ctl_pc, sch_ctl_hz, sch_ctl_rx, sch_ctl_out, sch_ctl_wb,
-                           sch_valid_wb, cmt_best_rd_index};
+  assign unused_inputs = &{1'b0, sch_ctl_pc, sch_ctl_hz, sch_ctl_rx, sch_ctl_wb, cmt_best_rd_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
@@ -406,30 +398,76 @@ module lbp_vpu (
   end
 
   // ==========================================================================
-  // CN1: Q8 and the OUT queue
+  // CN1: Q8
   // ==========================================================================
-  wire [QUEUE_W-1:0] queue_head_out;
-  wire               queue_head_valid;
-
   generate
     for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_cn1_slot
       assign vpu_q8_cn1[slot*LBP_MSG_W+:LBP_MSG_W] = sat_msg(q_cn1_q[slot*LBP_Q_W+:LBP_Q_W]);
     end
   endgenerate
 
-  lbp_vpu_out_queue #(
-      .WIDTH (QUEUE_W),
-      .DEPTH (LBP_FLIGHT_DEPTH),
-      .ADDR_W(LBP_FLIGHT_W)
-  ) u_out_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (push_cn1_q),
-      .push_data (r_cn1_q),
-      .pop       (sch_valid_out),
-      .head_valid(queue_head_valid),
-      .head_data (queue_head_out)
-  );
+  // ==========================================================================
+  // OUT queues and the plane copies of the OUT and WX valids
+  // ==========================================================================
+  // Every plane queues slot p of every lane, and pops it and loads its WX
+  // and WB registers under copies of its own. One net to every queue and
+  // register of the large build cannot meet the clock, and the keep
+  // attribute stops synthesis from merging the copies back into it.
+  wire [LBP_PLANES-1:0] plane_valid_out;
+  wire [LBP_PLANES-1:0] plane_valid_wx;
+  wire [LBP_PLANES-1:0] queue_head_valid;
+  wire [    MSGS_W-1:0] queue_head_out;
+
+  generate
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_out_plane
+      reg                      valid_out_q;
+      reg                      valid_wx_q;
+      wire [PLANE_QUEUE_W-1:0] push_data;
+      wire [PLANE_QUEUE_W-1:0] head_data;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_out_q <= 1'b0;
+        end else begin
+          valid_out_q <= sch_valid_out_early;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_wx_q <= 1'b0;
+        end else begin
+          valid_wx_q <= valid_out_q;
+        end
+      end
+
+      assign plane_valid_out[plane] = valid_out_q;
+      assign plane_valid_wx[plane]  = valid_wx_q;
+
+      for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_lane
+        localparam integer SLOT = lane * LBP_SLOTS + plane;
+
+        assign push_data[lane*LBP_MSG_W+:LBP_MSG_W] = r_cn1_q[SLOT*LBP_MSG_W+:LBP_MSG_W];
+        assign queue_head_out[SLOT*LBP_MSG_W+:LBP_MSG_W] = head_data[lane*LBP_MSG_W+:LBP_MSG_W];
+      end
+
+      lbp_vpu_out_queue #(
+          .WIDTH (PLANE_QUEUE_W),
+          .DEPTH (LBP_FLIGHT_DEPTH),
+          .ADDR_W(LBP_FLIGHT_W)
+      ) u_out_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (push_cn1_q),
+          .push_data (push_data),
+          .pop       (valid_out_q),
+          .head_valid(queue_head_valid[plane]),
+          .head_data (head_data)
+      );
+    end
+  endgenerate
 
   // ==========================================================================
   // OUT: R' - R, registered into WX
@@ -438,22 +476,26 @@ module lbp_vpu (
   reg  [LBP_LANE_SLOTS*STEP_W-1:0] step_wx_q;
 
   generate
-    for (slot = 0; slot < LBP_LANE_SLOTS; slot = slot + 1) begin : g_out_slot
-      wire [LBP_MSG_W-1:0] message_new;
-      wire [LBP_MSG_W-1:0] message_old;
+    for (lane = 0; lane < LBP_LANES; lane = lane + 1) begin : g_out_lane
+      for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_out_slot
+        localparam integer SLOT = lane * LBP_SLOTS + plane;
 
-      assign message_new = cnp_r_out[slot*LBP_MSG_W+:LBP_MSG_W];
-      assign message_old = queue_head_out[slot*LBP_MSG_W+:LBP_MSG_W];
-      assign step_out[slot*STEP_W+:STEP_W] = {message_new[LBP_MSG_W-1], message_new} -
-          {message_old[LBP_MSG_W-1], message_old};
+        wire [LBP_MSG_W-1:0] message_new;
+        wire [LBP_MSG_W-1:0] message_old;
+
+        assign message_new = cnp_r_out[SLOT*LBP_MSG_W+:LBP_MSG_W];
+        assign message_old = queue_head_out[SLOT*LBP_MSG_W+:LBP_MSG_W];
+        assign step_out[SLOT*STEP_W+:STEP_W] = {message_new[LBP_MSG_W-1], message_new} -
+            {message_old[LBP_MSG_W-1], message_old};
+
+        always @(posedge clk) begin
+          if (plane_valid_out[plane] && queue_head_valid[plane]) begin
+            step_wx_q[SLOT*STEP_W+:STEP_W] <= step_out[SLOT*STEP_W+:STEP_W];
+          end
+        end
+      end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (sch_valid_out && queue_head_valid) begin
-      step_wx_q <= step_out;
-    end
-  end
 
   // ==========================================================================
   // WX: write crossbar, registered into WB
@@ -482,20 +524,28 @@ module lbp_vpu (
 
   // Every bank reloads its enable at every WX, so a bank that no lane writes
   // takes 0 and its held entry and step registers are never written again.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_en_q <= {PBANKS{1'b0}};
-    end else begin
-      wb_en_q <= emem_bank_wr_en_wx & {PBANKS{sch_valid_wx}};
-    end
-  end
+  generate
+    for (plane = 0; plane < LBP_PLANES; plane = plane + 1) begin : g_wb_plane
+      localparam integer BANK_LSB = plane * LBP_BANKS;
 
-  always @(posedge clk) begin
-    if (sch_valid_wx) begin
-      wb_entry_q <= emem_bank_wr_entry_wx;
-      wb_step_q  <= step_wb;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wb_en_q[BANK_LSB+:LBP_BANKS] <= {LBP_BANKS{1'b0}};
+        end else begin
+          wb_en_q[BANK_LSB+:LBP_BANKS] <=
+              emem_bank_wr_en_wx[BANK_LSB+:LBP_BANKS] & {LBP_BANKS{plane_valid_wx[plane]}};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (plane_valid_wx[plane]) begin
+          wb_entry_q[BANK_LSB*LBP_ENTRY_W+:LBP_BANKS*LBP_ENTRY_W] <=
+              emem_bank_wr_entry_wx[BANK_LSB*LBP_ENTRY_W+:LBP_BANKS*LBP_ENTRY_W];
+          wb_step_q[BANK_LSB*STEP_W+:LBP_BANKS*STEP_W] <= step_wb[BANK_LSB*STEP_W+:LBP_BANKS*STEP_W];
+        end
+      end
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // PC: layered interlock terms

@@ -4,9 +4,8 @@
 
 `verilator_config
 
-// The scheduler's FN and WX control words and its HZ and WB addresses are
-// read only by the bound checkers and the proofs, so lbp_top leaves them open
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_addr_hz'"
+// The scheduler's FN and WX control words and its WX valid are read only by
+// the bound checkers and the proofs, so lbp_top leaves them open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_ctl_fn'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_ctl_wx'"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_addr_wb'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lbp_top.v" -match "*'sch_valid_wx'"

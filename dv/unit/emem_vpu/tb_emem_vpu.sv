@@ -61,8 +61,8 @@ module tb_emem_vpu;
   logic [           LBP_SEG_ADDR_W-1:0] sch_addr_pc = '0;
   logic                                 sch_valid_rx = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_rx = '0;
+  logic                                 sch_valid_out_early = '0;
   logic                                 sch_valid_out = '0;
-  logic [                LBP_CTL_W-1:0] sch_ctl_out = '0;
   logic                                 sch_valid_wx = '0;
   logic                                 sch_valid_wb = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_wb = '0;
@@ -114,8 +114,8 @@ module tb_emem_vpu;
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
-      .sch_valid_wx         (sch_valid_wx),
       .sch_addr_wx          (sch_addr_wx),
       .sch_valid_wb         (sch_valid_wb),
       .ctx_seg_dec          (ctx_seg_dec),
@@ -144,10 +144,7 @@ module tb_emem_vpu;
       .sch_ctl_hz           (sch_ctl_hz),
       .sch_valid_rx         (sch_valid_rx),
       .sch_ctl_rx           (sch_ctl_rx),
-      .sch_valid_out        (sch_valid_out),
-      .sch_ctl_out          (sch_ctl_out),
-      .sch_valid_wx         (sch_valid_wx),
-      .sch_valid_wb         (sch_valid_wb),
+      .sch_valid_out_early  (sch_valid_out_early),
       .sch_ctl_wb           (sch_ctl_wb),
       .emem_bank_rd_en_pc   (emem_bank_rd_en_pc),
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
@@ -217,6 +214,9 @@ module tb_emem_vpu;
       .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx),
       // The stand-in scheduler drops the conflicting segment and every
       // younger one, so no read follows a stop
+      .lane_valid_out    (lane_valid_out),
+      .lane_valid_wx     (lane_valid_wx),
+      .plane_valid_wx    (plane_valid_wx),
       .sch_stopped       (1'b0)
   );
 
@@ -245,8 +245,11 @@ module tb_emem_vpu;
       .clk                (clk),
       .rst_n              (rst_n),
       .host_cfg_flooding  (host_cfg_flooding),
-      .sch_valid_out      (sch_valid_out),
-      .sch_valid_wb       (sch_valid_wb),
+      .sch_valid_out      (tb_emem_vpu.sch_valid_out),
+      .sch_valid_wx       (tb_emem_vpu.sch_valid_wx),
+      .sch_valid_wb       (tb_emem_vpu.sch_valid_wb),
+      .plane_valid_out    (plane_valid_out),
+      .plane_valid_wx     (plane_valid_wx),
       .vpu_q8_cn1         (vpu_q8_cn1),
       .vpu_hazard_hz      (vpu_hazard_hz),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
@@ -271,8 +274,9 @@ module tb_emem_vpu;
   );
 
   bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_checker (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -280,7 +284,8 @@ module tb_emem_vpu;
       .push_data (push_data),
       .pop       (pop),
       .head_valid(head_valid),
-      .head_data (head_data)
+      .head_data (head_data),
+      .stored    (stored_q)
   );
 
   bind lbp_vpu_sweep lbp_vpu_sweep_checker #(
@@ -480,6 +485,7 @@ module tb_emem_vpu;
   int st_cn1 = -1;
   int st_cn2 = -1;
   int st_out = -1;
+  int planned_out = -1;
   int st_wx = -1;
   int st_wb = -1;
   bit stall_now = 1'b0;
@@ -1215,26 +1221,8 @@ module tb_emem_vpu;
     int next_hz;
     bit next_stall;
 
-    // OUT pops the oldest segment once its group has passed FN
-    if (out_q.size() > 0 && seg_fn_ready[out_q[0]]) begin
-      if (eng_range(0, 99) >= out_gap_pct) begin
-        next_out = out_q.pop_front();
-        for (int index = 0; index < SLOTS; index++) begin
-          seg_r_new[next_out][index] = r_sign != 0 ? r_sign * r_magnitude :
-              eng_range(0, 7) == 0 ? (eng_range(0, 1) == 1 ? r_magnitude : -r_magnitude) :
-              eng_range(-r_magnitude, r_magnitude);
-        end
-        if (seg_group[next_out] != last_popped_group) begin
-          if (last_popped_size <= MAX_GROUP && seg_group_size[next_out] <= MAX_GROUP) begin
-            cov_pair[last_popped_size][seg_group_size[next_out]]++;
-          end
-          last_popped_group = seg_group[next_out];
-          last_popped_size  = seg_group_size[next_out];
-        end
-      end else begin
-        cov_out_gap++;
-      end
-    end
+    // The pop planned in the cycle before, which drove the early OUT valid
+    next_out = planned_out;
 
     // FN of the group whose last segment is at CN2
     if (st_cn2 >= 0 && seg_ctl[st_cn2][LBP_CTL_GRP_LAST]) begin
@@ -1336,6 +1324,29 @@ module tb_emem_vpu;
       cmt_best_rd_index <= 6'(eng_next());
     end
 
+    // OUT pops the oldest segment once its group has passed FN. The pop is
+    // chosen a cycle ahead, because the units take the early OUT valid.
+    planned_out = -1;
+    if (out_q.size() > 0 && seg_fn_ready[out_q[0]]) begin
+      if (eng_range(0, 99) >= out_gap_pct) begin
+        planned_out = out_q.pop_front();
+        for (int index = 0; index < SLOTS; index++) begin
+          seg_r_new[planned_out][index] = r_sign != 0 ? r_sign * r_magnitude :
+              eng_range(0, 7) == 0 ? (eng_range(0, 1) == 1 ? r_magnitude : -r_magnitude) :
+              eng_range(-r_magnitude, r_magnitude);
+        end
+        if (seg_group[planned_out] != last_popped_group) begin
+          if (last_popped_size <= MAX_GROUP && seg_group_size[planned_out] <= MAX_GROUP) begin
+            cov_pair[last_popped_size][seg_group_size[planned_out]]++;
+          end
+          last_popped_group = seg_group[planned_out];
+          last_popped_size  = seg_group_size[planned_out];
+        end
+      end else begin
+        cov_out_gap++;
+      end
+    end
+
     // Drive the issue stages; idle stages carry junk
     sch_stall <= stall_now;
     sch_valid_dec <= st_dec >= 0;
@@ -1349,8 +1360,8 @@ module tb_emem_vpu;
     sch_ctl_hz <= st_hz >= 0 ? seg_ctl[st_hz] : LBP_CTL_W'(eng_next());
     sch_valid_rx <= st_rx >= 0;
     sch_ctl_rx <= st_rx >= 0 ? seg_ctl[st_rx] : LBP_CTL_W'(eng_next());
+    sch_valid_out_early <= planned_out >= 0;
     sch_valid_out <= st_out >= 0;
-    sch_ctl_out <= st_out >= 0 ? seg_ctl[st_out] : LBP_CTL_W'(eng_next());
     for (int index = 0; index < SLOTS; index++) begin
       cnp_r_out[index*LBP_MSG_W+:LBP_MSG_W] <= st_out >= 0 ?
           LBP_MSG_W'(seg_r_new[st_out][index]) : LBP_MSG_W'(eng_next());
@@ -1370,6 +1381,7 @@ module tb_emem_vpu;
     st_cn1 = -1;
     st_cn2 = -1;
     st_out = -1;
+    planned_out = -1;
     st_wx = -1;
     st_wb = -1;
     stall_now = 1'b0;
@@ -1410,6 +1422,7 @@ module tb_emem_vpu;
     sch_valid_pc <= 1'b0;
     sch_valid_hz <= 1'b0;
     sch_valid_rx <= 1'b0;
+    sch_valid_out_early <= 1'b0;
     sch_valid_out <= 1'b0;
     sch_valid_wx <= 1'b0;
     sch_valid_wb <= 1'b0;
@@ -1433,7 +1446,7 @@ module tb_emem_vpu;
   // ==========================================================================
   function automatic bit engine_idle();
     return issue_q.size() == 0 && out_q.size() == 0 && st_dec < 0 && st_pc < 0 && st_hz < 0 &&
-        st_rx < 0 && st_cn1 < 0 && st_cn2 < 0 && st_out < 0 && st_wx < 0 && st_wb < 0 &&
+        st_rx < 0 && st_cn1 < 0 && st_cn2 < 0 && planned_out < 0 && st_out < 0 && st_wx < 0 && st_wb < 0 &&
         sweep_op_q.size() == 0 && !sw0_valid && !sw1_valid && best_dump_q.size() == 0 &&
         flip_q == 0 && !best_rd_now && !best_data_now;
   endfunction

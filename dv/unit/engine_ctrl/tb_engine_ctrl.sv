@@ -190,7 +190,7 @@ module tb_engine_ctrl;
   wire                       sch_valid_hz;
   wire  [         CTL_W-1:0] sch_ctl_hz;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
-  wire  [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
+  logic [LBP_SEG_ADDR_W-1:0] sch_addr_hz;
   wire                       sch_valid_rx;
   wire  [         CTL_W-1:0] sch_ctl_rx;
   wire                       sch_valid_cn1;
@@ -199,6 +199,7 @@ module tb_engine_ctrl;
   wire  [         CTL_W-1:0] sch_ctl_cn2;
   wire                       sch_valid_fn;
   wire  [         CTL_W-1:0] sch_ctl_fn;
+  wire                       sch_valid_out_early;
   wire                       sch_valid_out;
   wire  [         CTL_W-1:0] sch_ctl_out;
   wire                       sch_valid_wx;
@@ -206,7 +207,7 @@ module tb_engine_ctrl;
   wire                       sch_valid_wb;
   wire  [         CTL_W-1:0] sch_ctl_wb;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
-  wire  [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
+  logic [LBP_SEG_ADDR_W-1:0] sch_addr_wb;
   wire                       sch_busy;
   wire                       sch_pass_done;
   wire                       sch_pass_abort;
@@ -290,7 +291,6 @@ module tb_engine_ctrl;
       .sch_addr_pc        (sch_addr_pc),
       .sch_valid_hz       (sch_valid_hz),
       .sch_ctl_hz         (sch_ctl_hz),
-      .sch_addr_hz        (sch_addr_hz),
       .sch_valid_rx       (sch_valid_rx),
       .sch_ctl_rx         (sch_ctl_rx),
       .sch_valid_cn1      (sch_valid_cn1),
@@ -299,6 +299,7 @@ module tb_engine_ctrl;
       .sch_ctl_cn2        (sch_ctl_cn2),
       .sch_valid_fn       (sch_valid_fn),
       .sch_ctl_fn         (sch_ctl_fn),
+      .sch_valid_out_early(sch_valid_out_early),
       .sch_valid_out      (sch_valid_out),
       .sch_ctl_out        (sch_ctl_out),
       .sch_valid_wx       (sch_valid_wx),
@@ -306,7 +307,6 @@ module tb_engine_ctrl;
       .sch_addr_wx        (sch_addr_wx),
       .sch_valid_wb       (sch_valid_wb),
       .sch_ctl_wb         (sch_ctl_wb),
-      .sch_addr_wb        (sch_addr_wb),
       .sch_busy           (sch_busy),
       .sch_pass_done      (sch_pass_done),
       .sch_pass_abort     (sch_pass_abort),
@@ -315,6 +315,17 @@ module tb_engine_ctrl;
       .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
   );
+
+  // The scheduler keeps no HZ or WB address, so the testbench rebuilds them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_addr_hz <= '0;
+      sch_addr_wb <= '0;
+    end else begin
+      if (!sch_stall) sch_addr_hz <= sch_addr_pc;
+      sch_addr_wb <= sch_addr_wx;
+    end
+  end
 
   lbp_synd_check u_synd_check (
       .clk               (clk),
@@ -441,20 +452,19 @@ module tb_engine_ctrl;
       .sch_addr_pc   (sch_addr_pc),
       .sch_valid_hz  (sch_valid_hz),
       .sch_ctl_hz    (sch_ctl_hz),
-      .sch_addr_hz   (sch_addr_hz),
       .sch_valid_rx  (sch_valid_rx),
       .sch_ctl_rx    (sch_ctl_rx),
       .sch_valid_cn1 (sch_valid_cn1),
       .sch_valid_cn2 (sch_valid_cn2),
       .sch_ctl_cn2   (sch_ctl_cn2),
       .sch_valid_fn  (sch_valid_fn),
+      .sch_valid_out_early(sch_valid_out_early),
       .sch_valid_out (sch_valid_out),
       .sch_ctl_out   (sch_ctl_out),
       .sch_valid_wx  (sch_valid_wx),
       .sch_addr_wx   (sch_addr_wx),
       .sch_valid_wb  (sch_valid_wb),
       .sch_ctl_wb    (sch_ctl_wb),
-      .sch_addr_wb   (sch_addr_wb),
       .sch_busy      (sch_busy),
       .sch_pass_done (sch_pass_done),
       .sch_pass_abort(sch_pass_abort),
