@@ -120,10 +120,11 @@ high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
 ``sch_valid_fn`` is high in the cycle after CN2 of an ITER group's last
 segment. ``sch_valid_out`` pops the oldest segment from every OUT queue.
 ``sch_valid_out_early`` is the next state of ``sch_valid_out`` and leads it
-by one cycle. The units that pop a wide queue or load a wide register at
-OUT or WX take the early valid and register their own copies of it
-(section 6.4). Every copy equals ``sch_valid_out`` in every cycle, and a
-WX copy loaded from it equals ``sch_valid_wx``. The scheduler pops a segment only once its group has passed FN and every older
+by one cycle. lbp_vpu and lbp_edge_mem pop their wide queues and load
+their wide registers at OUT and WX from registered copies of their own
+(section 6.4). A copy loaded from the early valid equals ``sch_valid_out``
+in every cycle, and a copy loaded from an OUT copy or from
+``sch_valid_out`` equals ``sch_valid_wx``. The scheduler pops a segment only once its group has passed FN and every older
 segment has left, at most one a cycle, so write groups equal read groups
 and each bank sees at most one write a cycle. The scheduler counts every
 segment from its issue at TF until it retires (at WB for ITER, two cycles
@@ -203,10 +204,11 @@ no single gate or port drives the enable pins of every queue macro:
   is ignored.
 
 The bank write enables at WX are gated with a WX copy of the valid in
-each plane. R' of the popped segment passes through a WX and a WB register
-to the write data of the lane RAMs, and every lane loads its own word of
-both under a pair of its own registers. The OUT copy is loaded from
-``sch_valid_out_early`` and the WX copy from the OUT copy.
+each plane, loaded from ``sch_valid_out``. R' of the popped segment passes
+through a WX and a WB register to the write data of the lane RAMs, and
+every lane loads its own word of both under a pair of its own registers.
+The OUT copy is loaded from ``sch_valid_out_early`` and the WX copy from
+the OUT copy.
 
 2.5 OUT and Route Queues
 ------------------------
@@ -263,10 +265,9 @@ are reached when two groups of 32 addresses issue back to back.
 
 Three more queues of the same depth hold a part of the same segments.
 The control queue of ``lbp_sched`` and the segment queue of
-``lbp_cnp_array`` are written at CN2 and pop with ``sch_valid_out``, the
-segment queue through a copy of its own. The row queue of
-``lbp_cnp_array`` is written at FN, one entry a group, and pops with the
-segment that carries GRP_LAST, through a second copy. Every segment in the first
+``lbp_cnp_array`` are written at CN2 and pop on ``sch_valid_out``. The
+row queue of ``lbp_cnp_array`` is written at FN, one entry a group, and
+pops with the segment that carries GRP_LAST. Every segment in the first
 two is also in the OUT queue, and every group in the row queue still has
 its last segment there, so the bound of the OUT queue covers all three.
 
@@ -979,28 +980,34 @@ lbp_edge_mem    Route queue write and read enable              One per plane (se
 lbp_edge_mem    Bank write enables at WX                       One per plane (section 2.4)
 lbp_edge_mem    Load enables of the R' registers at WX and WB  One per lane (section 2.4)
 lbp_vpu         OUT queue pop and WX step load enable          One per plane (section 2.5)
-lbp_vpu         WB entry and step load enable                  One per plane
-lbp_cnp_array   Segment queue and row queue pop                One per queue
+lbp_vpu         WB write enable, entry and step load enable    One per plane
 ==============  =============================================  ==================================
 
-The OUT and WX valids cross from lbp_sched into the wide registers of
-three units. The rows of lbp_vpu, lbp_cnp_array and the R' registers and
-write enables of lbp_edge_mem take ``sch_valid_out_early`` at the unit's
-port and register it, so that ``sch_valid_out`` and ``sch_valid_wx``
-drive no wide load. ``sch_valid_out`` was the worst path of the large
-build, because one net loaded the 2,048 bypass data bits of the OUT
-queue's RAM wrapper, the 2,304 bits of the WX step register and the 2,048
-bits of the R' register of lbp_edge_mem.
+The OUT and WX valids cross from lbp_sched into wide registers of
+lbp_vpu, lbp_edge_mem and lbp_cnp_array. ``sch_valid_out`` was the worst
+path of the large build, because one net loaded the 2,048 bypass data bits
+of the OUT queue's RAM wrapper, the 2,304 bits of the WX step register and
+the 2,048 bits of the R' register of lbp_edge_mem. The rows of lbp_vpu
+and lbp_edge_mem above take ``sch_valid_out_early`` at the unit's port and
+register it, so that neither ``sch_valid_out`` nor ``sch_valid_wx`` drives
+a wide load in those units. In the large build each plane copy of
+lbp_vpu loads the 256 bypass data bits of its OUT queue's RAM wrapper and
+288 bits of the WX step register.
 
-The following nets keep their single driver, because their loads are few
-and stay in one unit:
+The following loads keep the scheduler's net:
 
+* The segment and row queues of lbp_cnp_array pop on ``sch_valid_out``.
+  The pop is the read enable of the queues' RAM wrappers and loads their
+  head and bypass registers, 517 and 736 bits wide in the large build. The
+  unit run of lbp_cnp_array meets 450 MHz from its ``sch_valid_out`` port
+  (section 6.3). Copies would change the queue's unit testbench, which
+  drives the pop in the cycle it is chosen, and have not been made.
 * ``sch_valid_out`` in lbp_edge_mem drives the route queue's read and write
-  pointers and counter.
+  pointers and counter, and the D inputs of the plane WX copies.
 * ``sch_valid_out`` in lbp_sched drives the control queue's read pointer,
   the ready counter, the OUT address and the WX valid.
-* The GRP_LAST bit of ``sch_ctl_out`` is gated with the row queue's own
-  copy of the pop and has one load.
+* ``sch_valid_wb`` drives the write enables of the lane RAMs of
+  lbp_edge_mem, one pin a lane.
 * lbp_cnp takes ``sch_valid_out`` only for its bound checker.
 
 ``sch_stall``, ``sch_valid_hz`` and ``sch_valid_rx`` also load wide
