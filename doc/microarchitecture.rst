@@ -992,7 +992,13 @@ and lbp_edge_mem above take ``sch_valid_out_early`` at the unit's port and
 register it, so that neither ``sch_valid_out`` nor ``sch_valid_wx`` drives
 a wide load in those units. In the large build each plane copy of
 lbp_vpu loads the 256 bypass data bits of its OUT queue's RAM wrapper and
-288 bits of the WX step register.
+288 bits of the WX step register. In the unit run of the large lbp_vpu on
+commit 6e1c4ff (``make synth SYNTH_RUNS=large:lbp_vpu``) the OUT queues
+have a worst setup slack of 1,046.5 ps, against -204.7 ps with one queue
+and the port on every load (section 6.3). The unit meets 450 MHz with a
+worst setup slack of 206.3 ps, on a path from the sweep's step register
+to a posterior entry, and has 2,489,640 cells, 166,058 flip-flops, 32
+macros and 288,547 um2.
 
 The following loads keep the scheduler's net:
 

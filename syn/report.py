@@ -42,7 +42,10 @@ STRUCTURES = [
      {"lbp_cnp_array": r"u_rowq[./]"}),
     ("OUT queue: pointers and RAM tiles", r"^u_vpu/.*u_out_queue[./]",
      {"lbp_vpu": r"u_out_queue[./]"}),
-    ("OUT: R' - R", r"^u_vpu/.*(value|step)_wx_q", {"lbp_vpu": r"(value|step)_wx_q"}),
+    # The per-plane loads of the WX step register leave its flip-flops named
+    # after the crossbar's plane_step wires
+    ("OUT: R' - R", r"^u_vpu/.*((value|step)_wx_q|g_wx_plane\[\d+\]\.plane_step)",
+     {"lbp_vpu": r"((value|step)_wx_q|g_wx_plane\[\d+\]\.plane_step)"}),
     ("WX: write crossbar", r"^u_vpu/.*wb_(step|entry|en)_q",
      {"lbp_vpu": r"wb_(step|entry|en)_q"}),
     ("Posterior sweeps", r"^u_vpu/.*(u_sweep[./]|_sw[0-9]_q)",
