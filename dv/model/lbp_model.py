@@ -316,6 +316,9 @@ def _section_rows(build, descriptors, segments, first, last):
                      if (words[k] >> (12 * plane + 11)) & 1]
             if len(banks) != len(set(banks)):
                 conflict = True
+        # GROUP_FIRST opens a group, dropping the addresses of one left without GROUP_LAST
+        if descriptors[address] & DESC_FIRST:
+            group = []
         group.append(address)
         if descriptors[address] & DESC_LAST or address == last - 1:
             for lane in range(build.lanes):
@@ -329,7 +332,7 @@ def _section_rows(build, descriptors, segments, first, last):
                         slot = (word >> (12 * plane)) & 0xFFF
                         if slot >> 11:
                             edges.append(physical_id(build, plane, (slot >> 4) & (build.banks - 1), slot & 0xF))
-                rows.append(((head >> 96) & 0x3FF, edges))
+                rows.append(((head >> 96) & (build.checks - 1), edges))
 
             # LAYER_LAST counts only on the group's last address, and the section end closes a layer
             if descriptors[address] & DESC_LAYER or address == last - 1:

@@ -583,6 +583,70 @@ def image_round_trip():
     check(parse_image(SMALL, bad.words).context.iteration.conflict, "injected conflict not detected")
 
 
+def marked_image(build, words, change):
+    """The image with change(address, lane, high word) applied to every lane word, and a new CRC."""
+    words = list(words)
+    l_it, l_cm = words[2] & 0x1FF, (words[2] >> 16) & 0x1FF
+    for address in range(l_it + l_cm):
+        base = descriptor_index(build, address) + 1
+        for lane in range(build.lanes):
+            words[base + 2 * lane + 1] = change(address, lane, words[base + 2 * lane + 1])
+    words[-1] = lbp.crc32_words(words[:-1])
+    return words
+
+
+@test
+def check_field_width_of_each_build():
+    """CHECK is read in log2(CHECKS) bits: 8 in the small build, 10 in the large."""
+    code, window, compiled, context = bb72_window()
+    high_bits = marked_image(SMALL, compiled.words, lambda address, lane, high: high | 3 << 40)
+    marked = parse_image(SMALL, high_bits).context
+    check(np.array_equal(marked.iteration.check, context.iteration.check), "small build reads CHECK bits 9:8")
+    check(np.array_equal(marked.fold.check, context.fold.check), "small build reads CHECK bits 9:8 of folds")
+
+    from dv.model import cases_loads
+    build = lbp.LARGE
+    content = cases_loads.plain_content(build, codes.rng_for("check_field_width"), False)
+    plain = cases_loads.plain_image(build, content)
+    raised = marked_image(build, plain, lambda address, lane, high: high | 1 << 41 | 1 << 42)
+    rows = parse_image(build, raised).context.iteration
+    check(rows.check.tolist() == [512 + lane for lane in range(build.lanes)],
+          "large build reads CHECK as %s" % rows.check.tolist()[:4])
+
+
+@test
+def group_first_opens_a_group():
+    """A GROUP_FIRST inside a group starts the group again at its own address."""
+    code, window, compiled, context = bb72_window()
+    words = list(compiled.words)
+    build = SMALL
+    l_it = words[2] & 0x1FF
+    starts = [a for a in range(l_it) if words[descriptor_index(build, a)] & lbp.DESC_FIRST]
+    ends = group_ends(build, words)
+    start, end = next((a, b) for a, b in zip(starts, ends) if b > a)
+    words[descriptor_index(build, start + 1)] |= lbp.DESC_FIRST
+    words[-1] = lbp.crc32_words(words[:-1])
+    rows = parse_image(build, words).context.iteration
+
+    def lane_edges(address, lane):
+        word = words[descriptor_index(build, address) + 1 + 2 * lane] | \
+            words[descriptor_index(build, address) + 2 + 2 * lane] << 64
+        slots = [(word >> (12 * p)) & 0xFFF for p in range(build.planes)]
+        return [lbp.physical_id(build, p, (slot >> 4) & (build.banks - 1), slot & 0xF)
+                for p, slot in enumerate(slots) if slot >> 11]
+
+    expected = {}
+    for lane in range(build.lanes):
+        head = words[descriptor_index(build, start + 1) + 2 + 2 * lane]
+        if (head >> 47) & 1:
+            expected[int((head >> 32) & (build.checks - 1))] = sorted(
+                sum((lane_edges(address, lane) for address in range(start + 1, end + 1)), []))
+    found = {int(rows.check[r]): sorted(rows.edges[r][rows.mask[r]].tolist()) for r in range(rows.count)
+             if int(rows.check[r]) in expected}
+    check(found == expected, "rows of the split group keep the edges before its second GROUP_FIRST")
+    check(rows.count == context.iteration.count, "the split group changes the row count")
+
+
 @test
 def loader_errors():
     code, window, compiled, context = bb72_window()
