@@ -112,6 +112,198 @@ def columns_by_row(row_columns, columns):
 
 
 # ============================================================================
+# Circulant layout
+# ============================================================================
+
+
+def window_base(window):
+    """Data columns of every detector of one round, or None when the rounds do not repeat them.
+
+    Row j of round r must hold the base columns of j moved by r rounds and,
+    with measurement errors, the measurement columns of j in rounds r - 1
+    and r, as a phenomenological window places them.
+    """
+    matrix = sparse.csr_matrix(window.h)
+    r_d, n, per_round = window.r_d, window.n, window.per_round
+    if matrix.shape != (window.w * r_d, window.w * per_round):
+        return None
+    base = []
+    for j in range(r_d):
+        members = np.sort(matrix.indices[matrix.indptr[j]:matrix.indptr[j + 1]])
+        base.append(members[members < n])
+    for r in range(window.w):
+        for j in range(r_d):
+            row = r * r_d + j
+            members = np.sort(matrix.indices[matrix.indptr[row]:matrix.indptr[row + 1]])
+            expected = base[j] + r * per_round
+            if window.measurement:
+                extra = [r * per_round + n + j] + ([(r - 1) * per_round + n + j] if r else [])
+                expected = np.sort(np.concatenate([expected, extra]))
+            if not np.array_equal(members, expected):
+                return None
+    return base
+
+
+def circulant_terms(base, n, size):
+    """(row block, column block, offset) of every circulant term, or None unless all blocks are circulant."""
+    lengths = [len(members) for members in base]
+    rows = np.repeat(np.arange(len(base)), lengths)
+    columns = np.concatenate(base) if base else np.zeros(0, dtype=np.int64)
+    if not columns.size or len(base) % size or n % size:
+        return None
+    row_block, row_offset = np.divmod(rows, size)
+    column_block, column_offset = np.divmod(columns, size)
+    keys, counts = np.unique(np.stack([row_block, column_block, (column_offset - row_offset) % size]), axis=1,
+                             return_counts=True)
+    if np.any(counts != size):
+        return None
+    return keys.T
+
+
+def circulant_colouring(terms, blocks, targets):
+    """Multiplier and block shifts whose planes (shift + multiplier x offset) mod 8 spread every row.
+
+    Row i of a row block then meets the planes of its block's terms turned
+    by multiplier x i, so one count per row block decides every row. All
+    shifts are tried for up to four column blocks, and a few sweeps of one
+    block at a time beyond that. Returns (excess, multiplier, shifts).
+    """
+    row_blocks = sorted(set(int(key) for key in terms[:, 0]))
+
+    def excess(multiplier, shifts):
+        total = 0
+        for row_block in row_blocks:
+            chosen = terms[terms[:, 0] == row_block]
+            planes = (shifts[chosen[:, 1]] + multiplier * chosen[:, 2]) % PLANES
+            counts = np.bincount(planes, minlength=PLANES)
+            total += int(np.maximum(counts - targets[row_block], 0).sum())
+        return total
+
+    best = None
+    for multiplier in range(1, PLANES, 2):
+        if blocks <= 4:
+            candidates = [np.array((0,) + rest, dtype=np.int64)
+                          for rest in np.ndindex(*([PLANES] * (blocks - 1)))]
+        else:
+            shifts = np.zeros(blocks, dtype=np.int64)
+            for _ in range(4):
+                for block in range(1, blocks):
+                    scores = []
+                    for shift in range(PLANES):
+                        shifts[block] = shift
+                        scores.append(excess(multiplier, shifts))
+                    shifts[block] = int(np.argmin(scores))
+            candidates = [shifts]
+        for shifts in candidates:
+            key = (excess(multiplier, shifts), multiplier, tuple(shifts.tolist()))
+            if best is None or key < best:
+                best = key
+    return best[0], best[1], np.array(best[2], dtype=np.int64)
+
+
+def measurement_planes(window, data_counts, plane, row_columns):
+    """Planes of the measurement columns, one detector at a time along the rounds.
+
+    Row j of round r holds the measurement columns of rounds r - 1 and r, so
+    the planes of one detector form a chain that a small dynamic program
+    places with the least excess over ceil(weight / 8).
+    """
+    r_d, n, per_round = window.r_d, window.n, window.per_round
+    for j in range(r_d):
+        counts = data_counts[j]
+        cost = np.zeros(PLANES, dtype=np.int64)
+        back = []
+        for r in range(window.w):
+            target = row_target(len(row_columns[r * r_d + j]))
+            if r == 0:
+                extra = np.eye(PLANES, dtype=np.int64)
+                cost = np.maximum(counts[None, :] + extra - target, 0).sum(axis=1)
+                back.append(None)
+                continue
+            # step[previous, current] is the excess of row r with both planes chosen
+            extra = np.eye(PLANES, dtype=np.int64)[:, None, :] + np.eye(PLANES, dtype=np.int64)[None, :, :]
+            step = np.maximum(counts[None, None, :] + extra - target, 0).sum(axis=2)
+            total = cost[:, None] + step
+            back.append(np.argmin(total, axis=0))
+            cost = total.min(axis=0)
+        choice = int(np.argmin(cost))
+        for r in range(window.w - 1, -1, -1):
+            plane[r * per_round + n + j] = choice
+            if r:
+                choice = int(back[r][choice])
+    return plane
+
+
+def circulant_layout(window, row_columns, build):
+    """Planes, banks and row groups of a window whose check matrix is built of circulants.
+
+    The columns of a circulant block of size b take plane
+    (shift + multiplier x offset) mod 8 and bank (offset / 8) mod LANES.
+    When b is a multiple of 8 x LANES, the rows of one round and block with
+    one residue modulo 8 form groups of LANES consecutive rows of that
+    residue, which meet each term in one plane and in a different bank, so
+    every (plane, bank) cell of a group carries at most ceil(weight / 8)
+    edges. Returns None unless the planes leave no iteration row over
+    ceil(weight / 8), and (plane, None, None) when the banks do not follow.
+    """
+    base = window_base(window)
+    if base is None:
+        return None
+    r_d, n, per_round = window.r_d, window.n, window.per_round
+    terms, size = None, 0
+    for size in range(math.gcd(r_d, n) // PLANES * PLANES, 0, -PLANES):
+        if r_d % size == 0 and n % size == 0:
+            terms = circulant_terms(base, n, size)
+            if terms is not None:
+                break
+    if terms is None:
+        return None
+
+    # Planes of the data columns, then of the measurement columns
+    extra = (2 if window.w > 1 else 1) if window.measurement else 0
+    targets = [row_target(len(base[block * size]) + extra) for block in range(r_d // size)]
+    excess, multiplier, shifts = circulant_colouring(terms, n // size, targets)
+    if excess:
+        return None
+    plane = np.zeros(window.columns, dtype=np.int64)
+    offsets = np.arange(n)
+    data_planes = (shifts[offsets // size] + multiplier * (offsets % size)) % PLANES
+    for r in range(window.w):
+        plane[r * per_round:r * per_round + n] = data_planes
+    data_counts = [np.bincount(data_planes[members], minlength=PLANES) for members in base]
+    if window.measurement:
+        measurement_planes(window, data_counts, plane, row_columns)
+    for row in range(window.rows):
+        if np.bincount(plane[row_columns[row]], minlength=PLANES).max() > row_target(len(row_columns[row])):
+            return None
+    if np.bincount(plane, minlength=PLANES).max() > build.plane_size:
+        return None
+
+    # Banks and groups where the block size allows them
+    lanes = build.lanes
+    if size % (PLANES * lanes):
+        return plane, None, None
+    bank = np.zeros(window.columns, dtype=np.int64)
+    for r in range(window.w):
+        bank[r * per_round:r * per_round + n] = (offsets % size) // PLANES % lanes
+        if window.measurement:
+            detectors = np.arange(r_d)
+            bank[r * per_round + n:(r + 1) * per_round] = (detectors % size) // PLANES % lanes
+    fill = np.zeros((PLANES, build.banks), dtype=np.int64)
+    np.add.at(fill, (plane, bank), 1)
+    if fill.max() > build.entries:
+        return plane, None, None
+    groups = []
+    for r in range(window.w):
+        for block in range(r_d // size):
+            for residue in range(PLANES):
+                for chunk in range(size // (PLANES * lanes)):
+                    first = r * r_d + block * size + residue + PLANES * lanes * chunk
+                    groups.append([first + PLANES * k for k in range(lanes)])
+    return plane, bank, groups
+
+
+# ============================================================================
 # Plane assignment
 # ============================================================================
 
@@ -1481,6 +1673,12 @@ def _compile_window(build, window, seed_name="table", groups=None, commit_groups
     row_columns = [[int(column) for column in row] for row in iteration_rows] + fold_rows
     row_check = list(range(len(iteration_rows))) + fold_targets
     first_fold = len(iteration_rows)
+
+    # A circulant code takes its planes, and where the block size allows its banks and groups, from its blocks
+    if plane_hint is None and bank_hint is None and groups is None and group_rows is None:
+        layout = circulant_layout(window, row_columns, build)
+        if layout is not None:
+            plane_hint, bank_hint, group_rows = layout
 
     # A large table without plane hint takes a second attempt with a focused
     # plane refinement, kept only when the cycle model finds it faster

@@ -40,6 +40,7 @@ class PerfCode:
     measurement: bool
     p: float
     short_orders: tuple = ("layered", "flooding")
+    hints: bool = True
 
 
 # The short form runs the codes at the weight limit in the layered order only, to keep make test short
@@ -53,6 +54,9 @@ CODES = [
              ("layered",)),
     PerfCode("w32c12", "sparse_768x2048_w32", "perf_w32c12_code", "perf_w32c12_table", "perf_w32c12_errors",
              1, 1, False, 0.09, ("layered",)),
+    # The table of the top-level case large_phenom_qc, compiled as the case compiles it
+    PerfCode("qcnohint", "qcb_256_w22", "large_phenom_qc_code", "large_phenom_qc_table", "perf_qcnohint_errors",
+             4, 2, True, 0.06, ("layered",), hints=False),
 ]
 
 ORDERS = {"layered": lbp.ORDER_LAYERED, "flooding": lbp.ORDER_FLOODING}
@@ -84,6 +88,8 @@ def compile_table(spec):
     code = codes.named_code(spec.code, spec.code_seed)
     window = window_of(spec, code)
     build = BUILDS["large"]
+    if not spec.hints:
+        return code, window, compiler.compile_window(build, window, spec.table_seed)
     options = {"refine_budget": 8 * window.h.nnz}
     if code.layout is not None:
         layout = codes.hypergraph_window_layout if code.layout.get("kind") == "hgp" else \
