@@ -804,6 +804,26 @@ def compiled_tables_follow_segment_rules():
 
 
 @test
+def circulant_window_placed_evenly():
+    """A balanced two-block code of circulants of 64 is placed without hints at ceil(weight / 8) a plane."""
+    code = codes.two_block_balanced(64, 3, 3, "selftest_circulant")
+    window = noise.build_window(code.hz, code.lz, 2, 1, 0.01, 0.01)
+    compiled = compiler.compile_window(SMALL, window, "selftest_circulant")
+    weights = np.diff(window.h.tocsr().indptr)
+    check(np.array_equal(compiled.row_segments, np.maximum(1, -(-weights // 8))),
+          "rows above ceil(weight / 8): %d" % int(np.sum(compiled.row_segments > -(-weights // 8))))
+    check(list(compiled.group_segments) == [1] * (window.rows // SMALL.lanes),
+          "iteration groups of %s segments" % compiled.group_segments)
+    context = parse_image(SMALL, compiled.words).context
+    check(not context.iteration.conflict, "the placed table breaks the bank rule")
+    inverse = compiled.inverse()
+    dense = window.h.toarray()
+    for r in range(context.iteration.count):
+        columns = sorted(inverse[context.iteration.edges[r][context.iteration.mask[r]]].tolist())
+        check(columns == np.nonzero(dense[context.iteration.check[r]])[0].tolist(), "row %d differs" % r)
+
+
+@test
 def weight_limit_code_fits_the_small_build():
     code = codes.named_code("sparse_192x512_w32", "selftest_limit")
     window = noise.build_window(code.hz, code.lz, 1, 1, 0.01, 0.01, measurement=False)
