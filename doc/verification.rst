@@ -814,7 +814,7 @@ read when run with ``dv/scripts/run_case.sh``.
 
 ``PYTHONPATH=. python3 -m dv.model.selftest`` is the job model/selftest of
 ``make test`` (also run alone by ``make test-model``). It ends with a line of
-the form ``N passed, M failed`` and exits non-zero on any failure. Its 22
+the form ``N passed, M failed`` and exits non-zero on any failure. Its 25
 checks are listed in the following table.
 
 ===========================================  ============================================================
@@ -859,10 +859,19 @@ single_errors_corrected                      Every single data and measurement e
                                              window, in four regions of a 3-window job
 image_round_trip                             Rows, fold rows, priors, masks and commit flags after
                                              compile and parse, bank rule, injected conflict
+check_field_width_of_each_build              CHECK is read in log2(CHECKS) bits. Bits 9:8 set in every
+                                             lane of a small image leave every CHECK as it was, and of
+                                             bits 10:9 set in a large image only bit 9 is read
+group_first_opens_a_group                    A GROUP_FIRST on the second address of a group starts the
+                                             group there, and its rows keep only the later edges
 compiled_tables_follow_segment_rules         Group markers, lengths of 1 to 32, ROW_VALID and CHECK
                                              per row, empty lanes, bank rule and LAYER_LAST, read
                                              from the image words, and each rule caught on a broken
                                              image
+circulant_window_placed_evenly               A balanced two-block code of circulants of 64 in a window
+                                             of two rounds, compiled without hints: every row at
+                                             ceil(weight / 8) a plane, groups of one segment, and the
+                                             rows and bank rule after parse
 weight_limit_code_fits_the_small_build       A random code of rows of weight 32 and columns of weight
                                              12 with 6,144 edges fits 256 addresses, uses groups of
                                              more than 4 segments and keeps its rows
@@ -970,6 +979,22 @@ refinement asks the target only of the rows that meet it and of the
 only when all of its rows meet their target, so this trades many rows
 just above it for whole groups. The attempt whose iteration is faster in
 the cycle model of section 6.3 is kept.
+
+A window whose rounds repeat one check matrix built of circulant blocks is
+placed from its blocks instead, without hints. The compiler takes the
+largest block size b, a multiple of 8, at which every block of that matrix
+is circulant. Column k of column block J then takes plane
+(s_J + a x k) mod 8, where the odd multiplier a and the shifts s_J are
+chosen so that every row stays within ceil(weight / 8), every choice being
+tried for up to four column blocks. The measurement columns of each
+detector are placed along the rounds by a dynamic program over the rows
+that hold them. When b is a multiple of 8 x LANES, column k also takes bank
+(k / 8) mod LANES, and each group holds LANES rows of one round and row
+block whose indices are equal modulo 8. Such a group meets every term of
+its rows in one plane and in LANES different banks, so it packs in
+ceil(weight / 8) segments. The placement is taken only when it leaves no
+iteration row above its target, and every other window goes to the search
+above. Looking for the blocks takes at most 0.5 s for a large window.
 
 Rows of equal segment count are put in one group, and a group prefers rows
 that share no variable with it. In a window of several rounds the groups
@@ -1236,17 +1261,31 @@ group, because each group holds variables shared by two of its rows, and
 its fixed groups are cut into two layers without a hold.
 posterior_saturation needs 12 addresses for one variable held by 12 rows.
 
-The large-build windows are compiled without hints, and grouping their rows
-by round would share about 30 % of their edges inside groups, so their
-groups mix rounds and form one layer. The rows of large_smoke all have
-weight 24 and need exactly 3 variables in every plane to fit 3 segments.
-Of its 1,024 rows, 698 keep 4 in some plane, so most of its groups are 4
-segments long, and with the repacked wrap the model's period is 124
-cycles. This is the regular (6,24) code of review finding 1.7.
-large_phenom_qc holds the balanced two-block code of section 7.2 compiled
-without its layout. Of its 1,024 rows, 864 need 4 segments instead of 3,
-so L_IT is 124 and the model's period is 131 cycles, over the target. The
-qc code of section 7, compiled with its layout, takes 96 cycles.
+The large-build windows are compiled without hints. In large_phenom_random,
+grouping the rows by round would share about 30 % of their edges inside
+groups, so its groups mix rounds and form one layer. The rows of
+large_smoke all have weight 24 and need exactly 3 variables in every plane
+to fit 3 segments. Of its 1,024 rows, 698 keep 4 in some plane, so most of
+its groups are 4 segments long, and with the repacked wrap the model's
+period is 124 cycles. This is the regular (6,24) code of review finding
+1.7.
+
+A placement that gives every row of large_smoke 3 variables in each plane
+is unlikely to exist. Its 4,096 columns have at most 8^4,096 (about
+10^3,699) placements, and a random placement puts exactly 3 of a row's 24
+variables in every plane with a probability of about 7.8 x 10^-5. If the
+1,024 rows were independent, the expected number of placements that meet
+every row would be about 10^-506. The same count gives about 10^-1,622 for
+the w32c12 code of section 7, but about 10^227 for the w32 code and
+10^1,182 for the random code. Placements that meet every row may therefore
+exist for those two codes, and the search does not reach them.
+
+large_phenom_qc holds the balanced two-block code of section 7.2. Its
+blocks are circulants of 256, so it is placed from its blocks
+(section 6.1). Every row has 3 variables in each plane, the 32 groups are
+3 segments long and cut into 32 layers without a hold, and the model's
+period is 96 cycles, the same as that of the qc code of section 7, which
+is compiled with its layout.
 
 7. Performance
 ==============
@@ -1292,7 +1331,7 @@ the commit section and the observable sweep, and the record beats.
 7.2 Codes and Runs
 ------------------
 
-Five codes fill the edges of the large build. They are listed in the
+Six codes fill the edges of the large build. They are listed in the
 following table.
 
 ==========  ==========================================================  ======  =======  ======
@@ -1315,6 +1354,10 @@ hgp         Balanced hypergraph product (``hgpb_768``) of a 16 x 16     1,024   
 w32c12      Random checks (``sparse_768x2048_w32``), every row of       768     2,048    24,576
             weight 32, every column of weight 12, one round without
             measurement errors, p = 0.09
+qcnohint    The table of the top-level case large_phenom_qc, which      1,024   3,072    24,320
+            holds the balanced two-block code (``qcb_256_w22``) with
+            the case's code and table seeds, compiled without hints,
+            window of W = 4 and C = 2 rounds, p = q = 0.06
 ==========  ==========================================================  ======  =======  ======
 
 A window of a two-block code has two data columns and one measurement
@@ -1339,12 +1382,16 @@ of h2 lies in {2i, 2i + 1}, with i = j + s modulo 8 for the group's shift
 s. Its rows share no variable, and every bank of a plane carries three of
 its edges. The random, w32 and w32c12 codes are compiled without hints,
 with the plane refinement budget raised to 8 steps an edge. The w32c12
-code is the large ``sparse`` code of section 6.4 with its own seeds.
+code is the large ``sparse`` code of section 6.4 with its own seeds. The
+qcnohint code is compiled as a host would compile a code at run time,
+with no hint and the default budget, so it gets the table that
+large_phenom_qc loads, and the compiler places it from its circulant
+blocks (section 6.1).
 
 Every code is run in the layered order (DEC_MODE.ORDER = 0) and in the
 flooding order (ORDER = 1) by the full form. The short form runs the
-random and qc codes in both orders, and the w32, hgp and w32c12 codes in
-the layered order only. A layered run passes when its records match
+random and qc codes in both orders, and the w32, hgp, w32c12 and qcnohint
+codes in the layered order only. A layered run passes when its records match
 the model, the monitor reports the layered order, STAT_HOLDS equals the
 holds that the compiler's cycle model gives for the job, the worst period
 is within its target and the latency within its bound. A flooding run has
@@ -1364,21 +1411,24 @@ The commands are listed in the following table. ``make test`` runs the
 short form as one job a code (top/perf_short_random, top/perf_short_qc,
 top/perf_short_w32 and top/perf_short_hgp), placed by the longest-first
 job order of section 11 like every other job, and the other commands run
-outside it. The w32c12 code runs in ``make perf``, ``make perf-short`` and
-``make perf-model`` but not in ``make test``.
+outside it. The w32c12 and qcnohint codes run in ``make perf``,
+``make perf-short`` and ``make perf-model`` but not in ``make test``.
 ``PERF_CODES`` picks the codes of each (for example ``PERF_CODES=w32,hgp``).
 The times of the random and qc codes were taken on a shared machine, those
 of the w32 and hgp codes on the same machine under a load of about 25 jobs
-on 8 cores, and those of the w32c12 code under a load of about 20 jobs.
+on 8 cores, those of the w32c12 code under a load of about 20 jobs, and
+those of the qcnohint code under a load of about 14 jobs, without the
+build of the large testbench.
 
-=====================  ====================================================  ===============  ===============  ======
-Command                Runs                                                  random and qc    w32 and hgp      w32c12
-=====================  ====================================================  ===============  ===============  ======
-``make perf``          Full form: CAP[0] = 16, all five codes, both orders   5 to 8 min       28 and 14 min    17 min
-``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min     12 min
-                       orders, w32, hgp and w32c12 in the layered order
-``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min     4 min
-=====================  ====================================================  ===============  ===============  ======
+=====================  ====================================================  ===============  ===============  ======  ========
+Command                Runs                                                  random and qc    w32 and hgp      w32c12  qcnohint
+=====================  ====================================================  ===============  ===============  ======  ========
+``make perf``          Full form: CAP[0] = 16, all six codes, both orders    5 to 8 min       28 and 14 min    17 min  3 min
+``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min     12 min  2 min
+                       orders, w32, hgp, w32c12 and qcnohint in the
+                       layered order
+``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min     4 min   1 min
+=====================  ====================================================  ===============  ===============  ======  ========
 
 Most of a run is the table compile, the load and the model, so the short
 form saves only the simulated iterations. It runs in ``make test`` because
@@ -1406,31 +1456,35 @@ table. The random and w32 rows come from one run with
 ``PERF_CODES=random,w32`` and the w32c12 rows from a run with
 ``PERF_CODES=w32c12``, both with the repacked wrap of section 6.2. The qc
 and hgp rows come from earlier runs on the same RTL. Their tables have no
-hold, so the repacking leaves them as they were. RTL figures come from
-simulation of the large build, and the model figures from the compiler's
-cycle model of section 6.3 (also printed by ``make perf-model``). Every
-layered row meets both targets, and STAT_HOLDS matched the model's holds in
-every layered run.
+hold, so the repacking leaves them as they were. The qcnohint rows come
+from a run with ``PERF_CODES=qcnohint`` on commit ed17a6c, whose RTL is the
+same. RTL figures come from simulation of the large build, and the model
+figures from the compiler's cycle model of section 6.3 (also printed by
+``make perf-model``). Every layered row meets both targets, and STAT_HOLDS
+matched the model's holds in every layered run.
 
-======  ========  ======  ====  ======  ======  ======  =====  =======
-Code    Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
-======  ========  ======  ====  ======  ======  ======  =====  =======
-random  layered   RTL     113   1       120     120     7      2,209
-qc      layered   RTL     96    32      96      96      0      1,814
-w32     layered   RTL     113   1       119     119     6      2,198
-hgp     layered   RTL     96    32      96      96      0      1,814
-w32c12  layered   RTL     120   1       127     127     7      2,333
-random  layered   model   113   1       120     120     7      2,209
-qc      layered   model   96    32      96      96      0      1,814
-w32     layered   model   113   1       119     119     6      2,198
-hgp     layered   model   96    32      96      96      0      1,814
-w32c12  layered   model   120   1       127     127     7      2,333
-random  flooding  RTL     113   1       151     151     0      2,674
-qc      flooding  RTL     96    32      132     132     0      2,354
-w32     flooding  RTL     113   1       151     151     0      2,678
-hgp     flooding  RTL     96    32      132     132     0      2,354
-w32c12  flooding  RTL     120   1       158     158     0      2,798
-======  ========  ======  ====  ======  ======  ======  =====  =======
+========  ========  ======  ====  ======  ======  ======  =====  =======
+Code      Order     Source  L_IT  Layers  Mean    Worst   Holds  Latency
+========  ========  ======  ====  ======  ======  ======  =====  =======
+random    layered   RTL     113   1       120     120     7      2,209
+qc        layered   RTL     96    32      96      96      0      1,814
+w32       layered   RTL     113   1       119     119     6      2,198
+hgp       layered   RTL     96    32      96      96      0      1,814
+w32c12    layered   RTL     120   1       127     127     7      2,333
+qcnohint  layered   RTL     96    32      96      96      0      1,814
+random    layered   model   113   1       120     120     7      2,209
+qc        layered   model   96    32      96      96      0      1,814
+w32       layered   model   113   1       119     119     6      2,198
+hgp       layered   model   96    32      96      96      0      1,814
+w32c12    layered   model   120   1       127     127     7      2,333
+qcnohint  layered   model   96    32      96      96      0      1,814
+random    flooding  RTL     113   1       151     151     0      2,674
+qc        flooding  RTL     96    32      132     132     0      2,354
+w32       flooding  RTL     113   1       151     151     0      2,678
+hgp       flooding  RTL     96    32      132     132     0      2,354
+w32c12    flooding  RTL     120   1       158     158     0      2,798
+qcnohint  flooding  RTL     96    32      132     132     0      2,354
+========  ========  ======  ====  ======  ======  ======  =====  =======
 
 The model's latency is the flooding RTL latency with its 15 periods
 replaced by the model's, and it equals the RTL's in every code.
@@ -1447,27 +1501,30 @@ section 6.2 the wrap would hold about 6 cycles plus the longest group of 5
 segments (section 6.3). With it the wrap holds 7 cycles in the random and
 w32c12 tables and 6 in the w32 table, where 7 of the 24 groups are 4
 segments long. The w32c12 table has 24 groups of 5 segments, so its period
-of 127 cycles is one below the target (section 6.4). The qc and hgp tables
-are cut into 32 one-group layers whose neighbours do not wait on each
-other's writes, and the model shows no hold.
+of 127 cycles is one below the target (section 6.4). The qc, hgp and
+qcnohint tables are cut into 32 one-group layers whose neighbours do not
+wait on each other's writes, and the model shows no hold.
 
 The short form was run once a code, with the command of the ``make test``
 job top/perf_short_<code> (``--out build/perf_<code>``) for the random, qc,
 w32 and hgp codes and the same command for the w32c12 code, which
 ``make test`` does not run. It is the command of ``make perf-short`` with
-another output folder. Every run passed with STAT_HOLDS matched. The
+another output folder. The qcnohint code was run with
+``PERF_CODES=qcnohint make perf-short`` on commit ed17a6c. Every run passed
+with STAT_HOLDS matched. The
 layered figures are listed in the following table, one period and the
 latency against 608 cycles.
 
-======  ======  =====  =======
-Code    Period  Holds  Latency
-======  ======  =====  =======
-random  120     7      529
-qc      96      0      470
-w32     119     6      532
-hgp     96      0      470
-w32c12  127     7      555
-======  ======  =====  =======
+========  ======  =====  =======
+Code      Period  Holds  Latency
+========  ======  =====  =======
+random    120     7      529
+qc        96      0      470
+w32       119     6      532
+hgp       96      0      470
+w32c12    127     7      555
+qcnohint  96      0      470
+========  ======  =====  =======
 
 7.4 Review Findings
 -------------------
@@ -1485,14 +1542,14 @@ Review  What was measured                                   Status
                                                             32 and every column of weight 12, holds 7
                                                             and takes 127, one below the target.
                                                             Model: large_smoke takes 124. The table of
-                                                            large_phenom_qc, compiled without its
-                                                            layout, takes 131 (section 6.4), so the
-                                                            finding stands for it
-2.1     An iteration of 32 groups of 3 segments with        RTL: the qc and hgp tables have 32
-        dependent neighbours, cut into layers               layers, no hold and 96 cycles a period
+                                                            large_phenom_qc, compiled without hints,
+                                                            is placed from its circulant blocks and
+                                                            takes 96 in RTL (qcnohint)
+2.1     An iteration of 32 groups of 3 segments with        RTL: the qc, hgp and qcnohint tables have
+        dependent neighbours, cut into layers               32 layers, no hold and 96 cycles a period
 1.10    Window latency with every step of the path          RTL, layered order: 2,209, 1,814,
-        counted, the evaluation pass included               2,198, 1,814 and 2,333 cycles against
-                                                            2,400
+        counted, the evaluation pass included               2,198, 1,814, 2,333 and 1,814 cycles
+                                                            against 2,400
 ======  ==================================================  ==========================================
 
 7.5 Large-Build Cases

@@ -115,7 +115,7 @@ make coverage      # make test, then line, branch and cover point figures
 make formal        # SymbiYosys proofs at small sizes
 make mutants       # the deliberate one-line test bugs of dv/mutants/mutants.csv
 make perf          # throughput and latency at the large build's maximum size
-make perf-short    # the short form of make perf (make test runs it without w32c12)
+make perf-short    # the short form of make perf (make test runs it without w32c12 and qcnohint)
 make perf-model    # the compiler's cycle figures and hold model check, no RTL
 make accuracy      # fixed-point against float64 model, 20,000 jobs a rate
 make accuracy-rtl  # 500 of the accuracy jobs a rate through the RTL
@@ -151,7 +151,7 @@ machine.
 | `LBP_BUILD_JOBS` | `LBP_JOBS` in `make test`, every core in `run_case.sh` | Compile jobs of each top-level testbench build |
 | `FORMAL_JOBS` | 3, or fewer on a machine of fewer cores | Proofs run at once by `make formal` |
 | `SYNTH_JOBS`, `PNR_CORES` | 1 and 3 | Flows run at once by `make synth`, and cores of each `make pnr` run |
-| `PERF_CODES` | `random,qc,w32,hgp,w32c12` | Codes of `make perf`, `make perf-short` and `make perf-model` |
+| `PERF_CODES` | `random,qc,w32,hgp,w32c12,qcnohint` | Codes of `make perf`, `make perf-short` and `make perf-model` |
 | `SYNTH_RUNS`, `PNR_RUNS` | the runs of Synthesis and Layout below | Runs of `make synth` and `make pnr`, for example `small:lbp_loader` |
 
 The test command used by continuous integration is `bash .ci/run`. It
@@ -187,6 +187,7 @@ passed) and the documents.
 | `make formal` | 9ca045a | Passed: 42 tasks of 22 task files, every one PASS (3 minutes) |
 | `make mutants` | 9ca045a | Passed: 30 rows, 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons, none surviving (3 minutes) |
 | `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
+| `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
@@ -199,8 +200,8 @@ below are the requirements' targets and what was measured against them.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each): met | `make perf` |
-| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block) and 1,814 (hypergraph product): met | `make perf` |
+| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each), 96 and 96 on the two-block code of large_phenom_qc compiled without hints (`qcnohint`, commit ed17a6c): met | `make perf` |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
 | Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole) and -204.7 ps (large build, unit by unit, in the lbp_vpu unit run on a path from an input port): missed in the large build | `make synth` |
 
@@ -210,9 +211,9 @@ the two weight-32 codes, over 2,048 columns for `w32c12`) and about 24,500
 edges. For information, the same codes in flooding order take 151, 132,
 151, 132 and 158 cycles an iteration (random, two-block, weight 32,
 hypergraph product, `w32c12`) and 2,674, 2,354, 2,678, 2,354 and 2,798
-cycles of latency. The definitions, the codes and the short form that
-`make test` runs (two iterations, with its own bounds) are in the
-Verification Plan, section 7.
+cycles of latency, and `qcnohint` takes 132 and 2,354. The definitions,
+the codes and the short form that `make test` runs (two iterations, with
+its own bounds) are in the Verification Plan, section 7.
 
 The accuracy counts of `make accuracy` are listed in the following table.
 They come from the bit-exact Python model against the float64 model on
