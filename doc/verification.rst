@@ -1424,7 +1424,7 @@ build of the large testbench.
 Command                Runs                                                  random and qc    w32 and hgp      w32c12  qcnohint
 =====================  ====================================================  ===============  ===============  ======  ========
 ``make perf``          Full form: CAP[0] = 16, all six codes, both orders    5 to 8 min       28 and 14 min    17 min  3 min
-``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min     12 min  2 min
+``make perf-short``    Short form: CAP[0] = 2, random and qc in both          5 to 7 min       24 and 5 min    12 min  2 min
                        orders, w32, hgp, w32c12 and qcnohint in the
                        layered order
 ``make perf-model``    The compiler's figures and the hold model check only  2 to 4 min       21 and 3 min     4 min   1 min
