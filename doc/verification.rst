@@ -1120,11 +1120,12 @@ repacking of section 6.2 saves.
 The figures of this section were printed by ``make lengths``, which runs
 the following commands. On a machine shared with about 20 other jobs on 8
 cores, the run took 16 minutes for the small build and 61 minutes for the
-large build, of which 5 and 18 minutes were CPU time. Each command exits
-non-zero when a table breaks the specification's limit of 256 iteration
-addresses or 512 addresses in total. The period column is the steady
-iteration period of the compiler's cycle model in layered order, a model
-figure.
+large build, of which 5 and 18 minutes were CPU time. A later run on
+commit ed17a6c, under a load of about 14 jobs, took about 11 and 12
+minutes and printed every figure as listed. Each command exits non-zero
+when a table breaks the specification's limit of 256 iteration addresses
+or 512 addresses in total. The period column is the steady iteration
+period of the compiler's cycle model in layered order, a model figure.
 
 .. code-block:: sh
 
@@ -1243,7 +1244,7 @@ weight_limit_rows                       192    6,144   121   96     0     1     
 zero_syndrome                           216    1,692   37    27     5     11      115
 failed_load_then_smaller_large (large)  108    828     6     4      2     4       36
 large_phenom_random (large)             1,024  24,576  115   96     8     1       122
-large_phenom_qc (large)                 1,024  24,320  124   95     8     1       131
+large_phenom_qc (large)                 1,024  24,320  96    95     8     32      96
 large_smoke (large)                     1,024  24,576  118   96     0     1       124
 ======================================  =====  ======  ====  =====  ====  ======  ======
 
