@@ -868,10 +868,10 @@ compiled_tables_follow_segment_rules         Group markers, lengths of 1 to 32, 
                                              per row, empty lanes, bank rule and LAYER_LAST, read
                                              from the image words, and each rule caught on a broken
                                              image
-circulant_window_placed_evenly               A balanced two-block code of circulants of 64 in a window
-                                             of two rounds, compiled without hints: every row at
-                                             ceil(weight / 8) a plane, groups of one segment, and the
-                                             rows and bank rule after parse
+circulant_window_placed_evenly               Balanced two-block codes of circulants of 64 and 48 in
+                                             windows of two rounds, compiled without hints: every row
+                                             at ceil(weight / 8) a plane, groups of one segment for
+                                             64, and the rows and bank rule after parse
 weight_limit_code_fits_the_small_build       A random code of rows of weight 32 and columns of weight
                                              12 with 6,144 edges fits 256 addresses, uses groups of
                                              more than 4 segments and keeps its rows
@@ -988,13 +988,15 @@ is circulant. Column k of column block J then takes plane
 chosen so that every row stays within ceil(weight / 8), every choice being
 tried for up to four column blocks. The measurement columns of each
 detector are placed along the rounds by a dynamic program over the rows
-that hold them. When b is a multiple of 8 x LANES, column k also takes bank
-(k / 8) mod LANES, and each group holds LANES rows of one round and row
-block whose indices are equal modulo 8. Such a group meets every term of
-its rows in one plane and in LANES different banks, so it packs in
-ceil(weight / 8) segments. The placement is taken only when it leaves no
-iteration row above its target, and every other window goes to the search
-above. Looking for the blocks takes at most 0.5 s for a large window.
+that hold them. The rows of one row block whose indices are equal modulo 8
+then have the same plane counts, and the groups take them LANES at a time.
+When b is a multiple of 8 x LANES, column k also takes bank
+(k / 8) mod LANES, and each group holds rows of one round. Such a group
+meets every term of its rows in one plane and in LANES different banks, so
+it packs in ceil(weight / 8) segments. Otherwise the search described below
+places the banks. The placement is taken only when it leaves no iteration
+row above its target, and every other window goes to the search above.
+Looking for the blocks takes at most 0.5 s for a large window.
 
 Rows of equal segment count are put in one group, and a group prefers rows
 that share no variable with it. In a window of several rounds the groups

@@ -243,8 +243,10 @@ def circulant_layout(window, row_columns, build):
     one residue modulo 8 form groups of LANES consecutive rows of that
     residue, which meet each term in one plane and in a different bank, so
     every (plane, bank) cell of a group carries at most ceil(weight / 8)
-    edges. Returns None unless the planes leave no iteration row over
-    ceil(weight / 8), and (plane, None, None) when the banks do not follow.
+    edges. Otherwise the groups still take the rows of one block and residue
+    in turn, and the bank search places them. Returns None unless the planes
+    leave no iteration row over ceil(weight / 8), and no banks when they do
+    not follow from the blocks.
     """
     base = window_base(window)
     if base is None:
@@ -279,10 +281,13 @@ def circulant_layout(window, row_columns, build):
     if np.bincount(plane, minlength=PLANES).max() > build.plane_size:
         return None
 
-    # Banks and groups where the block size allows them
+    # Groups of one residue, then banks where the block size allows them
     lanes = build.lanes
+    detector = np.arange(window.rows) % r_d
+    order = np.lexsort((np.arange(window.rows), detector % size % PLANES, detector // size))
+    residue_groups = [order[start:start + lanes].tolist() for start in range(0, window.rows, lanes)]
     if size % (PLANES * lanes):
-        return plane, None, None
+        return plane, None, residue_groups
     bank = np.zeros(window.columns, dtype=np.int64)
     for r in range(window.w):
         bank[r * per_round:r * per_round + n] = (offsets % size) // PLANES % lanes
@@ -292,7 +297,7 @@ def circulant_layout(window, row_columns, build):
     fill = np.zeros((PLANES, build.banks), dtype=np.int64)
     np.add.at(fill, (plane, bank), 1)
     if fill.max() > build.entries:
-        return plane, None, None
+        return plane, None, residue_groups
     groups = []
     for r in range(window.w):
         for block in range(r_d // size):

@@ -805,22 +805,31 @@ def compiled_tables_follow_segment_rules():
 
 @test
 def circulant_window_placed_evenly():
-    """A balanced two-block code of circulants of 64 is placed without hints at ceil(weight / 8) a plane."""
-    code = codes.two_block_balanced(64, 3, 3, "selftest_circulant")
-    window = noise.build_window(code.hz, code.lz, 2, 1, 0.01, 0.01)
-    compiled = compiler.compile_window(SMALL, window, "selftest_circulant")
-    weights = np.diff(window.h.tocsr().indptr)
-    check(np.array_equal(compiled.row_segments, np.maximum(1, -(-weights // 8))),
-          "rows above ceil(weight / 8): %d" % int(np.sum(compiled.row_segments > -(-weights // 8))))
-    check(list(compiled.group_segments) == [1] * (window.rows // SMALL.lanes),
-          "iteration groups of %s segments" % compiled.group_segments)
-    context = parse_image(SMALL, compiled.words).context
-    check(not context.iteration.conflict, "the placed table breaks the bank rule")
-    inverse = compiled.inverse()
-    dense = window.h.toarray()
-    for r in range(context.iteration.count):
-        columns = sorted(inverse[context.iteration.edges[r][context.iteration.mask[r]]].tolist())
-        check(columns == np.nonzero(dense[context.iteration.check[r]])[0].tolist(), "row %d differs" % r)
+    """Balanced two-block codes of circulants are placed without hints at ceil(weight / 8) a plane.
+
+    Circulants of 64 (8 x LANES) give the banks and groups as well, so
+    every group is one segment long. Circulants of 48 leave the banks to
+    the search.
+    """
+    for size in (64, 48):
+        code = codes.two_block_balanced(size, 3, 3, "selftest_circulant")
+        window = noise.build_window(code.hz, code.lz, 2, 1, 0.01, 0.01)
+        compiled = compiler.compile_window(SMALL, window, "selftest_circulant")
+        weights = np.diff(window.h.tocsr().indptr)
+        check(np.array_equal(compiled.row_segments, np.maximum(1, -(-weights // 8))),
+              "circulants of %d: rows above ceil(weight / 8): %d" % (
+                  size, int(np.sum(compiled.row_segments > -(-weights // 8)))))
+        if size == 64:
+            check(list(compiled.group_segments) == [1] * (window.rows // SMALL.lanes),
+                  "iteration groups of %s segments" % compiled.group_segments)
+        context = parse_image(SMALL, compiled.words).context
+        check(not context.iteration.conflict, "circulants of %d: the table breaks the bank rule" % size)
+        inverse = compiled.inverse()
+        dense = window.h.toarray()
+        for r in range(context.iteration.count):
+            columns = sorted(inverse[context.iteration.edges[r][context.iteration.mask[r]]].tolist())
+            check(columns == np.nonzero(dense[context.iteration.check[r]])[0].tolist(),
+                  "circulants of %d: row %d differs" % (size, r))
 
 
 @test
