@@ -56,6 +56,10 @@ HEADER_WORDS = 8
 WINDOW_BEATS = 32
 LFSR_TAPS = 0x80200003
 MAX_LEGS = 16
+V_MAX = 64
+OSD_ORDER_MAX = 16
+OSD_UNSAT_MAX = 64
+DEC_OSD_RESET = 0x40100100
 
 # Register offsets
 REG_ID = 0x000
@@ -71,6 +75,7 @@ REG_LOAD_WORDS = 0x024
 REG_DEC_NORM = 0x030
 REG_DEC_MODE = 0x034
 REG_DEC_GAMMA = 0x038
+REG_DEC_OSD = 0x03C
 REG_DEC_CAP0 = 0x040
 REG_JOB_ID = 0x050
 REG_JOB_WINDOWS = 0x054
@@ -82,6 +87,8 @@ REG_STAT_ITERS = 0x088
 REG_STAT_LEGS = 0x08C
 REG_STAT_SAT = 0x090
 REG_STAT_FAIL = 0x094
+REG_STAT_OSD_RUN = 0x0A8
+REG_STAT_OSD_SAT = 0x0AC
 REG_BACKLOG = 0x0B0
 
 CTRL_LOAD = 1
@@ -125,6 +132,13 @@ DESC_LAYER = 4
 
 ORDER_LAYERED = 0
 ORDER_FLOODING = 1
+
+# Post-processor outcome in record beat 0
+OSD_NOT_RUN = 0
+OSD_SKIPPED = 1
+OSD_INCONSISTENT = 2
+OSD_SOLVED = 3
+OSD_NOT_BETTER = 4
 
 # ============================================================================
 # Number formats
@@ -171,6 +185,16 @@ def sweep_position_ids(build):
     return physical_id(build, plane, bank, entry)
 
 
+def sweep_index(variables):
+    """Sweep index 64 x s + k of every physical ID of a build with this many variables."""
+    banks = variables // (8 * 16)
+    ids = np.arange(variables)
+    plane = ids // (banks * 16)
+    bank = (ids // 16) % banks
+    entry = ids % 16
+    return 64 * ((bank // 8) * 16 + entry) + 8 * plane + bank % 8
+
+
 # ============================================================================
 # Decoder settings
 # ============================================================================
@@ -186,14 +210,29 @@ class Settings:
     g_min: int = 0
     g_max: int = 0
     caps: list = field(default_factory=lambda: [16] * MAX_LEGS)
+    osd_enable: bool = False
+    osd_radius: int = 2
+    osd_cs_order: int = 16
+    osd_max_unsat: int = 64
 
-    def register_values(self):
+    def osd_register(self):
+        return (int(bool(self.osd_enable)) | ((self.osd_radius - 1) & 1) << 8 | (self.osd_cs_order & 0x1F) << 16
+                | (self.osd_max_unsat & 0x7F) << 24)
+
+    def register_values(self, osd=False):
+        """Register writes of these settings; DEC_OSD is included only when osd is set.
+
+        The release RTL leaves the DEC_OSD offset unmapped, so cases written
+        for it neither write nor read back that register.
+        """
         caps = list(self.caps) + [16] * (MAX_LEGS - len(self.caps))
         values = {
             REG_DEC_NORM: (self.norm_a & 0x1F) | (self.norm_b & 0xF) << 8,
             REG_DEC_MODE: (self.order & 1) | ((self.legs - 1) & 0xF) << 8 | (self.sol_target & 0x1F) << 16,
             REG_DEC_GAMMA: (self.g_min & 0xFF) | (self.g_max & 0xFF) << 8,
         }
+        if osd:
+            values[REG_DEC_OSD] = self.osd_register()
         for word in range(4):
             value = 0
             for lane in range(4):
@@ -206,20 +245,25 @@ class Settings:
         norm = values.get(REG_DEC_NORM, 12)
         mode = values.get(REG_DEC_MODE, 1 | 1 << 16)
         gamma = values.get(REG_DEC_GAMMA, 0)
+        osd = values.get(REG_DEC_OSD, DEC_OSD_RESET)
         caps = []
         for word in range(4):
             value = values.get(REG_DEC_CAP0 + 4 * word, 0x10101010)
             caps += [(value >> (8 * lane)) & 0xFF for lane in range(4)]
         return cls(norm_a=norm & 0x1F, norm_b=(norm >> 8) & 0xF, order=mode & 1,
                    legs=((mode >> 8) & 0xF) + 1, sol_target=(mode >> 16) & 0x1F,
-                   g_min=signed(gamma & 0xFF, 8), g_max=signed((gamma >> 8) & 0xFF, 8), caps=caps)
+                   g_min=signed(gamma & 0xFF, 8), g_max=signed((gamma >> 8) & 0xFF, 8), caps=caps,
+                   osd_enable=bool(osd & 1), osd_radius=((osd >> 8) & 1) + 1, osd_cs_order=(osd >> 16) & 0x1F,
+                   osd_max_unsat=(osd >> 24) & 0x7F)
 
     def latched(self):
         """The values the block uses after its register rules."""
-        registers = self.register_values()
+        registers = self.register_values(osd=True)
         copy = Settings.from_registers(registers)
         copy.sol_target = min(max(copy.sol_target, 1), 16)
         copy.caps = [max(cap, 1) for cap in copy.caps]
+        copy.osd_cs_order = min(copy.osd_cs_order, OSD_ORDER_MAX)
+        copy.osd_max_unsat = min(max(copy.osd_max_unsat, 1), OSD_UNSAT_MAX)
         return copy
 
 
@@ -673,6 +717,8 @@ class WindowResult:
     legs: np.ndarray
     iterations: np.ndarray
     solutions: np.ndarray
+    osd: np.ndarray = None
+    posterior: np.ndarray = None
 
 
 def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counters=None):
@@ -729,7 +775,184 @@ def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counte
             np.sum(failed & (best_leg > 0)))
         counters["failed_best_before_last"] = counters.get("failed_best_before_last", 0) + int(
             np.sum(failed & (best_leg < legs - 1)))
-    return WindowResult(best_decision, best_unsat, best_weight, legs, iterations, solutions)
+
+    # Post-processor on windows without a satisfying leg
+    osd = np.zeros(batch, dtype=np.int64)
+    if settings.osd_enable:
+        for window in np.nonzero(solutions == 0)[0]:
+            if best_unsat[window] > settings.osd_max_unsat:
+                osd[window] = OSD_SKIPPED
+                continue
+            outcome = post_process(rows, syndrome[window], lam, memory[window], best_decision[window],
+                                   best_unsat[window], best_weight[window], settings)
+            osd[window] = outcome.code
+            if outcome.code == OSD_SOLVED:
+                best_decision[window] = outcome.decision
+                best_unsat[window] = outcome.unsat
+                best_weight[window] = outcome.weight
+        if counters is not None:
+            for code in range(OSD_SKIPPED, OSD_NOT_BETTER + 1):
+                key = "osd_code_%d" % code
+                counters[key] = counters.get(key, 0) + int(np.sum(osd == code))
+    return WindowResult(best_decision, best_unsat, best_weight, legs, iterations, solutions, osd, memory)
+
+
+# ============================================================================
+# Post-processor
+# ============================================================================
+
+
+@dataclass
+class LocalSystem:
+    """Local columns and rows of one window (sections 4.8, 4.9).
+
+    columns holds the variable of every local column in rank order. Row i
+    is the bit mask rows[i] over the columns with right-hand side rhs[i],
+    taken in table order, and origin[i] is its iteration row.
+    """
+    columns: np.ndarray
+    rows: list
+    rhs: list
+    origin: list
+    marked: int
+    radius_one: int
+
+
+@dataclass
+class Reduction:
+    """Row echelon basis of a local system: basis[j] = (row, rhs) for pivot column j."""
+    width: int
+    basis: dict
+    consistent: bool
+
+    @property
+    def pivots(self):
+        return sorted(self.basis)
+
+    @property
+    def free(self):
+        return [j for j in range(self.width) if j not in self.basis]
+
+
+@dataclass
+class OsdOutcome:
+    code: int
+    system: LocalSystem = None
+    reduction: Reduction = None
+    candidates: list = None
+    metrics: list = None
+    chosen: int = None
+    decision: np.ndarray = None
+    unsat: int = None
+    weight: object = None
+
+
+def local_system(rows, syndrome, decision, posterior, radius):
+    """Marks, ranking and local rows of one window (sections 4.7 to 4.9).
+
+    syndrome holds the bit of every iteration row, decision is e and
+    posterior is P of the last leg, both over physical IDs.
+    """
+    variables = decision.size
+    residual = row_parity(rows, syndrome[None, :], decision[None, :])[0].astype(bool)
+
+    # Radius-1 and radius-2 marks
+    near = np.zeros(variables, dtype=bool)
+    near[rows.edges[residual][rows.mask[residual]]] = True
+    marked = near.copy()
+    if radius == 2:
+        reached = np.any(near[rows.edges] & rows.mask, axis=1)
+        marked[rows.edges[reached][rows.mask[reached]]] = True
+
+    # Ranking by (class, k_v, sweep index)
+    candidates = np.nonzero(marked)[0]
+    cost = np.where(decision[candidates], -posterior[candidates], posterior[candidates])
+    order = np.lexsort((sweep_index(variables)[candidates], cost, (~near[candidates]).astype(np.int64)))
+    columns = candidates[order[:V_MAX]]
+
+    # Local rows, and all-zero rows for rows of U without a local column
+    column_of = np.full(variables, -1, dtype=np.int64)
+    column_of[columns] = np.arange(columns.size)
+    local = column_of[rows.edges]
+    present = (local >= 0) & rows.mask
+    bits = np.where(present, np.left_shift(np.uint64(1), np.maximum(local, 0).astype(np.uint64)), np.uint64(0))
+    masks = np.bitwise_or.reduce(bits, axis=1)
+    kept = np.nonzero(present.any(axis=1) | residual)[0]
+    return LocalSystem(columns, [int(masks[r]) for r in kept], [int(residual[r]) for r in kept],
+                       [int(r) for r in kept], int(candidates.size), int(np.sum(near)))
+
+
+def reduce_rows(rows, rhs, width):
+    """GF(2) elimination of rows as they arrive, each reduced by the basis row of its lowest set column."""
+    basis = {}
+    consistent = True
+    for row, bit in zip(rows, rhs):
+        while row:
+            lead = (row & -row).bit_length() - 1
+            if lead not in basis:
+                basis[lead] = (row, bit)
+                break
+            row ^= basis[lead][0]
+            bit ^= basis[lead][1]
+        if not row and bit:
+            consistent = False
+    return Reduction(width, basis, consistent)
+
+
+def back_substitute(reduction, free_bits):
+    """The solution with the free columns set as in free_bits (a column mask), pivots solved top down."""
+    solution = free_bits
+    for pivot in sorted(reduction.basis, reverse=True):
+        row, bit = reduction.basis[pivot]
+        value = bit ^ (bin(row & solution & ~(1 << pivot)).count("1") & 1)
+        solution = (solution & ~(1 << pivot)) | (value << pivot)
+    return solution
+
+
+def order_one_candidates(reduction, cs_order):
+    """OSD-0 then the order-1 candidate of each of the first cs_order free columns, as column masks."""
+    candidates = [back_substitute(reduction, 0)]
+    for column in reduction.free[:cs_order]:
+        candidates.append(back_substitute(reduction, 1 << column))
+    return candidates
+
+
+def candidate_metric(candidate, columns, decision, prior):
+    """dw: the sum of -lambda over set bits of e and +lambda over clear bits, on the columns of d."""
+    chosen = columns[[j for j in range(columns.size) if candidate >> j & 1]]
+    return prior[chosen][~decision[chosen]].sum() - prior[chosen][decision[chosen]].sum()
+
+
+def choose_candidate(metrics):
+    """Index of the smallest dw; OSD-0 and then the lower t win a tie."""
+    return min(range(len(metrics)), key=lambda index: (metrics[index], index))
+
+
+def post_process(rows, syndrome, prior, posterior, decision, unsat, weight, settings):
+    """Sections 4.8 to 4.10 on one window that the post-processor runs on.
+
+    prior is lambda and posterior P of the last leg, in the arithmetic of
+    the caller. The outcome holds e' when its code is OSD_SOLVED.
+    """
+    system = local_system(rows, syndrome, decision, posterior, settings.osd_radius)
+    reduction = reduce_rows(system.rows, system.rhs, system.columns.size)
+    if not reduction.consistent:
+        return OsdOutcome(OSD_INCONSISTENT, system, reduction)
+
+    # Smallest dw, OSD-0 first and then the lower t on a tie
+    candidates = order_one_candidates(reduction, settings.osd_cs_order)
+    metrics = [candidate_metric(candidate, system.columns, decision, prior) for candidate in candidates]
+    chosen = choose_candidate(metrics)
+
+    # e' against the best by (unsatisfied count, weight)
+    corrected = decision.copy()
+    flipped = system.columns[[j for j in range(system.columns.size) if candidates[chosen] >> j & 1]]
+    corrected[flipped] ^= True
+    new_unsat = int(row_parity(rows, syndrome[None, :], corrected[None, :])[0].sum())
+    new_weight = prior[corrected].sum()
+    better = new_unsat < unsat or (new_unsat == unsat and new_weight < weight)
+    return OsdOutcome(OSD_SOLVED if better else OSD_NOT_BETTER, system, reduction, candidates, metrics, chosen,
+                      corrected, new_unsat, new_weight)
 
 
 # ============================================================================
@@ -753,6 +976,7 @@ class Record:
     weight: int = 0
     unsat: int = 0
     solutions: int = 0
+    osd: int = OSD_NOT_RUN
     solution: object = None
     syndrome: object = None
     fold: object = None
@@ -760,7 +984,7 @@ class Record:
     def beats(self):
         beat0 = (self.job_id & 0xFFFF) | (self.window & 0xFFFF) << 16
         beat0 |= int(self.converged) << 32 | int(self.failed) << 33 | int(self.error) << 34
-        beat0 |= int(self.last) << 35 | int(self.dump) << 36
+        beat0 |= int(self.last) << 35 | int(self.dump) << 36 | (self.osd & 0x7) << 37
         beat0 |= (self.legs & 0x1F) << 40 | (self.iterations & 0xFFF) << 48
         beat2 = (self.weight & 0xFFFFF) | (self.unsat & 0x7FF) << 32 | (self.solutions & 0x1F) << 43
         beat2 |= (self.code & 0xF) << 48
@@ -781,9 +1005,14 @@ class JobOutcome:
     complete: bool
     error_code: int = 0
 
-    def statistics(self):
+    def statistics(self, osd=False):
+        """STAT register values of the job; STAT_OSD_RUN and STAT_OSD_SAT are included only when osd is set.
+
+        The release RTL leaves the two post-processor counters unmapped, so
+        cases written for it do not read them.
+        """
         normal = [record for record in self.records if not record.error]
-        return {
+        values = {
             REG_STAT_JOB: self.job.job_id & 0xFFFF,
             REG_STAT_WINDOWS: len(self.records),
             REG_STAT_ITERS: sum(record.iterations for record in normal),
@@ -791,6 +1020,11 @@ class JobOutcome:
             REG_STAT_SAT: sum(record.converged for record in normal),
             REG_STAT_FAIL: sum(record.failed for record in normal),
         }
+        if osd:
+            values[REG_STAT_OSD_RUN] = sum(record.osd in (OSD_INCONSISTENT, OSD_SOLVED, OSD_NOT_BETTER)
+                                           for record in normal)
+            values[REG_STAT_OSD_SAT] = sum(record.osd == OSD_SOLVED for record in normal)
+        return values
 
 
 # ============================================================================
@@ -902,7 +1136,7 @@ class Model:
                 job.job_id, window, last=last, converged=converged, failed=not converged, dump=job.dump,
                 legs=int(result.legs[0]), iterations=int(result.iterations[0]), flips=flips,
                 weight=int(result.weight[0]), unsat=int(result.unsat[0]), solutions=int(result.solutions[0]),
-                solution=decision.astype(np.uint8), syndrome=syndrome, fold=fold))
+                osd=int(result.osd[0]), solution=decision.astype(np.uint8), syndrome=syndrome, fold=fold))
         return records
 
     def run(self, jobs, beats):

@@ -5,13 +5,14 @@
 import sys
 import time
 import traceback
+from dataclasses import replace
 from fractions import Fraction
 
 import numpy as np
 
-from dv.model import codes, compiler, gf2check, noise
+from dv.model import codes, compiler, gf2check, noise, osd_vectors
 from dv.model import lbp_model as lbp
-from dv.model.lbp_float import decode_float
+from dv.model.lbp_float import FloatArithmetic, decode_float
 from dv.model.lbp_model import (SMALL, FixedArithmetic, Job, Model, Settings, check_node, decode_window,
                                 job_beats, parse_image)
 
@@ -865,6 +866,361 @@ def short_section_end_order():
         waits += sum(not event["next_early"] and event["next_fails"] for event in events)
     check(early and entered and same and waits, "the patterns make %d early starts, %d ends at TF by the check, "
           "%d leaving TF in its cycle and %d waits on a failing iteration" % (early, entered, same, waits))
+
+
+# ============================================================================
+# Post-processor
+# ============================================================================
+
+
+def ref_sweep_index(build, variable):
+    """Sweep index of a physical ID from the plane, bank and entry of section 5.1."""
+    plane, rest = divmod(variable, build.banks * 16)
+    bank, entry = divmod(rest, 16)
+    return 64 * ((bank // 8) * 16 + entry) + 8 * plane + bank % 8
+
+
+def ref_local_system(build, rows, syndrome_of_row, decision, posterior, radius):
+    """Sections 4.7 to 4.9 on lists: (columns, [(row, mask, r)] in row order)."""
+    residual = [syndrome_of_row[r] ^ (sum(decision[v] for v in row) & 1) for r, row in enumerate(rows)]
+    near = {v for r, row in enumerate(rows) if residual[r] for v in row}
+    far = set()
+    if radius == 2:
+        far = {v for row in rows if any(v in near for v in row) for v in row} - near
+
+    def key(v):
+        cost = -posterior[v] if decision[v] else posterior[v]
+        return (0 if v in near else 1, cost, ref_sweep_index(build, v))
+
+    columns = sorted(near | far, key=key)[:lbp.V_MAX]
+    local = []
+    for r, row in enumerate(rows):
+        mask = 0
+        for j, v in enumerate(columns):
+            if v in row:
+                mask |= 1 << j
+        if mask or residual[r]:
+            local.append((r, mask, residual[r]))
+    return columns, local
+
+
+def ref_post_process(build, rows, syndrome_of_row, prior, posterior, decision, unsat, weight, settings):
+    """Sections 4.8 to 4.10 with the GF(2) reference: (code, e', unsat, weight)."""
+    columns, local = ref_local_system(build, rows, syndrome_of_row, decision, posterior, settings.osd_radius)
+    masks = [mask for _, mask, _ in local]
+    rhs = [bit for _, _, bit in local]
+    pivots, consistent = osd_vectors.echelon_reference(masks, rhs, len(columns))
+    if not consistent:
+        return lbp.OSD_INCONSISTENT, None, None, None
+    candidates, metrics, chosen = osd_vectors.choose(masks, rhs, len(columns), [prior[v] for v in columns],
+                                                     [decision[v] for v in columns], settings.osd_cs_order, pivots)
+    corrected = list(decision)
+    for j, v in enumerate(columns):
+        corrected[v] ^= candidates[chosen] >> j & 1
+    new_unsat = sum(syndrome_of_row[r] ^ (sum(corrected[v] for v in row) & 1) for r, row in enumerate(rows))
+    new_weight = sum(prior[v] for v in range(len(prior)) if corrected[v])
+    code = lbp.OSD_SOLVED if (new_unsat, new_weight) < (unsat, weight) else lbp.OSD_NOT_BETTER
+    return code, corrected, new_unsat, new_weight
+
+
+def osd_windows(code, window, compiled, context, rate, count, seed_name):
+    """Syndromes of the iteration rows of count sampled first windows."""
+    rng = codes.rng_for(seed_name)
+    rows = context.iteration
+    syndromes = []
+    for _ in range(count):
+        sample = noise.sample_job(code.hz, code.lz, window, 1, rate, rate, rng)
+        bits = np.zeros(1024, dtype=np.uint8)
+        bits[:window.rows] = sample.rounds.reshape(-1)
+        syndromes.append(bits[rows.check])
+    return np.array(syndromes)
+
+
+@test
+def osd_settings_and_register_rules():
+    reset = Settings.from_registers({})
+    check((reset.osd_enable, reset.osd_radius, reset.osd_cs_order, reset.osd_max_unsat) == (False, 2, 16, 64),
+          "DEC_OSD reset fields")
+    check(Settings().osd_register() == lbp.DEC_OSD_RESET == 0x40100100, "DEC_OSD reset value")
+    check(lbp.REG_DEC_OSD not in Settings().register_values(), "DEC_OSD written for the release RTL")
+    for cs_order, expected in ((0, 0), (1, 1), (16, 16), (17, 16), (31, 16)):
+        latched = Settings(osd_enable=True, osd_cs_order=cs_order).latched()
+        check(latched.osd_cs_order == expected, "CS_ORDER %d gives %d" % (cs_order, latched.osd_cs_order))
+    for max_unsat, expected in ((0, 1), (1, 1), (64, 64), (65, 64), (127, 64)):
+        latched = Settings(osd_enable=True, osd_max_unsat=max_unsat).latched()
+        check(latched.osd_max_unsat == expected, "MAX_UNSAT %d gives %d" % (max_unsat, latched.osd_max_unsat))
+    back = Settings.from_registers({lbp.REG_DEC_OSD: 0x7F1F0001})
+    check((back.osd_enable, back.osd_radius, back.osd_cs_order, back.osd_max_unsat) == (True, 1, 31, 127),
+          "DEC_OSD fields read from 0x7F1F0001")
+    back = Settings.from_registers({lbp.REG_DEC_OSD: 0xFFFFFFFE})
+    check(not back.osd_enable and back.osd_radius == 2, "DEC_OSD bits outside the fields")
+
+
+@test
+def sweep_index_inverts_sweep_order():
+    for build in (SMALL, lbp.LARGE):
+        index = lbp.sweep_index(build.vars)
+        ids = lbp.sweep_position_ids(build)
+        check(np.array_equal(index[ids], np.arange(build.vars).reshape(build.steps, 64)),
+              "%s: sweep index differs from 64 s + k" % build.name)
+        for variable in (0, 1, 17, build.vars // 2 + 5, build.vars - 1):
+            check(int(index[variable]) == ref_sweep_index(build, variable), "%s: sweep index of ID %d"
+                  % (build.name, variable))
+
+
+@test
+def local_systems_against_galois():
+    """Pivots, consistency and candidates of random local systems against the rank reference."""
+    rng = codes.rng_for("local_systems_against_galois")
+    shapes = [(kind, width, count) for kind in osd_vectors.KINDS for width, count in
+              ((64, 1), (64, 40), (64, 120), (17, 1), (17, 30), (5, 12), (1, 3), (40, 64))]
+    shapes += [("consistent", 64, 768), ("inconsistent", 64, 768), ("deficient", 64, 768), ("zero_rows", 33, 768)]
+    seen = {"consistent": 0, "inconsistent": 0, "deficient": 0, "solutions": 0, "ties": 0}
+    for kind, width, count in shapes:
+        rows, rhs = osd_vectors.random_system(rng, kind, width, count)
+        where = "%s %d x %d" % (kind, len(rows), width)
+        reduction = lbp.reduce_rows(rows, rhs, width)
+        pivots = osd_vectors.echelon_pivots(rows, width)
+        if width <= 17 or (kind == "deficient" and len(rows) in (40, 768)):
+            check(osd_vectors.rank_pivots(rows, width) == pivots, "%s: rank and echelon pivots differ" % where)
+        check(reduction.pivots == pivots, "%s: pivots %s, reference %s" % (where, reduction.pivots, pivots))
+        expected = osd_vectors.consistent(rows, rhs, width)
+        check(osd_vectors.echelon_reference(rows, rhs, width) == (pivots, expected),
+              "%s: echelon form of [A | r] differs from the rank test" % where)
+        check(reduction.consistent == expected, "%s: consistent %s, reference %s"
+              % (where, reduction.consistent, expected))
+        check(kind not in ("inconsistent", "zero_rows") or not expected, "%s: generator left it consistent" % where)
+        order = rng.permutation(len(rows))
+        shuffled = lbp.reduce_rows([rows[i] for i in order], [rhs[i] for i in order], width)
+        check(shuffled.pivots == pivots and shuffled.consistent == expected, "%s: row order changes it" % where)
+        seen["inconsistent" if not expected else "deficient" if len(pivots) < width else "consistent"] += 1
+        if not expected:
+            continue
+
+        # Every candidate solves the system, and the choice matches brute force
+        reference = osd_vectors.choose(rows, rhs, width, [0] * width, [0] * width, lbp.OSD_ORDER_MAX, pivots)[0]
+        for candidate in reference:
+            check(osd_vectors.solves(rows, rhs, candidate), "%s: a reference candidate does not solve it" % where)
+        for cs_order in (0, 3, 16):
+            spread = 1 if cs_order == 3 else 127
+            prior = [int(value) for value in rng.integers(-spread, spread + 1, size=width)]
+            flipped = [int(value) for value in rng.integers(0, 2, size=width)]
+            model = lbp.order_one_candidates(reduction, cs_order)
+            check(model == reference[:1 + cs_order], "%s, order %d: candidates differ" % (where, cs_order))
+            for candidate in model:
+                check(osd_vectors.solves(rows, rhs, candidate), "%s: a candidate does not solve it" % where)
+                seen["solutions"] += 1
+            metrics = [osd_vectors.metric(candidate, prior, flipped) for candidate in model]
+            columns = np.arange(width)
+            model_metrics = [lbp.candidate_metric(candidate, columns, np.array(flipped, dtype=bool),
+                                                  np.array(prior)) for candidate in model]
+            check(model_metrics == metrics, "%s: dw %s, reference %s" % (where, model_metrics, metrics))
+            check(lbp.choose_candidate(model_metrics) == metrics.index(min(metrics)), "%s: choice differs" % where)
+            seen["ties"] += metrics.count(min(metrics)) > 1
+    check(min(seen.values()) > 0, "local system kinds not all reached: %s" % seen)
+
+
+@test
+def osd_vector_file_round_trip():
+    rng = codes.rng_for("osd_vector_file_round_trip")
+    for kind in osd_vectors.KINDS:
+        rows, rhs, width, prior, flipped, cs_order = osd_vectors.random_record(rng, kind, 64, 20, 16)
+        record = osd_vectors.parse_line(osd_vectors.vector_line(rows, rhs, width, prior, flipped, cs_order))
+        check((record["rows"], record["rhs"], record["prior"], record["flipped"]) == (rows, rhs, prior, flipped),
+              "%s: vector fields do not read back" % kind)
+        reduction = lbp.reduce_rows(rows, rhs, width)
+        check(record["pivots"] == sum(1 << j for j in reduction.pivots) and
+              record["consistent"] == reduction.consistent, "%s: vector reference differs from the model" % kind)
+        if reduction.consistent:
+            candidates = lbp.order_one_candidates(reduction, cs_order)
+            check(record["osd0"] == candidates[0] and record["chosen_mask"] == candidates[record["chosen"]],
+                  "%s: vector solutions differ from the model" % kind)
+
+
+def osd_model_checks(arithmetic_name, settings, context, syndromes, prior):
+    """Model post-processor against the reference on every failed window; returns the codes seen."""
+    rows = context.iteration
+    row_lists = rows_of(context)
+    strengths = np.zeros((len(syndromes), settings.legs - 1, SMALL.vars), dtype=np.int64)
+    if settings.legs > 1:
+        strengths[:] = lbp.memory_strengths(SMALL, settings, 11, 0)[None]
+    enabled = replace(settings, osd_enable=True).latched()
+    arithmetic = (FixedArithmetic if arithmetic_name == "fixed" else FloatArithmetic)(enabled)
+    plain = decode_window(rows, syndromes, prior, settings.latched(), strengths, arithmetic)
+    result = decode_window(rows, syndromes, prior, enabled, strengths, arithmetic)
+    lam = arithmetic.start(prior)
+    codes_seen = []
+    for index in range(len(syndromes)):
+        where = "%s radius %d window %d" % (arithmetic_name, enabled.osd_radius, index)
+        code = int(result.osd[index])
+        codes_seen.append(code)
+        if plain.solutions[index]:
+            expected = (lbp.OSD_NOT_RUN, plain.decision[index], plain.unsat[index], plain.weight[index])
+        elif plain.unsat[index] > enabled.osd_max_unsat:
+            expected = (lbp.OSD_SKIPPED, plain.decision[index], plain.unsat[index], plain.weight[index])
+        else:
+            expected = ref_post_process(SMALL, row_lists, syndromes[index].tolist(), lam.tolist(),
+                                        plain.posterior[index].tolist(), plain.decision[index].astype(int).tolist(),
+                                        int(plain.unsat[index]), plain.weight[index], enabled)
+            if expected[0] != lbp.OSD_SOLVED:
+                expected = (expected[0], plain.decision[index], plain.unsat[index], plain.weight[index])
+        check(code == expected[0], "%s: code %d, reference %d" % (where, code, expected[0]))
+        check(np.array_equal(result.decision[index].astype(int), np.asarray(expected[1], dtype=int)),
+              "%s: reported solution differs from the reference" % where)
+        check(int(result.unsat[index]) == expected[2] and np.isclose(result.weight[index], expected[3], rtol=0,
+                                                                     atol=1e-9 if arithmetic_name == "float" else 0),
+              "%s: (unsat, weight) (%d, %s), reference (%d, %s)" % (where, result.unsat[index],
+                                                                   result.weight[index], expected[2], expected[3]))
+        for name in ("legs", "iterations", "solutions"):
+            check(np.array_equal(getattr(result, name), getattr(plain, name)), "%s: %s changed" % (where, name))
+    return codes_seen
+
+
+@test
+def post_processor_against_reference():
+    """Marks, ranking, local rows, elimination and choice of the models against the reference, both radii."""
+    code, window, compiled, context = bb72_window()
+    syndromes = osd_windows(code, window, compiled, context, 0.03, 16, "post_processor_against_reference")
+    llr = np.zeros(SMALL.vars)
+    llr[compiled.column_ids] = window.llr
+    seen = set()
+    cases = [("fixed", Settings(caps=[6] * 16, osd_radius=2), context.priors),
+             ("fixed", Settings(caps=[6] * 16, osd_radius=1, osd_cs_order=3), context.priors),
+             ("fixed", Settings(order=lbp.ORDER_LAYERED, legs=2, caps=[3, 5] + [16] * 14, g_min=20, g_max=100,
+                                osd_max_unsat=2), context.priors),
+             ("float", Settings(caps=[6] * 16, osd_radius=2), llr),
+             ("float", Settings(caps=[6] * 16, osd_radius=1, osd_cs_order=0), llr)]
+    for arithmetic_name, settings, prior in cases:
+        seen.update(osd_model_checks(arithmetic_name, settings, context, syndromes, prior))
+    check(seen >= {lbp.OSD_NOT_RUN, lbp.OSD_SKIPPED, lbp.OSD_INCONSISTENT, lbp.OSD_SOLVED},
+          "codes reached: %s" % sorted(seen))
+
+    # The local rows of one radius-2 window against the scalar reference
+    settings = Settings(caps=[6] * 16).latched()
+    plain = decode_window(context.iteration, syndromes, context.priors, settings,
+                          np.zeros((len(syndromes), 0, SMALL.vars), dtype=np.int64), FixedArithmetic(settings))
+    failed = [i for i in range(len(syndromes)) if plain.unsat[i]]
+    check(failed, "no failed window")
+    for index in failed[:4]:
+        system = lbp.local_system(context.iteration, syndromes[index], plain.decision[index],
+                                  plain.posterior[index], 2)
+        columns, local = ref_local_system(SMALL, rows_of(context), syndromes[index].tolist(),
+                                          plain.decision[index].astype(int).tolist(),
+                                          plain.posterior[index].tolist(), 2)
+        check(system.columns.tolist() == columns, "window %d: local columns differ" % index)
+        check(list(zip(system.origin, system.rows, system.rhs)) == local, "window %d: local rows differ" % index)
+
+
+def hand_rows(row_lists, variables=SMALL.vars):
+    width = max(len(row) for row in row_lists)
+    edges = np.zeros((len(row_lists), width), dtype=np.int64)
+    mask = np.zeros((len(row_lists), width), dtype=bool)
+    for index, row in enumerate(row_lists):
+        edges[index, :len(row)] = row
+        mask[index, :len(row)] = True
+    return lbp.RowSet(edges, mask, np.arange(len(row_lists)), mask.sum(axis=1), False,
+                      lbp.incidence_of(edges, mask, variables), [(0, len(row_lists))])
+
+
+@test
+def post_processor_hand_cases():
+    """Rows with a variable in two slots, U rows left without a local column, and equal keys."""
+    variables = SMALL.vars
+    zeros = np.zeros(variables, dtype=bool)
+    flat = np.full(variables, 100, dtype=np.int64)
+
+    # Row 0 holds variable 5 twice, so flipping {5, 9} leaves it unsatisfied
+    rows = hand_rows([[5, 5, 9], [9]])
+    syndrome = np.array([0, 1])
+    for prior_5, expected in ((100, lbp.OSD_NOT_BETTER), (-100, lbp.OSD_NOT_BETTER),
+                              (-150, lbp.OSD_SOLVED)):
+        prior = flat.copy()
+        prior[5] = prior_5
+        outcome = lbp.post_process(rows, syndrome, prior, flat, zeros, 1, 0, Settings(osd_enable=True).latched())
+        check(outcome.code == expected and outcome.unsat == 1, "doubled variable, prior %d: code %d, unsat %s"
+              % (prior_5, outcome.code, outcome.unsat))
+    outcome = lbp.post_process(rows, syndrome, flat, flat, zeros, 1, 0, Settings(osd_radius=1).latched())
+    check(outcome.code == lbp.OSD_INCONSISTENT, "radius 1 keeps row 0 as (9) with r = 0 and row 1 as (9) with r = 1")
+
+    # Three rows of U with 32 variables each: the two cheap rows fill L and the third row has no local column
+    row_lists = [list(range(0, 32)), list(range(32, 64)), list(range(64, 96))]
+    posterior = np.full(variables, 500, dtype=np.int64)
+    posterior[:64] = 10
+    outcome = lbp.post_process(hand_rows(row_lists), np.array([1, 1, 1]), flat, posterior, zeros, 3, 0,
+                               Settings(osd_enable=True).latched())
+    check(outcome.code == lbp.OSD_INCONSISTENT and outcome.system.columns.size == 64
+          and outcome.system.rows.count(0) == 1, "uncovered row of U is not an all-zero row with r = 1")
+
+    # More than 64 cheap radius-2 variables rank behind every radius-1 variable
+    row_lists = [[0, 1], [1] + list(range(100, 131)), [0] + list(range(200, 231)), [1] + list(range(300, 331))]
+    posterior = np.full(variables, -300, dtype=np.int64)
+    posterior[[0, 1]] = 2000
+    outcome = lbp.post_process(hand_rows(row_lists), np.array([1, 0, 0, 0]), flat, posterior, zeros, 1, 0,
+                               Settings(osd_enable=True).latched())
+    check(outcome.system.columns[:2].tolist() == [0, 1] and outcome.system.marked == 95,
+          "radius-1 variables do not lead: %s" % outcome.system.columns[:4])
+    check(outcome.code == lbp.OSD_SOLVED and outcome.unsat == 0, "single unsatisfied row not solved")
+
+    # Equal keys rank by sweep index, which is not the physical ID
+    row_lists = [[16, 1, 128, 2]]
+    outcome = lbp.post_process(hand_rows(row_lists), np.array([1]), flat, flat, zeros, 1, 0,
+                               Settings(osd_enable=True).latched())
+    order = sorted(row_lists[0], key=lambda v: ref_sweep_index(SMALL, v))
+    check(outcome.system.columns.tolist() == order and order != sorted(order),
+          "equal keys ranked %s, sweep order %s" % (outcome.system.columns.tolist(), order))
+    check(outcome.chosen == 0 and outcome.metrics.count(100) == len(outcome.metrics),
+          "equal dw does not keep OSD-0: %s" % outcome.metrics)
+
+
+@test
+def post_processed_records_pass_gf2():
+    """Jobs with the post-processor: GF(2) checks against the disabled run, statistics and broken records."""
+    code, window, compiled, context = bb72_window()
+    algebra = gf2check.WindowAlgebra(window, compiled.column_ids)
+    rng = codes.rng_for("post_processed_records_pass_gf2")
+    counts = {}
+    solved_job = None
+    for trial in range(8):
+        sample = noise.sample_job(code.hz, code.lz, window, 3, 0.03, 0.03, rng)
+        beats = job_beats(sample.rounds, window.r_d)
+        radius = 1 + trial % 2
+        settings = Settings(legs=1 + trial % 2, caps=[4, 4] + [16] * 14, g_min=0, g_max=64, osd_radius=radius,
+                            osd_max_unsat=64 if trial % 4 else 3)
+        parsed = {}
+        for enable in (False, True):
+            job = Job(5, 3, trial, True, replace(settings, osd_enable=enable), context)
+            outcome = Model(SMALL).run([job], beats)[0]
+            parsed[enable] = gf2check.parse_records([b for r in outcome.records for b in r.beats()], SMALL.vars)
+            if enable:
+                statistics = outcome.statistics(osd=True)
+                check(statistics[lbp.REG_STAT_OSD_RUN] == sum(r.osd in (2, 3, 4) for r in outcome.records) and
+                      statistics[lbp.REG_STAT_OSD_SAT] == sum(r.osd == 3 for r in outcome.records),
+                      "post-processor statistics")
+                check(lbp.REG_STAT_OSD_RUN not in outcome.statistics(), "OSD statistics read on the release RTL")
+        check(all(r.osd == 0 for r in parsed[False]), "OSD code with ENABLE clear")
+        failures = gf2check.check_job(algebra, sample.rounds, 3, parsed[True], baseline=parsed[False], radius=radius)
+        check(not failures, "trial %d: %s" % (trial, failures))
+        for record in parsed[True]:
+            counts[record.osd] = counts.get(record.osd, 0) + 1
+        if solved_job is None and any(r.osd == lbp.OSD_SOLVED for r in parsed[True]):
+            solved_job = (sample.rounds, parsed, radius)
+    check(counts.get(lbp.OSD_SOLVED) and counts.get(lbp.OSD_SKIPPED) and counts.get(lbp.OSD_NOT_RUN),
+          "codes reached: %s" % counts)
+
+    # Broken post-processed records fail
+    rounds, parsed, radius = solved_job
+    index = next(i for i, r in enumerate(parsed[True]) if r.osd == lbp.OSD_SOLVED)
+    faults = {
+        "solution bit": lambda r: r.solution.__setitem__(compiled.column_ids[0], 1 - r.solution[compiled.column_ids[0]]),
+        "code 4 on the solved record": lambda r: setattr(r, "osd", lbp.OSD_NOT_BETTER),
+        "code 5": lambda r: setattr(r, "osd", 5),
+        "a satisfying leg": lambda r: setattr(r, "solutions", 1),
+    }
+    for name, change in faults.items():
+        broken = [replace(r, solution=None if r.solution is None else r.solution.copy()) for r in parsed[True]]
+        change(broken[index])
+        check(gf2check.check_job(algebra, rounds, 3, broken, baseline=parsed[False], radius=radius),
+              "%s passes GF(2)" % name)
 
 
 def main():
