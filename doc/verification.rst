@@ -32,7 +32,10 @@ compiler.py     Physical numbering, plane balancing, row groups, the search
                 over planes, banks and group rows, segment packing and the
                 table image
 gf2check.py     H e = s, unsatisfied count, weight and observable flips of
-                every reported solution (galois, SciPy sparse)
+                every reported solution, and the OSD field against a run
+                with the post-processor disabled (galois, SciPy sparse)
+osd_vectors.py  GF(2) reference of local systems (galois) and the vector
+                files of random local systems
 cases.py        Top-level case directories from ``dv/tests/cases`` and
                 their order variants
 cases_layered   Case families of the layered order (``cases_layered.py``)
@@ -814,8 +817,9 @@ read when run with ``dv/scripts/run_case.sh``.
 
 ``PYTHONPATH=. python3 -m dv.model.selftest`` is the job model/selftest of
 ``make test`` (also run alone by ``make test-model``). It ends with a line of
-the form ``N passed, M failed`` and exits non-zero on any failure. Its 22
-checks are listed in the following table.
+the form ``N passed, M failed`` and exits non-zero on any failure. It holds
+29 checks. The 22 checks of decoding, tables and records are listed in the
+following table, and the 7 checks of the post-processor in section 4.1.
 
 ===========================================  ============================================================
 Check                                        Method
@@ -877,6 +881,76 @@ float_and_fixed_agree_when_easy              Same decisions on 60 windows at p =
                                              orders
 ===========================================  ============================================================
 
+4.1 Post-Processor Models
+-------------------------
+
+Both models run the post-processor of the Lynton-BPD Interface
+Specification, sections 4.7 to 4.10, in ``decode_window`` after the
+selection of the last leg, one window at a time. The bit-exact model ranks
+the marked variables by the fixed-point posterior of the last leg and
+weighs candidates by the loaded priors. The float64 model runs the same
+steps, with flip costs taken from its float posterior and dw and weights
+from its float LLRs. The model's elimination reduces each local row by the
+basis row of its lowest set column as the rows arrive, and solves the
+pivots by back substitution.
+
+The reference in ``osd_vectors.py`` is written apart from the model and
+uses galois. A column is a pivot when the rank of the columns up to it
+exceeds the rank of the columns before it. The system is consistent when
+[A | r] has the rank of A. Every candidate is solved from the reduced
+echelon form of [A_P | r | A_t ...], and the choice is made by brute force
+over the 1 + m candidates. The checks of the post-processor are listed in
+the following table. They use fixed named seeds.
+
+===========================================  ============================================================
+Check                                        Method
+===========================================  ============================================================
+osd_settings_and_register_rules              DEC_OSD reset value and fields, CS_ORDER above 16 taken as
+                                             16, MAX_UNSAT of 0 taken as 1 and above 64 as 64
+sweep_index_inverts_sweep_order              The sweep index of every physical ID of both builds is
+                                             64 s + k of its sweep position
+local_systems_against_galois                 Pivots and consistency of 36 random local systems against
+                                             the echelon form of [A | r], and the pivots of 18 of them
+                                             against the rank test as well: consistent,
+                                             inconsistent, rank-deficient and all-zero rows with r = 1,
+                                             1 to 768 rows, 1 to 64 columns, and the same results after
+                                             the rows are shuffled. On consistent systems, every
+                                             candidate solves the system and equals the reference, and
+                                             dw and the choice match brute force, with equal metrics
+                                             reached
+osd_vector_file_round_trip                   Vector records read back, and their reference pivots,
+                                             consistency and solutions equal the model's
+post_processor_against_reference             Failed windows of the [[72,12,6]] code at p = q = 0.03,
+                                             both radii, orders 0, 3 and 16, one and two legs and both
+                                             models: the code, reported solution, unsatisfied count and
+                                             weight against a scalar reference of the marks, ranking
+                                             and local rows with the galois reference. Codes 0 to 3
+                                             must occur
+post_processor_hand_cases                    A row that holds a variable twice (codes 4, and 3 with an
+                                             unsatisfied count above 0), a row of U left without a
+                                             local column, more than 64 cheap radius-2 variables behind
+                                             the radius-1 ones, and equal keys ranked by sweep index
+post_processed_records_pass_gf2              Jobs of 3 windows with the post-processor pass
+                                             ``gf2check`` against the same jobs run with it disabled,
+                                             STAT_OSD_RUN and STAT_OSD_SAT, and a changed solution bit,
+                                             code or SOLUTIONS fails
+===========================================  ============================================================
+
+``gf2check.check_job`` checks the OSD field of every record. Codes 5 to 7,
+a nonzero code on an error record or with satisfying legs, and code 3 with
+H e' + s nonzero fail. Given the records of the same job with the
+post-processor disabled, it also requires, up to the first solved window,
+every other record to equal its counterpart except for the OSD field, and
+the solved window to keep LEGS, ITERATIONS and SOLUTIONS, to rank strictly
+ahead of its counterpart and to differ from it only within the radius of
+its unsatisfied checks.
+
+``PYTHONPATH=. python3 -m dv.model.osd_vectors FILE --count N --seed NAME``
+writes N random local systems with their reference results to FILE, for
+the lbp_osd unit testbench. The record format is given in the docstring of
+``write_vectors``. Vector files are generated when needed and are not
+committed.
+
 5. Accuracy
 ===========
 
@@ -894,14 +968,21 @@ groups (``layers="groups"``), not the compiler's default, which plans
 layers against the throughput target. The float model takes the
 unquantized LLRs as priors. The error rates are 0.01, 0.015 and 0.02.
 
+Every job is decoded twice by each model in each order, by BP alone and by
+BP with the post-processor at the reset values of DEC_OSD (radius 2,
+OSD_CS_ORDER 16 and OSD_MAX_UNSAT 64). The rule is applied to both pairs,
+and the target concerns the pair with the post-processor.
+
 ``make accuracy`` runs 20,000 jobs at each rate, with the same instances for
 every order and model. ``python3 -m dv.model.accuracy --small`` runs 300
 jobs at each rate as a quick check. Neither CI nor any make target runs
 it, and its verdict is not the target's measurement. The counts do not
 depend on the number of worker processes.
 
-The counts of one run of the ``make accuracy`` command are given in the
-following table. Every rate meets the target in both orders.
+The counts of BP alone from one run of the ``make accuracy`` command, made
+before the post-processor was added to the models, are given in the
+following table. Every rate meets the target in both orders. The full run
+with the post-processor has not been made.
 
 =========  =========  ========  =============  =============  ========
 Order      p = q      Jobs      Fixed failed   Float failed   Limit

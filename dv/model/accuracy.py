@@ -78,10 +78,12 @@ def run_chunk(task):
 
     failures = {}
     for order in _SETUP["orders"]:
-        for name, arithmetic, prior in (("fixed", FixedArithmetic(settings), context.priors),
-                                        ("float", FloatArithmetic(settings), llr)):
-            failures[order, name] = decode_jobs(context, rows, prior, replace(settings, order=order), arithmetic,
-                                                rounds, truth, seeds, window, windows, obs_bits, build)
+        for osd in (False, True):
+            chosen = replace(settings, order=order, osd_enable=osd)
+            for name, arithmetic, prior in (("fixed", FixedArithmetic(chosen), context.priors),
+                                            ("float", FloatArithmetic(chosen), llr)):
+                failures[order, osd, name] = decode_jobs(context, rows, prior, chosen, arithmetic, rounds, truth,
+                                                         seeds, window, windows, obs_bits, build)
     return rate, count, failures
 
 
@@ -130,11 +132,15 @@ def main(argv=None):
     parser.add_argument("--workers", type=int, default=os.cpu_count())
     parser.add_argument("--seed", default="accuracy")
     parser.add_argument("--orders", nargs="+", choices=sorted(ORDERS), default=["flooding", "layered"])
+    parser.add_argument("--radius", type=int, choices=(1, 2), default=2, help="post-processor radius")
+    parser.add_argument("--cs-order", type=int, default=lbp.OSD_ORDER_MAX, help="OSD_CS_ORDER")
+    parser.add_argument("--max-unsat", type=int, default=lbp.OSD_UNSAT_MAX, help="OSD_MAX_UNSAT")
     args = parser.parse_args(argv)
 
     instances = 300 if args.small else args.instances
     orders = [ORDERS[name] for name in args.orders]
-    settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0)
+    settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0,
+                        osd_radius=args.radius, osd_cs_order=args.cs_order, osd_max_unsat=args.max_unsat)
     start = time.time()
     setup(args.code, args.w, args.c, args.windows, settings, args.seed, orders)
     layers = len(_SETUP["compiled"].group_segments)
@@ -143,29 +149,37 @@ def main(argv=None):
              settings.norm_b))
     print("table L_IT=%d, %d row groups, layered order with one layer a row group"
           % (_SETUP["compiled"].l_it, layers))
+    latched = settings.latched()
+    print("post-processor radius %d, OSD_CS_ORDER %d, OSD_MAX_UNSAT %d"
+          % (latched.osd_radius, latched.osd_cs_order, latched.osd_max_unsat))
 
     tasks = []
     for rate in args.rates:
         for chunk, first in enumerate(range(0, instances, args.chunk)):
             tasks.append((rate, chunk, min(args.chunk, instances - first)))
     jobs = {rate: 0 for rate in args.rates}
-    totals = {(rate, order, name): 0 for rate in args.rates for order in orders for name in ("fixed", "float")}
+    totals = {(rate, order, osd, name): 0 for rate in args.rates for order in orders for osd in (False, True)
+              for name in ("fixed", "float")}
     with multiprocessing.get_context("fork").Pool(args.workers) as pool:
         for rate, count, failures in pool.imap_unordered(run_chunk, tasks):
             jobs[rate] += count
-            for (order, name), value in failures.items():
-                totals[rate, order, name] += value
+            for (order, osd, name), value in failures.items():
+                totals[rate, order, osd, name] += value
 
+    # The rule is applied to BP alone and to BP with the post-processor
     verdict = True
-    print("%-9s %-8s %9s %9s %9s %9s  %s" % ("order", "p=q", "jobs", "fixed", "float", "limit", "result"))
+    print("%-9s %-14s %-8s %9s %9s %9s %9s  %s" % ("order", "decoder", "p=q", "jobs", "fixed", "float", "limit",
+                                                   "result"))
     for order in orders:
-        for rate in args.rates:
-            fixed, real = totals[rate, order, "fixed"], totals[rate, order, "float"]
-            limit = RATIO * real + ALLOWANCE
-            ok = fixed <= limit
-            verdict &= ok
-            print("%-9s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], rate, jobs[rate], fixed, real, limit,
-                                                      "pass" if ok else "FAIL"))
+        for osd in (False, True):
+            for rate in args.rates:
+                fixed, real = totals[rate, order, osd, "fixed"], totals[rate, order, osd, "float"]
+                limit = RATIO * real + ALLOWANCE
+                ok = fixed <= limit
+                verdict &= ok
+                print("%-9s %-14s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], "BP+OSD" if osd else "BP",
+                                                                 rate, jobs[rate], fixed, real, limit,
+                                                                 "pass" if ok else "FAIL"))
     if instances < REQUIRED_INSTANCES:
         print("note: %d jobs a rate is below the %d of the accuracy target, so this run is not the target's "
               "measurement" % (instances, REQUIRED_INSTANCES))

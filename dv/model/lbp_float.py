@@ -15,7 +15,9 @@ class FloatArithmetic:
     """Same schedules, legs, caps and strengths as the fixed datapath, in LLR units, unsaturated.
 
     decode_window runs the flooding or the layered schedule of lbp_model with these operations, so both
-    orders read the same layers and make the same convergence decisions as the fixed model.
+    orders read the same layers and make the same convergence decisions as the fixed model. Its
+    post-processor marks, ranks and reduces as in the fixed model, with flip costs taken from the float
+    posterior and dw and candidate weights from the float LLRs.
     """
     magnitude_start = np.inf
     dtype = np.float64

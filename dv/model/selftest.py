@@ -1210,8 +1210,9 @@ def post_processed_records_pass_gf2():
     # Broken post-processed records fail
     rounds, parsed, radius = solved_job
     index = next(i for i, r in enumerate(parsed[True]) if r.osd == lbp.OSD_SOLVED)
+    first = compiled.column_ids[0]
     faults = {
-        "solution bit": lambda r: r.solution.__setitem__(compiled.column_ids[0], 1 - r.solution[compiled.column_ids[0]]),
+        "solution bit": lambda r: r.solution.__setitem__(first, 1 - r.solution[first]),
         "code 4 on the solved record": lambda r: setattr(r, "osd", lbp.OSD_NOT_BETTER),
         "code 5": lambda r: setattr(r, "osd", 5),
         "a satisfying leg": lambda r: setattr(r, "solutions", 1),
