@@ -971,7 +971,8 @@ unquantized LLRs as priors. The error rates are 0.01, 0.015 and 0.02.
 Every job is decoded twice by each model in each order, by BP alone and by
 BP with the post-processor at the reset values of DEC_OSD (radius 2,
 OSD_CS_ORDER 16 and OSD_MAX_UNSAT 64). The rule is applied to both pairs,
-and the target concerns the pair with the post-processor.
+and the target concerns the pair with the post-processor. The command also
+prints the number of windows of every OSD code for each order and model.
 
 ``make accuracy`` runs 20,000 jobs at each rate, with the same instances for
 every order and model. ``python3 -m dv.model.accuracy --small`` runs 300

@@ -87,10 +87,16 @@ def run_chunk(task):
     return rate, count, failures
 
 
+def osd_codes(results):
+    """Windows of every OSD code over the decoded batches."""
+    return np.bincount(np.concatenate([result.osd for result in results]), minlength=lbp.OSD_NOT_BETTER + 1)
+
+
 def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds, window, windows, obs_bits,
                 build):
-    """Logical failures of a batch of jobs decoded window by window with folds."""
+    """(logical failures, windows of every OSD code) of a batch of jobs decoded window by window with folds."""
     count = rounds.shape[0]
+    results = []
     fold = np.zeros((count, 1024), dtype=np.uint8)
     flips = np.zeros((count, 64), dtype=np.int64)
     for w in range(windows):
@@ -99,6 +105,7 @@ def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds
         syndrome[:, :raw.shape[1]] ^= raw
         strengths = np.stack([memory_strengths(build, settings, seed, w) for seed in seeds])
         result = decode_window(rows, syndrome[:, rows.check], prior, settings, strengths, arithmetic)
+        results.append(result)
         decision = result.decision
         last = w == windows - 1
         selected = decision if last else decision & context.commit[None, :]
@@ -109,7 +116,7 @@ def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds
             parity = (bits.sum(axis=2) & 1).astype(np.uint8)
             for index, check in enumerate(context.fold.check):
                 fold[:, check] ^= parity[:, index]
-    return int(np.sum(np.any(flips != truth, axis=1)))
+    return int(np.sum(np.any(flips != truth, axis=1))), osd_codes(results)
 
 
 # ============================================================================
@@ -160,11 +167,13 @@ def main(argv=None):
     jobs = {rate: 0 for rate in args.rates}
     totals = {(rate, order, osd, name): 0 for rate in args.rates for order in orders for osd in (False, True)
               for name in ("fixed", "float")}
+    outcomes = {key: 0 for key in totals}
     with multiprocessing.get_context("fork").Pool(args.workers) as pool:
         for rate, count, failures in pool.imap_unordered(run_chunk, tasks):
             jobs[rate] += count
-            for (order, osd, name), value in failures.items():
+            for (order, osd, name), (value, codes_seen) in failures.items():
                 totals[rate, order, osd, name] += value
+                outcomes[rate, order, osd, name] += codes_seen
 
     # The rule is applied to BP alone and to BP with the post-processor
     verdict = True
@@ -180,6 +189,14 @@ def main(argv=None):
                 print("%-9s %-14s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], "BP+OSD" if osd else "BP",
                                                                  rate, jobs[rate], fixed, real, limit,
                                                                  "pass" if ok else "FAIL"))
+
+    print("windows by OSD code (0 not run, 1 skipped, 2 inconsistent, 3 solved, 4 not better)")
+    print("%-9s %-6s %-8s %9s %9s %9s %9s %9s" % ("order", "model", "p=q", "0", "1", "2", "3", "4"))
+    for order in orders:
+        for name in ("fixed", "float"):
+            for rate in args.rates:
+                print("%-9s %-6s %-8g %9d %9d %9d %9d %9d" % ((ORDER_NAMES[order], name, rate)
+                                                              + tuple(outcomes[rate, order, True, name])))
     if instances < REQUIRED_INSTANCES:
         print("note: %d jobs a rate is below the %d of the accuracy target, so this run is not the target's "
               "measurement" % (instances, REQUIRED_INSTANCES))

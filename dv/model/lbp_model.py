@@ -722,7 +722,7 @@ class WindowResult:
 
 
 def decode_window(rows, syndrome, prior, settings, strengths, arithmetic, counters=None):
-    """Legs and selection (sections 4.4, 4.5) for a batch of windows.
+    """Legs, selection and post-processor (sections 4.4 to 4.10) for a batch of windows.
 
     syndrome has shape (b, rows); strengths has shape (b, LEGS-1, VARS).
     """

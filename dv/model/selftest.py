@@ -1171,6 +1171,16 @@ def post_processor_hand_cases():
     check(outcome.chosen == 0 and outcome.metrics.count(100) == len(outcome.metrics),
           "equal dw does not keep OSD-0: %s" % outcome.metrics)
 
+    # Banks 8 and up of the large build move the sweep step by 16
+    large = lbp.LARGE.vars
+    row_lists = [[8 * 16 + 3, 3, 512 + 16 * 9, 31 * 16 + 15, 3 * 512 + 2]]
+    outcome = lbp.post_process(hand_rows(row_lists, large), np.array([1]), np.full(large, 100),
+                               np.full(large, 100), np.zeros(large, dtype=bool), 1, 0,
+                               Settings(osd_enable=True).latched())
+    order = sorted(row_lists[0], key=lambda v: ref_sweep_index(lbp.LARGE, v))
+    check(outcome.system.columns.tolist() == order and order != sorted(order),
+          "large build: equal keys ranked %s, sweep order %s" % (outcome.system.columns.tolist(), order))
+
 
 @test
 def post_processed_records_pass_gf2():
