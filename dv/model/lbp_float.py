@@ -17,7 +17,8 @@ class FloatArithmetic:
     decode_window runs the flooding or the layered schedule of lbp_model with these operations, so both
     orders read the same layers and make the same convergence decisions as the fixed model. Its
     post-processor marks, ranks and reduces as in the fixed model, with flip costs taken from the float
-    posterior and dw and candidate weights from the float LLRs.
+    posterior and dw and candidate weights from the float LLRs. dw is summed exactly, so candidates of equal
+    real dw tie and the tie-breaks of the fixed model apply.
     """
     magnitude_start = np.inf
     dtype = np.float64

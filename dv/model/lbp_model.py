@@ -2,6 +2,7 @@
 # lbp_model.py : bit-exact transaction model of the decoder
 # ============================================================================
 
+import math
 import zlib
 from dataclasses import dataclass, field
 
@@ -918,9 +919,16 @@ def order_one_candidates(reduction, cs_order):
 
 
 def candidate_metric(candidate, columns, decision, prior):
-    """dw: the sum of -lambda over set bits of e and +lambda over clear bits, on the columns of d."""
+    """dw: the sum of -lambda over set bits of e and +lambda over clear bits, on the columns of d.
+
+    Float LLRs are summed exactly, because priors of equal value are common
+    and rounding would otherwise break ties between candidates of equal dw.
+    """
     chosen = columns[[j for j in range(columns.size) if candidate >> j & 1]]
-    return prior[chosen][~decision[chosen]].sum() - prior[chosen][decision[chosen]].sum()
+    terms = np.where(decision[chosen], -prior[chosen], prior[chosen])
+    if np.issubdtype(terms.dtype, np.integer):
+        return int(terms.sum())
+    return math.fsum(terms.tolist())
 
 
 def choose_candidate(metrics):

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import argparse
+import math
 import sys
 
 import galois
@@ -96,8 +97,11 @@ def solves(rows, rhs, solution):
 
 
 def metric(solution, prior, flipped):
-    """dw: -lambda on columns whose bit of e is set, +lambda on the others."""
-    return sum(-prior[j] if flipped[j] else prior[j] for j in range(len(prior)) if solution >> j & 1)
+    """dw: -lambda on columns whose bit of e is set, +lambda on the others, summed exactly."""
+    terms = [-prior[j] if flipped[j] else prior[j] for j in range(len(prior)) if solution >> j & 1]
+    if all(isinstance(term, (int, np.integer)) for term in terms):
+        return sum(int(term) for term in terms)
+    return math.fsum(terms)
 
 
 def choose(rows, rhs, width, prior, flipped, cs_order, pivots=None):

@@ -1171,6 +1171,11 @@ def post_processor_hand_cases():
     check(outcome.chosen == 0 and outcome.metrics.count(100) == len(outcome.metrics),
           "equal dw does not keep OSD-0: %s" % outcome.metrics)
 
+    # Float dw is exact, so candidates of equal real dw tie whatever the summation order
+    prior = np.array([1e16, 1.0, -1e16, 1.0])
+    metrics = [lbp.candidate_metric(mask, np.arange(4), np.zeros(4, dtype=bool), prior) for mask in (0b0111, 0b1000)]
+    check(metrics == [1.0, 1.0] and lbp.choose_candidate(metrics) == 0, "float dw %s" % metrics)
+
     # Banks 8 and up of the large build move the sweep step by 16
     large = lbp.LARGE.vars
     row_lists = [[8 * 16 + 3, 3, 512 + 16 * 9, 31 * 16 + 15, 3 * 512 + 2]]
