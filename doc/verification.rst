@@ -890,9 +890,11 @@ selection of the last leg, one window at a time. The bit-exact model ranks
 the marked variables by the fixed-point posterior of the last leg and
 weighs candidates by the loaded priors. The float64 model runs the same
 steps, with flip costs taken from its float posterior and dw and weights
-from its float LLRs. The model's elimination reduces each local row by the
-basis row of its lowest set column as the rows arrive, and solves the
-pivots by back substitution.
+from its float LLRs. Its dw is summed exactly (``math.fsum``), because
+equal priors are common and rounding in the order of summation would
+otherwise decide ties between candidates of equal dw. The model's
+elimination reduces each local row by the basis row of its lowest set
+column as the rows arrive, and solves the pivots by back substitution.
 
 The reference in ``osd_vectors.py`` is written apart from the model and
 uses galois. A column is a pivot when the rank of the columns up to it
@@ -929,7 +931,8 @@ post_processor_against_reference             Failed windows of the [[72,12,6]] c
 post_processor_hand_cases                    A row that holds a variable twice (codes 4, and 3 with an
                                              unsatisfied count above 0), a row of U left without a
                                              local column, more than 64 cheap radius-2 variables behind
-                                             the radius-1 ones, and equal keys ranked by sweep index
+                                             the radius-1 ones, equal keys ranked by sweep index in
+                                             both builds, and float candidates of equal real dw tied
 post_processed_records_pass_gf2              Jobs of 3 windows with the post-processor pass
                                              ``gf2check`` against the same jobs run with it disabled,
                                              STAT_OSD_RUN and STAT_OSD_SAT, and a changed solution bit,
@@ -938,7 +941,9 @@ post_processed_records_pass_gf2              Jobs of 3 windows with the post-pro
 
 ``gf2check.check_job`` checks the OSD field of every record. Codes 5 to 7,
 a nonzero code on an error record or with satisfying legs, and code 3 with
-H e' + s nonzero fail. Given the records of the same job with the
+H e' + s nonzero fail. The last rule holds only for tables in which no row
+holds a variable twice, which is true of every table that the compiler
+writes. Given the records of the same job with the
 post-processor disabled, it also requires, up to the first solved window,
 every other record to equal its counterpart except for the OSD field, and
 the solved window to keep LEGS, ITERATIONS and SOLUTIONS, to rank strictly
