@@ -78,17 +78,25 @@ def run_chunk(task):
 
     failures = {}
     for order in _SETUP["orders"]:
-        for name, arithmetic, prior in (("fixed", FixedArithmetic(settings), context.priors),
-                                        ("float", FloatArithmetic(settings), llr)):
-            failures[order, name] = decode_jobs(context, rows, prior, replace(settings, order=order), arithmetic,
-                                                rounds, truth, seeds, window, windows, obs_bits, build)
+        for osd in (False, True):
+            chosen = replace(settings, order=order, osd_enable=osd)
+            for name, arithmetic, prior in (("fixed", FixedArithmetic(chosen), context.priors),
+                                            ("float", FloatArithmetic(chosen), llr)):
+                failures[order, osd, name] = decode_jobs(context, rows, prior, chosen, arithmetic, rounds, truth,
+                                                         seeds, window, windows, obs_bits, build)
     return rate, count, failures
+
+
+def osd_codes(results):
+    """Windows of every OSD code over the decoded batches."""
+    return np.bincount(np.concatenate([result.osd for result in results]), minlength=lbp.OSD_NOT_BETTER + 1)
 
 
 def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds, window, windows, obs_bits,
                 build):
-    """Logical failures of a batch of jobs decoded window by window with folds."""
+    """(logical failures, windows of every OSD code) of a batch of jobs decoded window by window with folds."""
     count = rounds.shape[0]
+    results = []
     fold = np.zeros((count, 1024), dtype=np.uint8)
     flips = np.zeros((count, 64), dtype=np.int64)
     for w in range(windows):
@@ -97,6 +105,7 @@ def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds
         syndrome[:, :raw.shape[1]] ^= raw
         strengths = np.stack([memory_strengths(build, settings, seed, w) for seed in seeds])
         result = decode_window(rows, syndrome[:, rows.check], prior, settings, strengths, arithmetic)
+        results.append(result)
         decision = result.decision
         last = w == windows - 1
         selected = decision if last else decision & context.commit[None, :]
@@ -107,7 +116,7 @@ def decode_jobs(context, rows, prior, settings, arithmetic, rounds, truth, seeds
             parity = (bits.sum(axis=2) & 1).astype(np.uint8)
             for index, check in enumerate(context.fold.check):
                 fold[:, check] ^= parity[:, index]
-    return int(np.sum(np.any(flips != truth, axis=1)))
+    return int(np.sum(np.any(flips != truth, axis=1))), osd_codes(results)
 
 
 # ============================================================================
@@ -130,11 +139,15 @@ def main(argv=None):
     parser.add_argument("--workers", type=int, default=os.cpu_count())
     parser.add_argument("--seed", default="accuracy")
     parser.add_argument("--orders", nargs="+", choices=sorted(ORDERS), default=["flooding", "layered"])
+    parser.add_argument("--radius", type=int, choices=(1, 2), default=2, help="post-processor radius")
+    parser.add_argument("--cs-order", type=int, default=lbp.OSD_ORDER_MAX, help="OSD_CS_ORDER")
+    parser.add_argument("--max-unsat", type=int, default=lbp.OSD_UNSAT_MAX, help="OSD_MAX_UNSAT")
     args = parser.parse_args(argv)
 
     instances = 300 if args.small else args.instances
     orders = [ORDERS[name] for name in args.orders]
-    settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0)
+    settings = Settings(legs=args.legs, caps=[args.cap] * lbp.MAX_LEGS, g_min=0, g_max=96 if args.legs > 1 else 0,
+                        osd_radius=args.radius, osd_cs_order=args.cs_order, osd_max_unsat=args.max_unsat)
     start = time.time()
     setup(args.code, args.w, args.c, args.windows, settings, args.seed, orders)
     layers = len(_SETUP["compiled"].group_segments)
@@ -143,29 +156,47 @@ def main(argv=None):
              settings.norm_b))
     print("table L_IT=%d, %d row groups, layered order with one layer a row group"
           % (_SETUP["compiled"].l_it, layers))
+    latched = settings.latched()
+    print("post-processor radius %d, OSD_CS_ORDER %d, OSD_MAX_UNSAT %d"
+          % (latched.osd_radius, latched.osd_cs_order, latched.osd_max_unsat))
 
     tasks = []
     for rate in args.rates:
         for chunk, first in enumerate(range(0, instances, args.chunk)):
             tasks.append((rate, chunk, min(args.chunk, instances - first)))
     jobs = {rate: 0 for rate in args.rates}
-    totals = {(rate, order, name): 0 for rate in args.rates for order in orders for name in ("fixed", "float")}
+    totals = {(rate, order, osd, name): 0 for rate in args.rates for order in orders for osd in (False, True)
+              for name in ("fixed", "float")}
+    outcomes = {key: 0 for key in totals}
     with multiprocessing.get_context("fork").Pool(args.workers) as pool:
         for rate, count, failures in pool.imap_unordered(run_chunk, tasks):
             jobs[rate] += count
-            for (order, name), value in failures.items():
-                totals[rate, order, name] += value
+            for (order, osd, name), (value, codes_seen) in failures.items():
+                totals[rate, order, osd, name] += value
+                outcomes[rate, order, osd, name] += codes_seen
 
+    # The rule is applied to BP alone and to BP with the post-processor
     verdict = True
-    print("%-9s %-8s %9s %9s %9s %9s  %s" % ("order", "p=q", "jobs", "fixed", "float", "limit", "result"))
+    print("%-9s %-14s %-8s %9s %9s %9s %9s  %s" % ("order", "decoder", "p=q", "jobs", "fixed", "float", "limit",
+                                                   "result"))
     for order in orders:
-        for rate in args.rates:
-            fixed, real = totals[rate, order, "fixed"], totals[rate, order, "float"]
-            limit = RATIO * real + ALLOWANCE
-            ok = fixed <= limit
-            verdict &= ok
-            print("%-9s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], rate, jobs[rate], fixed, real, limit,
-                                                      "pass" if ok else "FAIL"))
+        for osd in (False, True):
+            for rate in args.rates:
+                fixed, real = totals[rate, order, osd, "fixed"], totals[rate, order, osd, "float"]
+                limit = RATIO * real + ALLOWANCE
+                ok = fixed <= limit
+                verdict &= ok
+                print("%-9s %-14s %-8g %9d %9d %9d %9.2f  %s" % (ORDER_NAMES[order], "BP+OSD" if osd else "BP",
+                                                                 rate, jobs[rate], fixed, real, limit,
+                                                                 "pass" if ok else "FAIL"))
+
+    print("windows by OSD code (0 not run, 1 skipped, 2 inconsistent, 3 solved, 4 not better)")
+    print("%-9s %-6s %-8s %9s %9s %9s %9s %9s" % ("order", "model", "p=q", "0", "1", "2", "3", "4"))
+    for order in orders:
+        for name in ("fixed", "float"):
+            for rate in args.rates:
+                print("%-9s %-6s %-8g %9d %9d %9d %9d %9d" % ((ORDER_NAMES[order], name, rate)
+                                                              + tuple(outcomes[rate, order, True, name])))
     if instances < REQUIRED_INSTANCES:
         print("note: %d jobs a rate is below the %d of the accuracy target, so this run is not the target's "
               "measurement" % (instances, REQUIRED_INSTANCES))
