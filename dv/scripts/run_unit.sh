@@ -7,7 +7,9 @@
 # The variant selects dv/unit/<test>/files_<variant>.f and builds into
 # build/unit/<test>_<variant>/ (common_ram uses "macros"). The build carries
 # line and user coverage, written to coverage/<seed_name>.dat in the build
-# folder, unless LBP_COVERAGE=0.
+# folder, unless LBP_COVERAGE=0. A unit with dv/unit/<test>/generate.sh has
+# it run with the build folder and seed name before the testbench, which
+# finds its inputs through +build_dir=.
 
 set -euo pipefail
 
@@ -65,8 +67,18 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}
   exit 1
 fi
 
+# Inputs that a unit generates, written into the build folder for its run
+generator=dv/unit/$test_name/generate.sh
+if [[ -f $generator ]] &&
+    ! bash "$generator" "$build_dir" "$seed_name" > "$build_dir/$seed_name.generate.log" 2>&1; then
+  cat "$build_dir/$seed_name.generate.log"
+  echo "TEST FAILED: inputs of $test_name"
+  exit 1
+fi
+
 # Run
-"$build_dir/obj/Vtb_$test_name" "+seed_name=$seed_name" "${coverage_args[@]}" > "$log" 2>&1 || true
+"$build_dir/obj/Vtb_$test_name" "+seed_name=$seed_name" "+build_dir=$build_dir" \
+    "${coverage_args[@]}" > "$log" 2>&1 || true
 
 if grep -q '^TEST PASSED' "$log" &&
     ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log"; then

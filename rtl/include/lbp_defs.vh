@@ -202,4 +202,23 @@ localparam integer LBP_SLOT_VALID    = LBP_ENTRY_W + LBP_BANK_W;
 // Sweep pipeline: a step issued at SW0 has made every write by SW0 + 4
 localparam integer LBP_SWEEP_LAT     = 4;
 
+// ----------------------------------------------------------------------------
+// Post-processor local system
+// ----------------------------------------------------------------------------
+localparam integer LBP_OSD_COLS       = 64;
+localparam integer LBP_OSD_COL_W      = 6;
+localparam integer LBP_OSD_NCOL_W     = 7;
+localparam integer LBP_OSD_ROW_W      = LBP_OSD_COLS + 1;
+localparam integer LBP_OSD_ROW_R      = LBP_OSD_COLS;
+localparam integer LBP_OSD_FIELD_W    = LBP_OSD_COL_W + 1;
+localparam integer LBP_OSD_FIELD_LOC  = LBP_OSD_COL_W;
+localparam integer LBP_OSD_FIFO_DEPTH = 4;
+localparam integer LBP_OSD_FIFO_W     = 3;
+localparam integer LBP_OSD_MAX_ORDER  = 16;
+localparam integer LBP_OSD_ORDER_W    = 5;
+localparam integer LBP_OSD_CANDS      = LBP_OSD_MAX_ORDER + 1;
+localparam integer LBP_OSD_CAND_W     = 5;
+localparam integer LBP_OSD_PRIOR_W    = LBP_MSG_W;
+localparam integer LBP_OSD_DW_W       = 14;
+
 // verilator lint_on UNUSEDPARAM

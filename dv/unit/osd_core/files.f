@@ -1,0 +1,12 @@
++incdir+rtl/include
++incdir+rtl/include/small
++incdir+dv/tb
+rtl/core/lbp_osd_collect.v
+rtl/core/lbp_osd_eliminate.v
+rtl/core/lbp_osd_solve.v
+rtl/core/lbp_osd_metric.v
+dv/checkers/lbp_osd_collect_checker.sv
+dv/checkers/lbp_osd_eliminate_checker.sv
+dv/checkers/lbp_osd_solve_checker.sv
+dv/checkers/lbp_osd_metric_checker.sv
+dv/unit/osd_core/tb_osd_core.sv
