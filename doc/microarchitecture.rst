@@ -1535,19 +1535,21 @@ plane p / 8, bank (s / 16) x 8 + p mod 8 and entry s mod 16, as in
 8.6 Row Collector
 -----------------
 
-The row collector turns the SCAN pass into rows of the local system, one
-per lane and row group. Its stages are listed in the following table.
+The row collector (lbp_osd_collect) turns the SCAN pass into rows of the
+local system, one per lane and row group. Its stages are listed in the
+following table.
 
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
 RX     Segment at RX. The posterior unit loads the slot's CN1 register
 C1     Each slot with LOCAL set decodes INDEX into a 64-bit one-hot word.
-       Each lane ORs its 8 words and its running row word (cleared by
-       GRP_FIRST) into the row word. ``chk_row_flag`` gives r_c
+       Each lane ORs its 8 words and its running row word (left out on
+       GRP_FIRST) into its row word register. With GRP_LAST,
+       ``chk_row_flag`` gives r_c, registered beside the word
 C2     Row end (GRP_LAST at C1 the cycle before). A lane offers
-       {row word, r_c} when the row word is not zero or r_c is 1, and pushes
-       it into its own row FIFO
+       {r_c, row word} when the row word is not zero or r_c is 1, and
+       pushes it into its own row FIFO
 E0     The arbiter takes one row a cycle into the input register of the
        elimination array
 =====  =====================================================================
@@ -1562,22 +1564,30 @@ each variable once. A row that named one variable twice would get a 1
 where the code has none, but the evaluation pass counts with parity, so
 such a table can lose a correction and cannot report a false one.
 
-Each lane has a row FIFO of 4 rows of 65 bits. The arbiter takes, in
-each cycle, the lowest lane whose FIFO is full, or when none is full the
-lowest lane with a row. At most one row a cycle leaves, while a row group
-can close LANES rows in one cycle, so the SCAN pass is held. The hold
-term is registered at PC for the segment G that will be at HZ next cycle.
-It is set when G carries GRP_LAST and some lane's occupancy, plus its push
-of this cycle, plus the GRP_LAST segments other than G at HZ, RX and C1,
-plus 1, is above 4. Pops are not counted, so no row is let in that would
-find its FIFO full. With every FIFO empty and no push in the cycle, the
-sum is at most 4, because at most three group ends other than G can be
-between HZ and C1, so the hold cannot stop the issue while the collector
-is idle. With row
-groups of three or more addresses, at most one other group end is between
-HZ and C1, so a hold needs a lane that holds at least two rows, and the
-arbiter moves a row in each cycle of a hold. Groups of one or two
-addresses can also be held for one cycle when a push meets empty FIFOs.
+Each lane has a row FIFO of 4 rows of 65 bits in flip-flops, with r in
+bit 64. The arbiter takes, in each cycle, the lowest lane whose FIFO is
+full, or when none is full the lowest lane with a row. Its grant is the
+lowest set bit of the request word (req AND -req), and it selects the head
+rows through one AND-OR tree. The array never holds E0 back, so E0 is
+valid in the cycle after any FIFO holds a row. A row pushed at C2 can be
+taken in the next cycle, so a row reaches E0 three cycles after its last
+segment is at C1.
+
+At most one row a cycle leaves, while a row group can close LANES rows in
+one cycle, so the SCAN pass is held. The hold term (``col_hold_hz``) is
+registered at PC for the segment G that will be at HZ next cycle. While
+HZ is held, G is the segment held at HZ, and the group ends ahead of it
+are those at RX and C1. The term is set when G carries GRP_LAST and some
+lane's occupancy, plus its push of this cycle, plus the GRP_LAST segments
+ahead of G, plus 1, is above 4. Pops are not counted, so no row is let in
+that would find its FIFO full. With every FIFO empty and no push in the
+cycle, the sum is at most 4, because at most three group ends other than G
+can be between HZ and C1, so the hold cannot stop the issue while the
+collector is idle. With row groups of three or more addresses, at most one
+other group end is between HZ and C1, so a hold needs a lane that holds at
+least two rows, and the arbiter moves a row in each cycle of a hold.
+Groups of one or two addresses can also be held for one cycle when a push
+meets empty FIFOs.
 
 Once a hold starts, at most three admitted group ends are still to push,
 and each found room when it passed HZ. From the last of these pushes, no
@@ -1586,20 +1596,67 @@ not full, so all FIFOs are below full within LANES cycles. A hold
 therefore lasts at most LANES + 4 cycles, 36 in the large build and 12 in
 the small build.
 
+The collector is empty (``col_empty``) when no segment is at C1, no row
+end is at C2, no FIFO holds a row and E0 is not valid. The last row group
+of a pass pushes at C2 in the cycle in which the pass ends, so that row
+keeps the collector busy until the array has taken it. The osd start
+(``col_start``) clears the FIFO pointers and counts, the C2 and E0 valid
+bits and the hold term, as reset does, so rows left by an aborted SCAN
+never reach the next system. Row words and FIFO entries are data and are
+read only under those bits.
+
+The one-hot decode sits in front of the FIFOs, one decoder a slot (256 in
+the large build). Moving it behind the arbiter would leave one shared
+decoder, but the FIFOs would then hold segments rather than rows. A row's
+local slots can lie in several segments and its r_c comes with the last
+one, so the array would take up to one entry for each segment with a
+local slot plus one for each row end. In the budget case of section 8.10
+that is up to 768 + 831 entries at one a cycle, about 770 cycles more
+than the SCAN row allows, so the decode stays in front of the FIFOs. Its
+cells have not been measured.
+
 In the large build the rows of the local system number at most
 64 x 12 = 768 that touch a local column, plus at most 63 unsatisfied rows
 that touch none (at most 64 unsatisfied rows, and when a row of U misses
 L, L holds 64 radius-1 variables of other rows of U). That is R = 831 rows
 at most.
 
+The ports of lbp_osd_collect are listed in the following table. The
+segment bits must be those of SCAN segments only.
+
+=======================  =====  ==========================================================
+Port                     Dir    Use
+=======================  =====  ==========================================================
+``col_start``            in     osd start, clears the collector
+``sch_stall``            in     HZ held in this cycle
+``seg_valid_pc``         in     SCAN segment at PC
+``seg_last_pc``          in     GRP_LAST of the segment at PC
+``seg_valid_hz``         in     SCAN segment at HZ
+``seg_last_hz``          in     GRP_LAST of the segment at HZ
+``seg_valid_rx``         in     SCAN segment at RX
+``seg_last_rx``          in     GRP_LAST of the segment at RX
+``seg_valid_c1``         in     SCAN segment at C1, one cycle after RX
+``seg_first_c1``         in     GRP_FIRST of the segment at C1
+``seg_last_c1``          in     GRP_LAST of the segment at C1
+``vpu_scan_cn1``         in     {LOCAL and slot valid, INDEX} of every slot, 7 bits a slot
+``chk_row_flag``         in     r_c of every lane, read with GRP_LAST at C1
+``col_hold_hz``          out    Hold term, registered, for the scheduler's stall
+``col_row_valid_e0``     out    Row at E0
+``col_row_e0``           out    {r, columns 63 .. 0} at E0
+``col_empty``            out    No row at C1, C2, in a FIFO or at E0
+=======================  =====  ==========================================================
+
 8.7 Elimination Array
 ---------------------
 
-The array has 64 stages in column order, and a row moves one stage a
-cycle from E0. Stage j holds a pass register and a basis register. Both
-keep only columns j .. 63 and r, because a row at or past stage j has
-zero in the columns before j. The basis register's valid bit is the
-stage's occupied flag. In the cycle a valid row sits at stage j:
+The array (lbp_osd_eliminate) has 64 stages in column order, and a row
+moves one stage a cycle from E0. E0, the collector's output register, is
+the pass register of stage 0, and stages 1 to 63 each have their own.
+Stage j also holds a basis register. Both keep only columns j .. 63 and r
+(65 - j bits), because a row at or past stage j has zero in the columns
+before j. The basis register keeps column j, its leading 1, so that the
+lead can be checked. The basis register's valid bit is the stage's
+occupied flag. In the cycle a valid row sits at stage j:
 
 * with column j clear, it moves on unchanged;
 * with column j set and the stage empty, the stage takes it as its basis
@@ -1609,8 +1666,11 @@ stage's occupied flag. In the cycle a valid row sits at stage j:
 
 Column j and the occupied flag select among the 65 - j bits of the stage
 only, so the pivot broadcast stays within the stage. A basis row does not
-change once taken. A row that leaves stage 63 carries r only. With r = 1
-it sets the sticky inconsistent flag, and with r = 0 it is dropped.
+change once taken. A row that leaves stage 63 carries r only and is not
+registered. With r = 1 it sets the sticky inconsistent flag
+(``elim_inconsistent``) at the same edge, and with r = 0 it is dropped. A
+row at E0 in cycle t sits at stage j in cycle t + j, and its effect on
+the flag shows from cycle t + 64.
 
 Stage j then holds the basis row whose leading 1 is column j, or nothing.
 The occupied stages are the pivot columns, the columns that are not in the
@@ -1618,47 +1678,131 @@ span of the columns before them. They depend on the matrix and the column
 order only, not on the order in which the rows arrive, so the arbiter's
 order does not change the result.
 
-The drain ends when the SCAN pass has ended, the collector is empty and no
-stage holds a valid row. The last row leaves stage 63 64 cycles after it
-enters stage 0.
+``elim_busy`` is the OR of the valid bits of stages 1 to 63. The drain
+ends in the first cycle in which the SCAN pass has ended, ``col_empty`` is
+high and ``elim_busy`` is low. E0 is counted by ``col_empty``. The last
+row leaves stage 63 64 cycles after it enters stage 0. The osd start
+(``elim_start``) clears the occupied bits, the valid bits and the flag, as
+reset does. Basis and pass data are not cleared, because they are read
+only under those bits.
+
+The ports of lbp_osd_eliminate are listed in the following table. The
+occupied bits are the pivot mask, and the basis rows are read by the
+solver only under it.
+
+=======================  =====  ==========================================================
+Port                     Dir    Use
+=======================  =====  ==========================================================
+``elim_start``           in     osd start, clears the array
+``row_valid_e0``         in     Row at E0, from a register
+``row_e0``               in     {r, columns 63 .. 0} at E0
+``elim_pivots``          out    Occupied bit of every stage
+``elim_basis``           out    64 words of 65 bits, word j the basis row of stage j with
+                                column i in bit i, r in bit 64 and zero below column j
+``elim_inconsistent``    out    Sticky flag
+``elim_busy``            out    A row in stages 1 to 63
+=======================  =====  ==========================================================
 
 8.8 Solver and Metric
 ---------------------
 
-The free columns are the non-pivot columns below \|L\|. A priority encoder
-over the free mask takes the lowest one each cycle, up to OSD_CS_ORDER of
-them, t_1 to t_n. Columns at or above \|L\| hold no variable and are not
-candidates.
+The solver (lbp_osd_solve) starts on ``sol_start`` with n = \|L\|
+(``sol_cols``) and the order (``sol_order``). It is started only for a
+consistent system. The free columns are the non-pivot columns below n,
+and columns at or above n hold no variable and are not candidates. In
+each cycle of the free step, while fewer than OSD_CS_ORDER columns are
+taken and the free mask is not empty, the lowest set bit of the mask
+(mask AND -mask) is taken as t_c, loaded as the start value of x_c, and
+cleared from the mask. No encoder is needed, because x_c is that one-hot
+word. The step takes m + 1 cycles, where m = min(OSD_CS_ORDER, number of
+free columns) is the free count (``sol_free_count``).
 
-The solver holds one 64-bit solution vector for each candidate c = 0 .. n.
-x_0 starts at zero (OSD-0), and x_c starts with bit t_c set. Back
-substitution visits j = 63 down to 0, one stage a cycle. The basis row of
-stage j is selected by the visit counter one cycle ahead and registered.
-For all candidates at once, when stage j is occupied, x_c[j] takes r_j
-XOR the parity of (basis row bits j + 1 .. 63 AND x_c bits j + 1 .. 63),
-and otherwise keeps its value. A basis row has no bit below j, so a set
-free bit t_c below j does not enter row j, and x_c solves the system with
-r plus column t_c on the right, as the combination sweep needs. The
-feedback path is one 64-bit AND and a parity tree of six levels.
+The solver holds one 64-bit solution vector for each candidate c = 0 .. m
+(17 in all). x_0 starts at zero (OSD-0), and x_c starts with bit t_c set.
+Back substitution visits j = 63 down to 0, one stage a cycle. The basis row
+of stage j is selected by the visit counter one cycle ahead (a 64-to-1
+select of 65 bits) and registered. For all candidates at once, when stage
+j is occupied, x_c[j] takes r_j XOR the parity of (basis row AND x_c), and
+otherwise keeps its value. Bit j of x_c is still 0 when stage j is
+visited, and the basis row has no bit below j, so only bits j + 1 .. 63 of
+x_c enter, and a set free bit t_c below j does not enter row j. x_c then
+solves the system with r plus column t_c on the right, as the combination
+sweep needs. The feedback path is one 64-bit AND and a parity tree of six
+levels. The step takes 65 cycles.
 
-The metric of candidate c is dw_c = the sum over x_c[j] = 1 of w_j, with
-w_j = -lambda_j when the sorter entry's best bit is 1 and +lambda_j when
-it is 0. A prior cannot be -128, so w_j fits 8 bits. The metric pipeline
-is listed in the following table. It takes one candidate a cycle, from
-c = 0.
+The solver then sends the candidates to the metric, one a cycle from
+c = 0 to m, through a registered select of x_c (``sol_cand_valid``,
+``sol_cand_index``, ``sol_cand_last``, ``sol_cand_x``). The stream takes
+m + 1 cycles.
+
+The metric (lbp_osd_metric) computes dw_c = the sum over x_c[j] = 1 of
+w_j, with w_j = -lambda_j when the sorter entry's best bit is 1 and
++lambda_j when it is 0. lambda_j (``met_prior``, 8 bits a column) and the
+best bits (``met_flip``) must be held from ``sol_start`` to ``met_done``.
+A prior cannot be -128, so w_j fits 8 bits. The metric pipeline is listed
+in the following table. It takes one candidate a cycle, from c = 0.
 
 =====  ================================================================
 Stage  Work
 =====  ================================================================
-M1     Mask the 64 terms of 8 bits, three adder levels to 8 sums of
-       11 bits, register
-M2     Three adder levels to one sum of 14 bits, register
-M3     Keep the candidate when c = 0 or dw_c is below the kept one
+M1     Negate the prior where the best bit is 1, mask the 64 terms by
+       x_c, two adder levels to 16 sums of 10 bits, register
+M2     Two adder levels to 4 sums of 12 bits, register
+M3     Two adder levels to one sum of 14 bits, register
+M4     Keep the candidate when it is the first or dw_c is below the
+       kept one, register
 =====  ================================================================
 
-A tie therefore keeps OSD-0, then the lower t. The kept x becomes
-``osd_apply_d``. The metric decides only which candidate is written. The
-reported weight comes from the APPLY sweep.
+The negation sits in front of the adders in M1, so the tree takes three
+stages of two levels rather than two of three. Candidates arrive in index
+order, so a tie keeps OSD-0, then the lower t. The metric carries x_c
+through the pipeline and keeps the chosen one, so d* (``met_d``), its
+index (``met_choice``) and dw (``met_dw``, 14 bits signed) hold from
+``met_done`` until the next start, and ``met_d`` can drive
+``osd_apply_d`` for the APPLY sweep. The metric decides only which
+candidate is written. The reported weight comes from the APPLY sweep.
+
+``met_done`` is high for one cycle, 2m + 72 cycles after the cycle of
+``sol_start``. The steps are listed in the following table, with their
+cycles at order 16 and at least 16 free columns.
+
+=====================  =================================================  ======
+Step                   Cycles                                             At 16
+=====================  =================================================  ======
+Free columns           m + 1                                              17
+Back substitution      65                                                 65
+Candidates and metric  m + 1 for the stream, 5 for the candidate          22
+                       register and M1 to M4
+Total                  2m + 72                                            104
+=====================  =================================================  ======
+
+The total equals the 17 + 66 + 21 cycles that the budget of section 8.10
+gives these three steps.
+
+The ports of lbp_osd_solve and lbp_osd_metric are listed in the following
+table. The metric's start is ``sol_start``.
+
+=======================  =====  ==========================================================
+Port                     Dir    Use
+=======================  =====  ==========================================================
+``sol_start``            in     Start of the free step, and of the metric
+``sol_cols``             in     n = \|L\|, 0 to 64
+``sol_order``            in     OSD_CS_ORDER, 0 to 16
+``elim_pivots``          in     Pivot mask of the array, held while the solver runs
+``elim_basis``           in     Basis rows of the array
+``sol_busy``             out    Free step, back substitution or stream under way
+``sol_free_count``       out    m, the number of order-1 candidates
+``sol_cand_valid``       out    Candidate on the stream
+``sol_cand_index``       out    c, 0 for OSD-0
+``sol_cand_last``        out    c = m
+``sol_cand_x``           out    x_c
+``met_prior``            in     lambda of every local column, 8 bits a column
+``met_flip``             in     Best bit of every local column
+``met_done``             out    Choice made, one cycle
+``met_choice``           out    Index of the chosen candidate
+``met_dw``               out    dw of the chosen candidate, 14 bits signed
+``met_d``                out    d*, the chosen x
+=======================  =====  ==========================================================
 
 8.9 Rules Between the Parts
 ---------------------------
@@ -1841,17 +1985,47 @@ lbp_top         lbp_osd instance and its nets
 ---------------
 
 The concurrent assertions that the bound checkers of lbp_osd and of the
-changed units carry are listed in the following table.
+changed units carry are listed in the following table. The checkers of the
+collector, the array, the solver and the metric also assert that their
+valid, hold and done bits are never unknown, and that a row at E0 and a
+streamed candidate carry no unknown bit.
 
 =============================  ========================================================================
 Assertion                      Property
 =============================  ========================================================================
-a_osd_basis_lead               The basis row of an occupied stage j has column j set
+a_osd_basis_lead               The basis row of an occupied stage j has column j set and no column
+                               below j
 a_osd_basis_stable             An occupied stage's basis row does not change until the next start
-a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63
-a_osd_collect_no_drop          Each offered row is pushed, not into a full FIFO, and each push is
-                               popped into E0 once
+a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63 + rows
+                               in stages 1 to 63, counted from the start
+a_osd_elim_start_clear         The start leaves no occupied stage, no row in a stage and no flag
+a_osd_elim_flag_cause          The flag rises only when a row with r = 1 leaves stage 63
+a_osd_elim_flag_sticky         The flag stays set until the next start
+a_osd_elim_busy                ``elim_busy`` is high exactly when a row is in stages 1 to 63
+a_osd_collect_no_drop          Each offered row is pushed, not into a full FIFO, and each push
+                               reaches E0 once, in push order within its lane
+a_osd_collect_start_clear      The start empties the FIFOs, C2 and E0 and clears the hold term
+a_osd_collect_one_pop          At most one row a cycle leaves the FIFOs
+a_osd_collect_pops_any         A row leaves in every cycle in which a FIFO holds one
+a_osd_collect_full_first       A full lane is served ahead of every lane that is not full
+a_osd_collect_e0_follows       E0 is valid exactly in the cycle after a row leaves a FIFO
+a_osd_collect_count            A lane's FIFO has a row exactly when its count is not 0
+a_osd_collect_empty            ``col_empty`` only with no row at C1, C2, in a FIFO or at E0
 a_osd_hold_bound               A collector hold lasts at most LANES + 4 cycles
+a_osd_solve_solution           Every candidate solves every basis row
+a_osd_solve_base               OSD-0 has every free bit 0
+a_osd_solve_free_bit           An order-1 candidate has exactly one free bit set
+a_osd_solve_ascending          The free bits of the order-1 candidates rise with the index
+a_osd_solve_first              The candidate stream starts at index 0
+a_osd_solve_next               The stream gives one candidate a cycle, the index rising by one
+a_osd_solve_last               The last candidate is the one whose index is the free count
+a_osd_solve_end                No candidate follows the last
+a_osd_solve_order              The free count does not exceed OSD_CS_ORDER
+a_osd_solve_pivots_stable      The pivots do not change while the solver runs
+a_osd_metric_choice            ``met_done`` gives the least dw, the first candidate with it and its x
+a_osd_metric_done_time         ``met_done`` comes four cycles after the last candidate
+a_osd_metric_done_pulse        ``met_done`` lasts one cycle
+a_osd_metric_inputs_stable     The priors and best bits do not change while a candidate is in M1 to M4
 a_osd_field_only               A mark write changes only its mark bit, and an index write only LOCAL
                                and INDEX, of the named entry, and no other entry's D
 a_osd_mark_no_count            COUNT, OPEN, TAG, SNAP and P do not move in MARK or SCAN

@@ -35,7 +35,7 @@ module lbp_osd_eliminate_checker #(
   for (genvar stage = 0; stage < COLS; stage++) begin : g_stage
     a_osd_basis_lead : assert property (@(posedge clk) disable iff (!rst_n)
         elim_pivots[stage] |-> elim_basis[stage*ROW_W+stage] &&
-            COLS'(elim_basis[stage*ROW_W+:COLS] << (COLS - stage)) == '0);
+            (elim_basis[stage*ROW_W+:COLS] & ((COLS'(1) << stage) - COLS'(1))) == '0);
     a_osd_basis_stable : assert property (@(posedge clk) disable iff (!rst_n)
         elim_pivots[stage] && !elim_start |=> elim_pivots[stage] &&
             $stable(elim_basis[stage*ROW_W+:ROW_W]));

@@ -327,7 +327,7 @@ module tb_osd_core;
     for (int index = 0; index <= line.len(); index++) begin
       bit blank;
       blank = index == line.len() || line[index] == " " || line[index] == "\n" ||
-          line[index] == "\r";
+          line[index] == 8'd13;
       if (blank && begin_at >= 0) begin
         tokens.push_back(line.substr(begin_at, index - 1));
         begin_at = -1;
@@ -641,6 +641,11 @@ module tb_osd_core;
       end
       waited++;
       if (waited > SOLVE_LIMIT) fail($sformatf("%s %s: no metric result", rec.name, how));
+    end
+    // met_done comes 2m + 72 cycles after the cycle of sol_start
+    if (waited != 2 * (expected_cands - 1) + 72) begin
+      fail($sformatf("%s %s: met_done after %0d cycles, m = %0d", rec.name, how, waited,
+                     expected_cands - 1));
     end
     if (cands != expected_cands) begin
       fail($sformatf("%s %s: %0d candidates, expected %0d", rec.name, how, cands,
