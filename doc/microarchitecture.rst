@@ -1612,8 +1612,8 @@ local slots can lie in several segments and its r_c comes with the last
 one, so the array would take up to one entry for each segment with a
 local slot plus one for each row end. In the budget case of section 8.10
 that is up to 768 + 831 entries at one a cycle, about 770 cycles more
-than the SCAN row allows, so the decode stays in front of the FIFOs. Its
-cells have not been measured.
+than the SCAN row allows, so the decode stays in front of the FIFOs. The
+collector is far above its estimate as a result (section 8.8).
 
 In the large build the rows of the local system number at most
 64 x 12 = 768 that touch a local column, plus at most 63 unsatisfied rows
@@ -1778,6 +1778,30 @@ Total                  2m + 72                                            104
 
 The total equals the 17 + 66 + 21 cycles that the budget of section 8.10
 gives these three steps.
+
+Each of the four submodules of sections 8.6 to 8.8 was synthesized alone
+at the large build with ``make synth SYNTH_RUNS="large:<module>:part"`` on
+commit 57fec68, in a copy whose large file list had the four modules
+appended, because lbp_top does not yet instantiate them. The results are
+listed in the following table. Slack is the worst setup slack at the slow
+corner against the 2,222 ps clock, with the SDC's port budgets, before
+layout. The estimate is that of section 8.11.
+
+=================  =======  ==========  ========  ========  ========
+Submodule          Cells    Flip-flops  Area um2  Slack ps  Estimate
+=================  =======  ==========  ========  ========  ========
+lbp_osd_collect    71,927   10,756      9,521     720.4     29,500
+lbp_osd_eliminate  16,216   4,351       2,748     1,290.0   9,400
+lbp_osd_solve      19,180   1,320       2,165     1,250.1   5,850
+lbp_osd_metric     5,372    520         749       816.4     3,700
+Total              112,695  16,947      15,183              48,450
+=================  =======  ==========  ========  ========  ========
+
+The four submodules alone are above the limit of 100,000 cells for the
+whole of lbp_osd, so the post-processor does not fit its area limit as
+designed. The collector's cells were not broken down by part. By its
+structure, most of them are the 256 slot decoders with their OR trees and
+the 8,320 FIFO bits with their load and read selects.
 
 The ports of lbp_osd_solve and lbp_osd_metric are listed in the following
 table. The metric's start is ``sol_start``.
