@@ -134,6 +134,14 @@ ifeq ($(LBP_FLOW),pnr)
     export CORE_UTILIZATION = 10
   endif
 
+  # One plane's OUT queue in the small build is one 64 x 64 register file,
+  # 28 um tall, and about 350 um2 of cells. At 40% its core is 29 um square,
+  # too small for the tile and its halo (MPL-0006), so the core is sized for
+  # 20%.
+  ifeq ($(LBP_TOP),lbp_vpu_out_queue)
+    export CORE_UTILIZATION = 20
+  endif
+
   # The 24 register-file macros of lbp_edge_mem are placed side by side.
   # With a 2 um halo the gaps between them are rows too short for tap
   # cells, and detailed placement failed there (DPL-0036). An 8 um
