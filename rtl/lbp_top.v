@@ -603,22 +603,23 @@ module lbp_top (
   // Check-node array
   // ==========================================================================
   lbp_cnp_array u_cnp_array (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .host_cfg_norm_a   (host_cfg_norm_a),
-      .host_cfg_norm_b   (host_cfg_norm_b),
-      .sch_valid_rx      (sch_valid_rx),
-      .sch_valid_cn1     (sch_valid_cn1),
-      .sch_ctl_cn1       (sch_ctl_cn1),
-      .sch_valid_cn2     (sch_valid_cn2),
-      .sch_ctl_cn2       (sch_ctl_cn2),
-      .sch_valid_fn      (sch_valid_fn),
-      .sch_valid_out     (sch_valid_out),
-      .sch_ctl_out       (sch_ctl_out),
-      .emem_slot_valid_rx(emem_slot_valid_rx),
-      .chk_syn_bit_rx    (chk_syn_bit_rx),
-      .vpu_q8_cn1        (vpu_q8_cn1),
-      .cnp_r_out         (cnp_r_out)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .host_cfg_norm_a    (host_cfg_norm_a),
+      .host_cfg_norm_b    (host_cfg_norm_b),
+      .sch_valid_rx       (sch_valid_rx),
+      .sch_valid_cn1      (sch_valid_cn1),
+      .sch_ctl_cn1        (sch_ctl_cn1),
+      .sch_valid_cn2      (sch_valid_cn2),
+      .sch_ctl_cn2        (sch_ctl_cn2),
+      .sch_valid_fn       (sch_valid_fn),
+      .sch_valid_out_early(sch_valid_out_early),
+      .sch_valid_out      (sch_valid_out),
+      .sch_ctl_out        (sch_ctl_out),
+      .emem_slot_valid_rx (emem_slot_valid_rx),
+      .chk_syn_bit_rx     (chk_syn_bit_rx),
+      .vpu_q8_cn1         (vpu_q8_cn1),
+      .cnp_r_out          (cnp_r_out)
   );
 
   // ==========================================================================

@@ -37,6 +37,14 @@ bind lbp_cnp lbp_cnp_array_checker #(
     .slot_valid_out  (cnp_slot_valid_out)
   );
 
+bind lbp_cnp_array lbp_cnp_queue_checker u_queue_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sch_valid_out (sch_valid_out),
+    .segq_valid_out(cnp_segq_valid_out_q),
+    .rowq_valid_out(cnp_rowq_valid_out_q)
+);
+
 bind lbp_fifo lbp_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)

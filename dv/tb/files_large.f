@@ -4,6 +4,7 @@
 -MAKEFLAGS OPT_GLOBAL=-O0
 -f rtl/lbp_large.f
 dv/checkers/lbp_cnp_array_checker.sv
+dv/checkers/lbp_cnp_queue_checker.sv
 dv/checkers/lbp_commit_checker.sv
 dv/checkers/lbp_ctx_store_checker.sv
 dv/checkers/lbp_edge_mem_checker.sv

@@ -1,5 +1,6 @@
 -f rtl/lbp_small.f
 dv/checkers/lbp_cnp_array_checker.sv
+dv/checkers/lbp_cnp_queue_checker.sv
 dv/checkers/lbp_commit_checker.sv
 dv/checkers/lbp_ctx_store_checker.sv
 dv/checkers/lbp_edge_mem_checker.sv

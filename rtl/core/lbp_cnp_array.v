@@ -13,6 +13,7 @@ module lbp_cnp_array (
     sch_valid_cn2,
     sch_ctl_cn2,
     sch_valid_fn,
+    sch_valid_out_early,
     sch_valid_out,
     sch_ctl_out,
     emem_slot_valid_rx,
@@ -62,6 +63,7 @@ module lbp_cnp_array (
   input  wire                      sch_valid_cn2;
   input  wire [LBP_CTL_W-1:0]      sch_ctl_cn2;
   input  wire                      sch_valid_fn;
+  input  wire                      sch_valid_out_early;
   input  wire                      sch_valid_out;
   input  wire [LBP_CTL_W-1:0]      sch_ctl_out;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -90,9 +92,33 @@ module lbp_cnp_array (
   wire [   COUNT_W-1:0] cnp_rowq_count;
   wire                  cnp_rowq_pop_out;
   wire [     ORD_W-1:0] cnp_seg_ord_cn2;
+  reg                   cnp_segq_valid_out_q;
+  reg                   cnp_rowq_valid_out_q;
+
+  // Each queue pops under a copy of its own, registered from the early OUT
+  // valid, so that the head and bypass registers of the two queues (517 and
+  // 736 bits in the large build) do not hang on sch_valid_out. The keep
+  // attribute stops synthesis from merging the copies back into one net.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnp_segq_valid_out_q <= 1'b0;
+    end else begin
+      cnp_segq_valid_out_q <= sch_valid_out_early;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnp_rowq_valid_out_q <= 1'b0;
+    end else begin
+      cnp_rowq_valid_out_q <= sch_valid_out_early;
+    end
+  end
 
   assign cnp_segq_in_data[LBP_LANES*FLAGS_W+:ORD_W] = cnp_seg_ord_cn2;
-  assign cnp_rowq_pop_out = sch_valid_out & sch_ctl_out[LBP_CTL_GRP_LAST];
+  assign cnp_rowq_pop_out = cnp_rowq_valid_out_q & sch_ctl_out[LBP_CTL_GRP_LAST];
 
   lbp_fifo #(
       .WIDTH  (SEGQ_ALL_W),
@@ -105,7 +131,7 @@ module lbp_cnp_array (
       .in_ready (cnp_segq_in_ready),
       .in_data  (cnp_segq_in_data),
       .out_valid(cnp_segq_out_valid),
-      .out_ready(sch_valid_out),
+      .out_ready(cnp_segq_valid_out_q),
       .out_data (cnp_segq_head_out),
       .count    (cnp_segq_count)
   );

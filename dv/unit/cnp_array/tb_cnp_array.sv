@@ -110,6 +110,7 @@ module tb_cnp_array;
   logic                      sch_valid_cn2 = 1'b0;
   logic [     LBP_CTL_W-1:0] sch_ctl_cn2 = '0;
   logic                      sch_valid_fn = 1'b0;
+  logic                      sch_valid_out_early = 1'b0;
   logic                      sch_valid_out = 1'b0;
   logic [     LBP_CTL_W-1:0] sch_ctl_out = '0;
   logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx = '0;
@@ -123,22 +124,23 @@ module tb_cnp_array;
   end
 
   lbp_cnp_array u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .host_cfg_norm_a   (host_cfg_norm_a),
-      .host_cfg_norm_b   (host_cfg_norm_b),
-      .sch_valid_rx      (sch_valid_rx),
-      .sch_valid_cn1     (sch_valid_cn1),
-      .sch_ctl_cn1       (sch_ctl_cn1),
-      .sch_valid_cn2     (sch_valid_cn2),
-      .sch_ctl_cn2       (sch_ctl_cn2),
-      .sch_valid_fn      (sch_valid_fn),
-      .sch_valid_out     (sch_valid_out),
-      .sch_ctl_out       (sch_ctl_out),
-      .emem_slot_valid_rx(emem_slot_valid_rx),
-      .chk_syn_bit_rx    (chk_syn_bit_rx),
-      .vpu_q8_cn1        (vpu_q8_cn1),
-      .cnp_r_out         (cnp_r_out)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .host_cfg_norm_a    (host_cfg_norm_a),
+      .host_cfg_norm_b    (host_cfg_norm_b),
+      .sch_valid_rx       (sch_valid_rx),
+      .sch_valid_cn1      (sch_valid_cn1),
+      .sch_ctl_cn1        (sch_ctl_cn1),
+      .sch_valid_cn2      (sch_valid_cn2),
+      .sch_ctl_cn2        (sch_ctl_cn2),
+      .sch_valid_fn       (sch_valid_fn),
+      .sch_valid_out_early(sch_valid_out_early),
+      .sch_valid_out      (sch_valid_out),
+      .sch_ctl_out        (sch_ctl_out),
+      .emem_slot_valid_rx (emem_slot_valid_rx),
+      .chk_syn_bit_rx     (chk_syn_bit_rx),
+      .vpu_q8_cn1         (vpu_q8_cn1),
+      .cnp_r_out          (cnp_r_out)
   );
 
   // --------------------------------------------------------------------------
@@ -177,6 +179,14 @@ module tb_cnp_array;
       .row_edge        (cnp_row_edge),
       .row_parity      (cnp_row_parity),
       .slot_valid_out  (cnp_slot_valid_out)
+  );
+
+  bind lbp_cnp_array lbp_cnp_queue_checker u_queue_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sch_valid_out (sch_valid_out),
+      .segq_valid_out(cnp_segq_valid_out_q),
+      .rowq_valid_out(cnp_rowq_valid_out_q)
   );
 
   bind lbp_fifo lbp_fifo_checker #(
@@ -472,14 +482,15 @@ module tb_cnp_array;
   endfunction
 
   task automatic drive_idle();
-    sch_valid_rx  = 1'b0;
+    sch_valid_rx = 1'b0;
     sch_valid_cn1 = 1'b0;
     sch_valid_cn2 = 1'b0;
-    sch_valid_fn  = 1'b0;
+    sch_valid_fn = 1'b0;
+    sch_valid_out_early = 1'b0;
     sch_valid_out = 1'b0;
-    sch_ctl_cn1   = junk_ctl();
-    sch_ctl_cn2   = junk_ctl();
-    sch_ctl_out   = junk_ctl();
+    sch_ctl_cn1 = junk_ctl();
+    sch_ctl_cn2 = junk_ctl();
+    sch_ctl_out = junk_ctl();
     for (int index = 0; index < lane_total * slot_total / 4; index++)
       vpu_q8_cn1[index*32+:32] = $urandom();
     for (int index = 0; index < lane_total * slot_total; index++)
@@ -547,6 +558,7 @@ module tb_cnp_array;
     stage_t cn1;
     stage_t cn2;
     stage_t head;
+    stage_t head_next;
     int     fn_grp;
     bit     fn_done          [];
     stage_t out_queue        [$ ];
@@ -558,9 +570,9 @@ module tb_cnp_array;
     int     reset_cycle;
     int     job_cycle;
     bit     pop;
+    bit     pop_next;
     bit     bitmode;
     bit     hold_pops;
-    bit     popped_last;
     int     last_issue_grp;
     int     last_issue_cycle;
     rx = '{default: 0};
@@ -573,7 +585,7 @@ module tb_cnp_array;
     next_seg = 0;
     popped = 0;
     total_segs = 0;
-    popped_last = 0;
+    pop_next = 1'b0;
     last_issue_grp = -1;
     last_issue_cycle = -2;
     foreach (groups[index]) total_segs += groups[index].segs;
@@ -605,20 +617,23 @@ module tb_cnp_array;
       rx  = '{default: 0};
       if (out_queue.size() == FLIGHT) note("segment queue full");
 
-      // OUT
-      pop = 1'b0;
+      // OUT: the pop chosen a cycle ago, and the next one, which the early
+      // valid announces now. A group may pop from the cycle after its FN.
+      pop = pop_next;
+      if (pop) head = head_next;
+      pop_next = 1'b0;
       hold_pops = job.fill && out_queue.size() < FLIGHT &&
           !(next_grp == groups.size() && !cn1.valid && !cn2.valid);
-      if (out_queue.size() > 0 && fn_done[out_queue[0].grp] && !hold_pops) begin
+      if (out_queue.size() > 0 && (fn_done[out_queue[0].grp] || fn_grp == out_queue[0].grp) &&
+          !hold_pops) begin
         if (chance(job.pop_pct)) begin
-          pop  = 1'b1;
-          head = out_queue.pop_front();
-          if (popped_last) note("pops in consecutive cycles");
+          pop_next  = 1'b1;
+          head_next = out_queue.pop_front();
+          if (pop) note("pops in consecutive cycles");
         end else begin
           note("gap between pops");
         end
       end
-      popped_last = pop;
 
       // RX
       if (next_grp < groups.size() && in_flight < FLIGHT && chance(job.issue_pct)) begin
@@ -668,7 +683,8 @@ module tb_cnp_array;
       if (cn2.valid) begin
         sch_ctl_cn2 = ctl_word(groups[cn2.grp], cn2.seg, cn2.grp == groups.size() - 1);
       end
-      sch_valid_fn  = fn_grp >= 0;
+      sch_valid_fn = fn_grp >= 0;
+      sch_valid_out_early = pop_next;
       sch_valid_out = pop;
       if (pop) begin
         sch_ctl_out = ctl_word(groups[head.grp], head.seg, head.grp == groups.size() - 1);
@@ -839,6 +855,14 @@ module tb_cnp_array;
     checker_pops = int'(u_dut.g_lane[0].u_cnp.u_checker.pops_checked);
     if (checker_pops != pops_since_reset) begin
       fail($sformatf("checker counted %0d pops, testbench drove %0d", checker_pops, pops_since_reset
+           ));
+    end
+
+    if (u_dut.u_queue_checker.copies_checked != checker_pops) begin
+      fail($sformatf(
+           "queue checker counted %0d pops, lane checker %0d",
+           u_dut.u_queue_checker.copies_checked,
+           checker_pops
            ));
     end
 
