@@ -96,15 +96,20 @@ word of the segment in that stage, with the fields of ``lbp_defs.vh``: mode
 (ITER, EVAL, OUTPUT), FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END,
 FLOODING, ITER_START, ITER_END and LAYER_START. GRP_LAST is the
 descriptor's GROUP_LAST bit, and the last address of every walk carries it
-as well, so a table without a final GROUP_LAST still drains. LAYER_END is
-the descriptor's LAYER_LAST bit, taken only on an address whose descriptor
-also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
+as well, so a table without a final GROUP_LAST still drains. The scheduler
+also closes an open group at its 32nd address with GRP_LAST and starts a
+group with GRP_FIRST on the address after it, so no group in the pipeline
+is longer than the limit of the Interface Specification, section 5.4,
+whatever the table holds. A table that breaks the limit decodes wrongly
+but cannot hang the pass. LAYER_END is the descriptor's LAYER_LAST bit,
+taken only on an address whose descriptor also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
 L_IT - 1 of an ITER pass, and LAYER_START marks ITER_START and every
 address after a LAYER_END (section 5.2). The group bits of
-``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``, and every
-later control word is registered. In a layered run PASS_LAST is set on the
-ITER_END address of every iteration, so the units that count per pass
-count per iteration. ``sch_addr_pc`` and ``sch_addr_wx`` carry the
+``sch_ctl_dec`` are combinational, from ``ctx_desc_dec`` and a count of
+the open group's addresses that have left DEC, and every later control
+word is registered. In a layered run PASS_LAST is set on the ITER_END
+address of every iteration, so the units that count per pass count per
+iteration. ``sch_addr_pc`` and ``sch_addr_wx`` carry the
 segment address in PC and WX. The scheduler has no HZ or WB address
 register. A checker or proof that needs the address at HZ or WB registers
 its own copy of the PC or WX address. The FN and WX control words are read
@@ -123,12 +128,17 @@ high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
 ``sch_valid_fn`` is high in the cycle after CN2 of an ITER group's last
 segment. ``sch_valid_out`` pops the oldest segment from every OUT queue.
 ``sch_valid_out_early`` is the next state of ``sch_valid_out`` and leads it
-by one cycle. lbp_vpu and lbp_edge_mem pop their wide queues and load
-their wide registers at OUT and WX from registered copies of their own
-(section 6.4). A copy loaded from the early valid equals ``sch_valid_out``
-in every cycle, and a copy loaded from an OUT copy or from
-``sch_valid_out`` equals ``sch_valid_wx``. The scheduler pops a segment only once its group has passed FN and every older
-segment has left, at most one a cycle, so write groups equal read groups
+by one cycle. lbp_vpu, lbp_edge_mem and lbp_cnp_array pop their wide
+queues and load their wide registers at OUT and WX from registered copies
+of their own (section 6.4). Every copy is control state with the
+asynchronous reset to 0 of ``sch_valid_out``, from the same block reset. A
+copy loaded from the early valid therefore equals ``sch_valid_out`` in
+every cycle, reset included, and a copy loaded from an OUT copy or from
+``sch_valid_out`` equals ``sch_valid_wx``. Bound checker assertions compare
+every copy with the scheduler's valid.
+
+The scheduler pops a segment only once its group has passed FN and every
+older segment has left, at most one a cycle, so write groups equal read groups
 and each bank sees at most one write a cycle. The scheduler counts every
 segment from its issue at TF until it retires (at WB for ITER, two cycles
 after RX for the bit modes) and issues none while 64 are counted. No more
@@ -144,9 +154,10 @@ bank conflict (``emem_conflict``) or a watchdog stops the issue, lets the
 issued segments finish, and ends the pass with ``sch_pass_abort`` and
 ``sch_abort_code``. In the cycle after the stop, the youngest issued
 segment is marked GRP_LAST and PASS_LAST, so a group cut short still
-reaches FN and drains. From the cycle after the stop, the interlock no
-longer stalls, so no issued segment can wait for a write that will never
-come.
+reaches FN and drains. When that segment has already left CN2, the marks
+go to the tail of the control queue and the stop raises FN for the open
+group itself. From the cycle after the stop, the interlock no longer
+stalls, so no issued segment can wait for a write that will never come.
 
 2.3 Data between units
 ----------------------
@@ -188,14 +199,19 @@ segment address of the iteration section. It is read at HZ and written at
 WB. Every lane has its own read and write address registers. The read
 address is loaded from ``sch_addr_pc`` in every cycle with ``sch_stall``
 low, and the write address from ``sch_addr_wx`` in every cycle, so they
-hold the addresses of the segments at HZ and WB. The copies are kept as separate flip-flops, because in the
-large build one net to the address pins of all 32 lane RAMs and to their
-same-address bypass cannot meet the clock.
+hold the addresses of the segments at HZ and WB. The copies are kept as
+separate flip-flops, because in the large build one net to the address
+pins of all 32 lane RAMs and to their same-address bypass cannot meet the
+clock. The write enable of every lane RAM is ``sch_valid_wb``, one pin a
+lane (section 6.4).
 
 The write routing of every ITER segment waits in a queue from HZ to OUT,
 read in the cycle its segment is popped and used at WX. The queue is one
 RAM per plane, and its enables come from registers of each plane, so that
-no single gate or port drives the enable pins of every queue macro:
+no single register drives the enable pins of every queue macro. The port
+nets ``sch_valid_hz`` and ``sch_stall`` load one gate per plane. The push
+moves the write pointer and the pop the read pointer, and both move the
+count. The enables are set as follows:
 
 * The write enable carries the ITER bit of the segment from
   ``sch_ctl_dec`` through PC to HZ and is gated with ``sch_valid_hz`` and
@@ -258,20 +274,22 @@ show a head in the same cycles, and they behave as one queue of the full
 width. A pop never finds its queue empty, because the scheduler pops only
 segments that have passed FN.
 
-In an ITER pass every segment in flight is in the route queue, at DEC, PC
-or HZ, or at WX or WB, so a table within the group limit keeps at most
-36 + 3 + 2 = 41 segments in flight and never reaches the flight limit of
-64. The throttle acts, and the queues can fill, only with a group longer
-than 32 addresses. Such a table breaks the rules of section 5.4 of the specification, and
-the 64-entry depth still keeps the queues from overflowing. Both bounds
-are reached when two groups of 32 addresses issue back to back.
+In an ITER pass every segment in flight is at TF, DEC, PC or HZ, in the
+route queue, or at WX or WB, so at most 4 + 36 + 2 = 42 segments are in
+flight, and the flight limit of 64 is never reached. Because the scheduler
+closes every group at its 32nd address (section 2.2), the bounds hold for
+every table, including one that breaks the group limit. The throttle is
+kept as a second guard, and the 64-entry depth keeps the queues from
+overflowing even if it acts. Both bounds are reached when two groups of 32
+addresses issue back to back.
 
 Three more queues of the same depth hold a part of the same segments.
 The control queue of ``lbp_sched`` and the segment queue of
-``lbp_cnp_array`` are written at CN2 and pop on ``sch_valid_out``. The
-row queue of ``lbp_cnp_array`` is written at FN, one entry a group, and
-pops with the segment that carries GRP_LAST. Every segment in the first
-two is also in the OUT queue, and every group in the row queue still has
+``lbp_cnp_array`` are written at CN2. The control queue pops on
+``sch_valid_out`` and the segment queue on a copy of its own. The row
+queue of ``lbp_cnp_array`` is written at FN, one entry a group, and pops
+under a second copy with the segment that carries GRP_LAST. Every segment
+in the first two is also in the OUT queue, and every group in the row queue still has
 its last segment there, so the bound of the OUT queue covers all three.
 
 3. Sweeps
@@ -990,6 +1008,7 @@ lbp_edge_mem    Message store read and write address           One per lane (sec
 lbp_edge_mem    Route queue write and read enable              One per plane (section 2.4)
 lbp_edge_mem    Bank write enables at WX                       One per plane (section 2.4)
 lbp_edge_mem    Load enables of the R' registers at WX and WB  One per lane (section 2.4)
+lbp_cnp_array   Segment queue and row queue pops               One per queue
 lbp_vpu         OUT queue pop and WX step load enable          One per plane (section 2.5)
 lbp_vpu         WB write enable, entry and step load enable    One per plane
 ==============  =============================================  ==================================
@@ -998,11 +1017,15 @@ The OUT and WX valids cross from lbp_sched into wide registers of
 lbp_vpu, lbp_edge_mem and lbp_cnp_array. ``sch_valid_out`` was the worst
 path of the large build, because one net loaded the 2,048 bypass data bits
 of the OUT queue's RAM wrapper, the 2,304 bits of the WX step register and
-the 2,048 bits of the R' register of lbp_edge_mem. The rows of lbp_vpu
-and lbp_edge_mem above take ``sch_valid_out_early`` at the unit's port and
-register it, so that neither ``sch_valid_out`` nor ``sch_valid_wx`` drives
-a wide load in those units. In the large build each plane copy of
-lbp_vpu loads the 256 bypass data bits of its OUT queue's RAM wrapper and
+the 2,048 bits of the R' register of lbp_edge_mem. The rows of lbp_vpu,
+lbp_edge_mem and lbp_cnp_array above take ``sch_valid_out_early`` at the
+unit's port and register it, so that neither ``sch_valid_out`` nor
+``sch_valid_wx`` drives a wide load in those units. Every copy is reset to
+0 asynchronously by the block reset, as ``sch_valid_out`` is. The two
+copies of lbp_cnp_array are the read enables of the segment and row
+queues' RAM wrappers and load their head and bypass registers, 517 and
+736 bits wide in the large build. No synthesis run has timed them yet.
+In the large build each plane copy of lbp_vpu loads the 256 bypass data bits of its OUT queue's RAM wrapper and
 288 bits of the WX step register. In the unit run of the large lbp_vpu on
 commit 6e1c4ff (``make synth SYNTH_RUNS=large:lbp_vpu``) the OUT queues
 have a worst setup slack of 1,046.5 ps, against -204.7 ps with one queue
@@ -1013,19 +1036,15 @@ macros and 288,547 um2.
 
 The following loads keep the scheduler's net:
 
-* The segment and row queues of lbp_cnp_array pop on ``sch_valid_out``.
-  The pop is the read enable of the queues' RAM wrappers and loads their
-  head and bypass registers, 517 and 736 bits wide in the large build. The
-  unit run of lbp_cnp_array meets 450 MHz from its ``sch_valid_out`` port
-  (section 6.3). Copies would change the queue's unit testbench, which
-  drives the pop in the cycle it is chosen, and have not been made.
-* ``sch_valid_out`` in lbp_edge_mem drives the route queue's read and write
-  pointers and counter, and the D inputs of the plane WX copies.
+* ``sch_valid_out`` in lbp_edge_mem drives the route queue's read pointer
+  and, with the push, its counter, and the D inputs of the plane WX
+  copies. The push drives the write pointer.
 * ``sch_valid_out`` in lbp_sched drives the control queue's read pointer,
   the ready counter, the OUT address and the WX valid.
 * ``sch_valid_wb`` drives the write enables of the lane RAMs of
   lbp_edge_mem, one pin a lane.
-* lbp_cnp takes ``sch_valid_out`` only for its bound checker.
+* lbp_cnp takes ``sch_valid_out`` only for its bound checker, and
+  lbp_cnp_array only to pass it on to lbp_cnp and to its own checker.
 
 ``sch_stall``, ``sch_valid_hz`` and ``sch_valid_rx`` also load wide
 registers of lbp_vpu (the HZ read registers and the CN1 registers). They
