@@ -1031,10 +1031,6 @@ is detected. CHECK values outside the window, or section markers that do
 not match the header lengths, are not detected and give undefined records,
 but never hang the block.
 
-A row group longer than 32 addresses is not detected either. The block
-closes it at its 32nd address and starts a new group at the next one, so
-the records of such a table are undefined, but the block never hangs.
-
 The loader does not check the row and column weights. A variable can carry
 at most 15 edges, because the interlock counts the pending reads of each
 variable in 4 bits. A variable with more than 15 edges wraps its count,

@@ -526,13 +526,6 @@ swap_at_window_boundary      Five swaps in one 8-window job, each written as the
 framing_one_beat_*           One-beat rounds: TLAST lost on the first beat of a job, TLAST
                              lost on round 3, TUSER missing on the first beat. The job
                              queued behind the broken one must decode normally
-long_row_group               A table of 96 addresses with GROUP_FIRST on address 0 and no
-                             GROUP_LAST, which breaks the group limit. A 3-window job with
-                             a zero syndrome and positive priors must end with one record
-                             a window (converged after one iteration, no flips, LAST on
-                             the last), because every row is satisfied however the block
-                             splits the walk. A job on a legal table then decodes against
-                             the model. The case also runs in layered order
 ===========================  ==============================================================
 
 Each reset case asserts ``rst_n`` for 3 cycles with the sink held, then
@@ -1272,12 +1265,10 @@ Latency     At most 2,400 cycles for a window of one 16-iteration leg  ``make pe
 ==========  =========================================================  =============
 
 The iteration period is counted by ``lbp_perf_monitor``, a testbench
-module that is bound into ``lbp_sched`` in both testbench builds. An
-iteration starts in the cycle in which address 0 of the iteration section
-is read at HZ: ``sch_valid_hz`` high, ``sch_stall`` low, the mode field of
-``sch_ctl_hz`` ITER and the HZ address zero. The scheduler has no HZ
-address, so the monitor keeps its own copy of ``sch_addr_pc``, loaded in
-every cycle with ``sch_stall`` low. The period runs to the same event of the
+module that is bound into ``lbp_sched`` in both testbench builds. An iteration starts
+in the cycle in which address 0 of the iteration section is read at HZ:
+``sch_valid_hz`` high, ``sch_stall`` low, the mode field of ``sch_ctl_hz``
+ITER and ``sch_addr_hz`` zero. Its period runs to the same event of the
 next iteration of the same leg, where the leg starts with the FIRST_IT
 control bit. A leg of n iterations therefore has n - 1 periods. The mean
 and the worst are taken over the periods of the first window's leg, and

@@ -10,8 +10,7 @@ module lbp_sched_checker #(
     parameter int FLIGHT_DEPTH = 64,
     parameter int CAP_W        = 8,
     parameter int SECT_W       = 9,
-    parameter int HOLD_W       = 8,
-    parameter int GROUP_LIMIT  = 32
+    parameter int HOLD_W       = 8
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -230,43 +229,6 @@ module lbp_sched_checker #(
   a_wb_follows :
   assert property (@(posedge clk) disable iff (!rst_n) sch_valid_wb == $past(sch_valid_wx))
   else $error("WB valid does not follow WX");
-
-  // --------------------------------------------------------------------------
-  // Group length: the scheduler closes an open group at its 32nd address
-  // --------------------------------------------------------------------------
-  // Segments pass RX in issue order, one a cycle. group_open counts those of
-  // the open group before the one at RX, and a new pass starts a group.
-  int unsigned group_open;
-  logic        group_closed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_open   <= 0;
-      group_closed <= 1'b1;
-    end else if (sch_pass_start) begin
-      group_open   <= 0;
-      group_closed <= 1'b1;
-    end else if (sch_valid_rx) begin
-      group_open   <= sch_ctl_rx[CTL_GRP_LAST] ? 0 : group_open + 1;
-      group_closed <= sch_ctl_rx[CTL_GRP_LAST];
-    end
-  end
-
-  a_group_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_rx && !sch_pass_start |-> group_open < GROUP_LIMIT)
-  else $error("open group longer than %0d addresses at RX", GROUP_LIMIT);
-
-  a_group_closed_at_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_rx && !sch_pass_start && group_open == GROUP_LIMIT - 1 |->
-      sch_ctl_rx[CTL_GRP_LAST])
-  else $error("address %0d of a group does not close it", GROUP_LIMIT);
-
-  a_group_first_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_valid_rx && !sch_pass_start && group_closed |-> sch_ctl_rx[CTL_GRP_FIRST])
-  else $error("segment after a closed group does not start a group");
 
   // --------------------------------------------------------------------------
   // OUT drain: one segment a cycle, only once its group has passed FN

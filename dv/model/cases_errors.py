@@ -746,86 +746,6 @@ def family_framing_one_beat(case, definition):
     end_of_jobs(case, host, outcomes)
 
 
-# ============================================================================
-# A row group longer than the specification's limit
-# ============================================================================
-
-
-def long_walk_image(build, addresses, rng):
-    """A walk of weight-1 segments with GROUP_FIRST on address 0 and no GROUP_LAST.
-
-    Lane k of address a reads bank k, entry a mod 16 of plane a div 16, so
-    no variable is read twice. Every prior is positive.
-    """
-    loads = base_loads()
-    entries = build.vars // (build.planes * build.banks)
-    require(addresses <= build.planes * entries, "the walk needs more variables than the build holds")
-    words = [lbp.TABLE_MAGIC | lbp.TABLE_VERSION << 32 | build.lanes << 40,
-             build.lanes | 1 << 16 | 1 << 24,
-             addresses,
-             lbp.image_length(build, addresses, 0), 0, 0, 0, 0]
-    for address in range(addresses):
-        words.append(lbp.DESC_FIRST if address == 0 else 0)
-        plane, entry = divmod(address, entries)
-        for lane in range(build.lanes):
-            slot = 1 << 11 | lane << 4 | entry
-            value = 1 << 111 | lane << 96 | slot << (12 * plane)
-            words += [value & loads.WORD_MASK, value >> 64]
-    masks = [int(rng.integers(1, 1 << 63)) << 1 | int(rng.integers(0, 2)) for _ in range(build.vars)]
-    content = loads.Content(rng.integers(1, 128, build.vars), masks, rng.integers(0, 2, build.vars).astype(bool))
-    return loads.with_sections(build, words, addresses, 0, content)
-
-
-def family_long_group(case, definition):
-    """A walk that forms one group of 96 addresses ends, and a clean job follows on a legal table.
-
-    The block closes such a group at its 32nd address, so its records are
-    not those of the one long group in general. A zero syndrome with
-    positive priors satisfies every row however the walk is split, so the
-    records are known all the same: one per window, converged after one
-    iteration with no flips.
-    """
-    setup = Setup(case, definition)
-    host = HostState()
-    addresses = definition.get("addresses", 96)
-    words = long_walk_image(case.build, addresses, codes.rng_for(definition["seeds"]["compile"] + "/long"))
-    context = load(case, host, "long", words)
-    require(len(context.descriptors) == addresses,
-            "the long walk does not load as one section of %d addresses" % addresses)
-    clear_all(case, host)
-    case.settings(setup.settings)
-
-    case.comment("zero syndrome on a walk of %d addresses without GROUP_LAST" % addresses)
-    windows = definition["windows"]
-    rounds = np.zeros((windows, context.r_d), dtype=np.uint8)
-    jobs = [case.new_job(context, windows, setup.settings, False, definition["seeds"]["job"] + "/long")]
-    long_beats = [job_beats(rounds, context.r_d)]
-    outcomes = case.run_jobs(jobs, long_beats)
-    records = outcomes[0].records
-    require(len(records) == windows and all(record.converged and record.iterations == 1 and record.flips == 0
-                                            and not record.error for record in records),
-            "the model does not converge the zero syndrome in one iteration")
-    case.push(jobs[0])
-    case.expect("long", records, case.beats_sent)
-    case.stream("long", long_beats[0])
-    end_of_jobs(case, host, outcomes)
-
-    case.comment("a clean job on a legal table after the long walk")
-    clean_context = load(case, host, "clean", setup.compiled.words)
-    clean, clean_beats = jobs_of(case, setup, clean_context, 1, windows, dump=True, prefix="clean")
-    clean_outcomes = case.run_jobs(clean, clean_beats, setup.window, setup.compiled)
-    clear_all(case, host)
-    case.push(clean[0])
-    case.expect("clean", clean_outcomes[0].records, case.beats_sent)
-    case.stream("clean", clean_beats[0])
-    end_of_jobs(case, host, clean_outcomes)
-
-
-def base_loads():
-    from dv.model import cases_loads
-    return cases_loads
-
-
 def require(condition, text):
     if not condition:
         raise base().CaseError(text)
@@ -844,7 +764,6 @@ FAMILIES = {
     "reset_point": family_reset_point,
     "swap_boundary": family_swap_boundary,
     "framing_one_beat": family_framing_one_beat,
-    "long_group": family_long_group,
 }
 FAMILIES.update(regress.FAMILIES)
 

@@ -70,8 +70,6 @@ module lbp_sched (
   localparam integer HOLD_W = 8;
   localparam integer CAP_W = LBP_CAP_W;
   localparam integer ID_W = LBP_ITER_ID_W;
-  localparam integer GROUP_W = 5;
-  localparam integer GROUP_LAST_INDEX = LBP_MAX_ROW_SEGS - 1;
 
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam [QUEUE_PTR_W-1:0] QUEUE_PTR_ONE = 1;
@@ -81,9 +79,6 @@ module lbp_sched (
   localparam [HOLD_W-1:0] HOLD_ONE = 1;
   localparam [HOLD_W-1:0] HOLD_LIMIT = LBP_WATCHDOG_HOLD[HOLD_W-1:0];
   localparam [CAP_W-1:0] CAP_ONE = 1;
-  localparam [GROUP_W-1:0] GROUP_ZERO = 0;
-  localparam [GROUP_W-1:0] GROUP_ONE = 1;
-  localparam [GROUP_W-1:0] GROUP_FULL = GROUP_LAST_INDEX[GROUP_W-1:0];
 
   // Marks that close the youngest issued segment on a fatal stop
   localparam [CTL_W-1:0] CTL_END_MARK = (1 << LBP_CTL_GRP_LAST) | (1 << LBP_CTL_PASS_LAST);
@@ -426,12 +421,6 @@ module lbp_sched (
   // because a boundary inside a group would make a segment wait for a write
   // that needs the segment itself to reach FN. Address 0 always starts a
   // layer, so the iteration wrap is a boundary whatever the table says.
-  //
-  // An open group is closed at its 32nd address, and the next address
-  // starts a group. A group of more than 64 addresses would fill the flight
-  // limit before its last address issues, and only the watchdog could end
-  // the pass. A table that breaks the group limit therefore decodes wrongly
-  // but keeps the queue bounds of every legal table.
   always @(*) begin
     ctl_tf                      = {CTL_W{1'b0}};
     ctl_tf[LBP_CTL_MODE_LSB+:2] = pass_mode_q;
@@ -443,26 +432,19 @@ module lbp_sched (
     ctl_tf[LBP_CTL_LAYER_START] = iter_mode & (iss_addr_q == {ADDR_W{1'b0}});
   end
 
-  reg  [GROUP_W-1:0] group_addrs_q;
+  wire dec_iter;
+  wire dec_group_last;
+  wire dec_layer_end;
+  wire dec_layer_start;
 
-  wire               dec_iter;
-  wire               dec_group_first;
-  wire               dec_group_full;
-  wire               dec_group_last;
-  wire               dec_layer_end;
-  wire               dec_layer_start;
-
-  assign dec_iter = ctl_dec_q[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
-  assign dec_group_first = ctx_desc_dec[LBP_DESC_FIRST] | (group_addrs_q == GROUP_ZERO);
-  assign dec_group_full = group_addrs_q == GROUP_FULL;
-  assign dec_group_last = ctx_desc_dec[LBP_DESC_LAST] | ctl_dec_q[LBP_CTL_PASS_LAST] |
-      dec_group_full;
-  assign dec_layer_end = ctx_desc_dec[LBP_DESC_LAYER] & ctx_desc_dec[LBP_DESC_LAST];
+  assign dec_iter        = ctl_dec_q[LBP_CTL_MODE_LSB+:2] == LBP_MODE_ITER;
+  assign dec_group_last  = ctx_desc_dec[LBP_DESC_LAST] | ctl_dec_q[LBP_CTL_PASS_LAST];
+  assign dec_layer_end   = ctx_desc_dec[LBP_DESC_LAYER] & ctx_desc_dec[LBP_DESC_LAST];
   assign dec_layer_start = ctl_dec_q[LBP_CTL_LAYER_START] | (layer_next_q & dec_iter);
 
   always @(*) begin
     sch_ctl_dec                      = ctl_dec_q;
-    sch_ctl_dec[LBP_CTL_GRP_FIRST]   = dec_group_first;
+    sch_ctl_dec[LBP_CTL_GRP_FIRST]   = ctx_desc_dec[LBP_DESC_FIRST];
     sch_ctl_dec[LBP_CTL_GRP_LAST]    = dec_group_last;
     sch_ctl_dec[LBP_CTL_LAYER_END]   = dec_layer_end;
     sch_ctl_dec[LBP_CTL_LAYER_START] = dec_layer_start;
@@ -470,16 +452,15 @@ module lbp_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_dec_q   <= 1'b0;
-      ctl_dec_q     <= {CTL_W{1'b0}};
-      addr_dec_q    <= {ADDR_W{1'b0}};
-      layer_next_q  <= 1'b0;
-      group_addrs_q <= GROUP_ZERO;
-      valid_pc_q    <= 1'b0;
-      ctl_pc_q      <= {CTL_W{1'b0}};
-      addr_pc_q     <= {ADDR_W{1'b0}};
-      valid_hz_q    <= 1'b0;
-      ctl_hz_q      <= {CTL_W{1'b0}};
+      valid_dec_q  <= 1'b0;
+      ctl_dec_q    <= {CTL_W{1'b0}};
+      addr_dec_q   <= {ADDR_W{1'b0}};
+      layer_next_q <= 1'b0;
+      valid_pc_q   <= 1'b0;
+      ctl_pc_q     <= {CTL_W{1'b0}};
+      addr_pc_q    <= {ADDR_W{1'b0}};
+      valid_hz_q   <= 1'b0;
+      ctl_hz_q     <= {CTL_W{1'b0}};
     end else if (!sch_stall) begin
       valid_dec_q <= issue_go;
       if (issue_go) begin
@@ -491,15 +472,6 @@ module lbp_sched (
         layer_next_q <= 1'b0;
       end else if (valid_dec_q) begin
         layer_next_q <= sch_ctl_dec[LBP_CTL_LAYER_END];
-      end
-
-      // Addresses of the open group that have left DEC
-      if (req_accept) begin
-        group_addrs_q <= GROUP_ZERO;
-      end else if (valid_dec_q && dec_group_last) begin
-        group_addrs_q <= GROUP_ZERO;
-      end else if (valid_dec_q) begin
-        group_addrs_q <= group_addrs_q + GROUP_ONE;
       end
 
       valid_pc_q <= valid_dec_q;

@@ -1949,44 +1949,39 @@ module tb_engine_ctrl;
     model_on          = 1'b1;
   endtask
 
-  // A walk of 100 addresses with GROUP_LAST only on its last address. The
-  // scheduler closes the open group at every 32nd address, so the pass
-  // issues every segment and ends without a stop, and the flight limit is
-  // never reached.
-  task automatic test_sched_long_group();
-    int group_ends[$];
-    start_test("sched_long_group");
+  // A table whose group never closes fills the flight limit, and the
+  // watchdog ends the throttled pass
+  task automatic test_sched_throttle();
+    start_test("sched_throttle");
     apply_reset();
     host_cfg_flooding = 1'b1;
     build_table('{100}, '{1}, 60);
     randomize_bits();
-    serve_pass("long group", plain_timeline(LBP_MODE_ITER, 1'b0), 1'b0, 1'b0);
-    expect_int("long group: segments issued", 100, seen_tf.size());
-    expect_int("long group: segments written", 100, seen_wb.size());
-    expect_int("long group: passes ended", 1, seen_done.size());
+    serve_pass("throttle", plain_timeline(LBP_MODE_ITER, 1'b0), 1'b0, 1'b0);
+    expect_int("throttle: segments issued", FLIGHT, seen_tf.size());
+    expect_int("throttle: segments written", FLIGHT, seen_wb.size());
+    expect_int("throttle: passes ended", 1, seen_done.size());
     if (seen_done.size() == 1) begin
-      expect_int("long group: abort", 0, longint'(seen_abort[0]));
+      expect_int("throttle: abort", 1, longint'(seen_abort[0]));
+      expect_int("throttle: code", LBP_JOB_WATCHDOG, seen_code[0]);
     end
-    expect_int("long group: FN count", 4, seen_fn.size());
-    group_ends = '{31, 63, 95, 99};
-    for (int index = 0; index < seen_wb.size(); index++) begin
-      bit last_expected;
-      bit first_expected;
-      last_expected  = index inside {group_ends};
-      first_expected = index == 0 || (index - 1) inside {group_ends};
-      if (seen_wb[index].ctl[LBP_CTL_GRP_LAST] != last_expected ||
-          seen_wb[index].ctl[LBP_CTL_GRP_FIRST] != first_expected) begin
-        fail($sformatf("long group: group bits of write %0d", index),
-             $sformatf("first %0d last %0d", first_expected, last_expected),
-             $sformatf("%02h", seen_wb[index].ctl));
-      end
+    expect_int("throttle: FN count", 1, seen_fn.size());
+    if (flight_max > FLIGHT) begin
+      fail("throttle: segments between HZ and WB", $sformatf("at most %0d", FLIGHT), $sformatf(
+           "%0d", flight_max));
     end
-    if (flight_max >= FLIGHT) begin
-      fail("long group: segments between HZ and WB", $sformatf("below %0d", FLIGHT),
-           $sformatf("%0d", flight_max));
+    if (seen_tf.size() == FLIGHT && seen_fn.size() == 1) begin
+      // Throttled from the cycle after the last issue for 64 hold cycles,
+      // stopped in the next one, marked in the one after, FN after that
+      expect_int("throttle: FN cycle", seen_tf[FLIGHT-1].cycle + LBP_WATCHDOG_HOLD + 3,
+                 seen_fn[0].cycle);
+    end
+    if (seen_wb.size() > 0 && (seen_wb[$].ctl & END_MARK) != END_MARK) begin
+      fail("throttle: marks on the last write", $sformatf("%02h", END_MARK), $sformatf(
+           "%02h", seen_wb[$].ctl));
     end
     build_table('{4, 1}, '{1}, 80);
-    checked_pass("clean pass after the long group", LBP_MODE_ITER, 1'b0);
+    checked_pass("clean pass after the throttle", LBP_MODE_ITER, 1'b0);
   endtask
 
   // ==========================================================================
@@ -2254,8 +2249,9 @@ module tb_engine_ctrl;
 
   // Holds behind long groups. A one-segment layer reads a variable of the
   // last segment before it. Behind two 32-segment groups the hold is n + 6
-  // cycles, and the watchdog stays quiet. The scheduler closes every group
-  // at its 32nd address, so no table takes the flight count further.
+  // cycles. The flight limit is only reached with a group longer than a row
+  // may be, and there the read holds at most 69 cycles. The watchdog stays
+  // quiet in both.
   task automatic hold_bound_case(string stimulus, int groups[$], int hold_expected,
                                  int flight_expected);
     bit [VARS-1:0] bits[$];
@@ -2282,6 +2278,8 @@ module tb_engine_ctrl;
     apply_reset();
     host_cfg_flooding = 1'b0;
     hold_bound_case("behind two 32-segment groups", '{32, 32, 1, 1}, 38, 39);
+    stall_run_max = 0;
+    hold_bound_case("at full flight depth", '{62, 1, 1, 1}, 68, FLIGHT);
   endtask
 
   // ==========================================================================
@@ -3025,7 +3023,7 @@ module tb_engine_ctrl;
     test_sched_drain();
     test_sched_conflict();
     test_sched_hold();
-    test_sched_long_group();
+    test_sched_throttle();
     test_layered_runs();
     test_layered_flag();
     test_layered_short_section();
