@@ -96,18 +96,13 @@ word of the segment in that stage, with the fields of ``lbp_defs.vh``: mode
 (ITER, EVAL, OUTPUT), FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END,
 FLOODING, ITER_START, ITER_END and LAYER_START. GRP_LAST is the
 descriptor's GROUP_LAST bit, and the last address of every walk carries it
-as well, so a table without a final GROUP_LAST still drains. The scheduler
-also closes an open group at its 32nd address with GRP_LAST and starts a
-group with GRP_FIRST on the address after it, so no group in the pipeline
-is longer than the limit of the Interface Specification, section 5.4,
-whatever the table holds. A table that breaks the limit decodes wrongly
-but cannot hang the pass. LAYER_END is the descriptor's LAYER_LAST bit,
-taken only on an address whose descriptor also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
+as well, so a table without a final GROUP_LAST still drains. LAYER_END is
+the descriptor's LAYER_LAST bit, taken only on an address whose descriptor
+also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
 L_IT - 1 of an ITER pass, and LAYER_START marks ITER_START and every
 address after a LAYER_END (section 5.2). The group bits of
-``sch_ctl_dec`` are combinational, from ``ctx_desc_dec`` and a count of
-the open group's addresses that have left DEC, and every later control
-word is registered. In a layered run PASS_LAST is set on the ITER_END
+``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``, and every
+later control word is registered. In a layered run PASS_LAST is set on the ITER_END
 address of every iteration, so the units that count per pass count per
 iteration. ``sch_addr_pc`` and ``sch_addr_wx`` carry the
 segment address in PC and WX. The scheduler has no HZ or WB address
@@ -276,12 +271,16 @@ segments that have passed FN.
 
 In an ITER pass every segment in flight is at TF, DEC, PC or HZ, in the
 route queue, or at WX or WB, so at most 4 + 36 + 2 = 42 segments are in
-flight, and the flight limit of 64 is never reached. Because the scheduler
-closes every group at its 32nd address (section 2.2), the bounds hold for
-every table, including one that breaks the group limit. The throttle is
-kept as a second guard, and the 64-entry depth keeps the queues from
-overflowing even if it acts. Both bounds are reached when two groups of 32
-addresses issue back to back.
+flight, and the flight limit of 64 is never reached. The throttle acts,
+and the queues can fill, only with a group longer than 32 addresses. Such
+a table breaks the rules of the Interface Specification, section 5.4, and
+the 64-entry depth still keeps the queues from overflowing. With a group
+of more than 64 addresses the flight limit stops issue before the group's
+last address, so no segment of the group reaches FN. The watchdog then
+stops the pass, the stop marks the tail of the control queue as the
+group's last segment and raises its FN, the issued segments drain, and
+the job ends with a watchdog error record. Both bounds are reached when
+two groups of 32 addresses issue back to back.
 
 Three more queues of the same depth hold a part of the same segments.
 The control queue of ``lbp_sched`` and the segment queue of
