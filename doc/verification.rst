@@ -1265,10 +1265,12 @@ Latency     At most 2,400 cycles for a window of one 16-iteration leg  ``make pe
 ==========  =========================================================  =============
 
 The iteration period is counted by ``lbp_perf_monitor``, a testbench
-module that is bound into ``lbp_sched`` in both testbench builds. An iteration starts
-in the cycle in which address 0 of the iteration section is read at HZ:
-``sch_valid_hz`` high, ``sch_stall`` low, the mode field of ``sch_ctl_hz``
-ITER and ``sch_addr_hz`` zero. Its period runs to the same event of the
+module that is bound into ``lbp_sched`` in both testbench builds. An
+iteration starts in the cycle in which address 0 of the iteration section
+is read at HZ: ``sch_valid_hz`` high, ``sch_stall`` low, the mode field of
+``sch_ctl_hz`` ITER and the HZ address zero. The scheduler has no HZ
+address, so the monitor keeps its own copy of ``sch_addr_pc``, loaded in
+every cycle with ``sch_stall`` low. The period runs to the same event of the
 next iteration of the same leg, where the leg starts with the FIRST_IT
 control bit. A leg of n iterations therefore has n - 1 periods. The mean
 and the worst are taken over the periods of the first window's leg, and
