@@ -376,17 +376,16 @@ were recomputed. The findings are listed in the following table.
 ====  ==============================================  =========  ==============================================  ==============================================
 #     Failing case                                    Severity   Fix                                             Covered by
 ====  ==============================================  =========  ==============================================  ==============================================
-1     A walk of 96 addresses (L_IT of 96 at full      Serious    The scheduler closes an open row group at its   Planned top-level case with a 96-address walk
-      size) without GROUP_LAST forms one group. The              32nd address and marks it GRP_LAST, as at the   without GROUP_LAST, whose job ends and is
-      flight limit stops the issue after address 63,             end of the walk, so every group in the          followed by a clean job matched against the
-      the group never reaches FN, nothing pops, and              pipeline keeps the limit of the Interface       model. Not written yet
-      the OUT, route, control and segment queues                 Specification, section 5.4. A table that
-      fill at 64. A watchdog stop then marks address             breaks the limit gives undefined records but
-      63 GRP_LAST after it has left CN2, so no FN                never hangs, as section 10 of the
-      follows, the pass neither ends nor aborts, and             specification requires, and a stop drains as
-      only a reset recovers. Every group of 65 or                with a legal table.
-      more addresses hangs, and the load checksum
-      does not check group length.
+1     A walk of 96 addresses (L_IT of 96 at full      None       No change to the RTL. The case was run on the   Engine control unit case sched_throttle (a
+      size) without GROUP_LAST forms one group. The              RTL and does not hang. A stop marks the tail    group of 100 addresses: 64 issued, watchdog
+      flight limit stops the issue after address 63,             of the control queue as the last segment of     abort with code 2, FN 131 cycles after the
+      the group never reaches FN, and the OUT,                   the open group and raises its FN, so the        last issue, every issued segment written)
+      route, control and segment queues fill at 64.              issued segments drain and the job ends with a
+      The text gave no way for a stop to drain the               watchdog error record. A close of every group
+      group.                                                     at its 32nd address was tried and dropped,
+                                                                 because it left the flight limit and the
+                                                                 stop's mark paths unreachable. Section 2.5 now
+                                                                 states how such a table ends.
 2     The flight budget of section 2.5 leaves out     Minor      Section 2.5 counts TF and gives 42. The bound   No test. The fix is to the text only
       TF. Two groups of 32 issued back to back keep              stays below 64, so the throttle still never
       36 + 4 + 2 = 42 segments in flight, not 41.                acts on a legal table.
