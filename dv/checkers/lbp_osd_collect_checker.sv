@@ -3,36 +3,30 @@
 // ============================================================================
 
 module lbp_osd_collect_checker #(
-    parameter int LANES   = 8,
-    parameter int ROW_W   = 65,
-    parameter int DEPTH   = 4,
-    parameter int COUNT_W = 3
+    parameter int LANES  = 8,
+    parameter int ROW_W  = 65,
+    parameter int PEND_W = 4
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     col_start,
-    input logic                     seg_valid_c1,
-    input logic                     end_c2,
-    input logic [        LANES-1:0] push,
-    input logic [        LANES-1:0] pop,
-    input logic [        LANES-1:0] fifo_full,
-    input logic [        LANES-1:0] fifo_any,
-    input logic [LANES*COUNT_W-1:0] fifo_count,
-    input logic [  LANES*ROW_W-1:0] push_row,
-    input logic                     col_hold_hz,
-    input logic                     col_row_valid_e0,
-    input logic [        ROW_W-1:0] col_row_e0,
-    input logic                     col_empty
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   col_start,
+    input logic                   seg_valid_c1,
+    input logic                   end_c2,
+    input logic [      LANES-1:0] push,
+    input logic [      LANES-1:0] pop,
+    input logic [      LANES-1:0] row_valid,
+    input logic [     PEND_W-1:0] pending,
+    input logic [LANES*ROW_W-1:0] push_row,
+    input logic                   col_hold_hz,
+    input logic                   col_row_valid_e0,
+    input logic [      ROW_W-1:0] col_row_e0,
+    input logic                   col_empty
 );
 
   // Reset and start both clear the collector
   logic clear;
 
   assign clear = !rst_n || col_start;
-
-  function automatic int lane_count(input int lane);
-    return int'(fifo_count[lane*COUNT_W+:COUNT_W]);
-  endfunction
 
   // No unknown control bits
   a_osd_collect_known : assert property (@(posedge clk) disable iff (!rst_n)
@@ -42,20 +36,23 @@ module lbp_osd_collect_checker #(
 
   // Cleared at every start, not only at reset
   a_osd_collect_start_clear : assert property (@(posedge clk) disable iff (!rst_n)
-      col_start |=> fifo_any == '0 && !col_row_valid_e0 && !end_c2 && !col_hold_hz);
+      col_start |=> row_valid == '0 && pending == '0 && !col_row_valid_e0 && !end_c2 &&
+          !col_hold_hz);
 
-  // One row a cycle to E0, a full lane first
+  // One row a cycle to E0, and none waits while the arbiter idles
   a_osd_collect_one_pop : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
   a_osd_collect_pops_any : assert property (@(posedge clk) disable iff (!rst_n)
-      (pop != '0) == (fifo_any != '0));
-  a_osd_collect_full_first : assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_full != '0 |-> (pop & fifo_full) != '0);
+      (pop != '0) == (row_valid != '0));
   a_osd_collect_e0_follows : assert property (@(posedge clk) disable iff (!rst_n)
       !col_start |=> col_row_valid_e0 == ($past(pop) != '0));
 
-  // Occupancy
+  // Rows waiting
   a_osd_collect_count : assert property (@(posedge clk) disable iff (!rst_n)
-      1 |-> (fifo_any == '0) == (fifo_count == '0));
+      1 |-> int'(pending) == $countones(row_valid));
+
+  // A group end pushes only after every earlier row has left or is leaving
+  a_osd_collect_batch : assert property (@(posedge clk) disable iff (!rst_n)
+      end_c2 |-> (row_valid & ~pop) == '0);
 
   // Each offered row is pushed into a lane with room, and each push leaves
   // for E0 once, in push order within its lane
@@ -90,7 +87,7 @@ module lbp_osd_collect_checker #(
           end
         end
         if (push[lane]) begin
-          if (lane_count(lane) >= DEPTH) push_full <= 1'b1;
+          if (row_valid[lane] && !pop[lane]) push_full <= 1'b1;
           lane_model[lane].push_back(push_row[lane*ROW_W+:ROW_W]);
         end
       end
@@ -111,10 +108,10 @@ module lbp_osd_collect_checker #(
     end
   end
 
-  a_osd_hold_bound : assert property (@(posedge clk) disable iff (clear) hold_run <= LANES + 4);
+  a_osd_hold_bound : assert property (@(posedge clk) disable iff (clear) hold_run <= LANES - 1);
 
-  // The drain sees a row at C1, C2, in a FIFO and at E0
+  // The drain sees a row at C1, C2, in a lane register and at E0
   a_osd_collect_empty : assert property (@(posedge clk) disable iff (!rst_n)
-      col_empty |-> !seg_valid_c1 && !end_c2 && fifo_any == '0 && !col_row_valid_e0);
+      col_empty |-> !seg_valid_c1 && !end_c2 && row_valid == '0 && !col_row_valid_e0);
 
 endmodule

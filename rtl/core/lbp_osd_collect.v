@@ -1,5 +1,5 @@
 // ============================================================================
-// lbp_osd_collect.v : SCAN row words, lane FIFOs and arbiter
+// lbp_osd_collect.v : SCAN row words, lane row registers and arbiter
 // ============================================================================
 
 module lbp_osd_collect (
@@ -33,15 +33,14 @@ module lbp_osd_collect (
   localparam integer COL_W = LBP_OSD_COL_W;
   localparam integer ROW_W = LBP_OSD_ROW_W;
   localparam integer FIELD_W = LBP_OSD_FIELD_W;
-  localparam integer DEPTH = LBP_OSD_FIFO_DEPTH;
-  localparam integer COUNT_W = LBP_OSD_FIFO_W;
-  localparam integer PTR_W = COUNT_W - 1;
-  localparam integer SUM_W = COUNT_W + 1;
-  localparam [PTR_W-1:0] PTR_ONE = 1;
-  localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
-  localparam [SUM_W-1:0] SUM_LIMIT = DEPTH[SUM_W-1:0];
-  localparam [COLS-1:0] COL_ONE = 1;
+  localparam integer PEND_W = LBP_OSD_PEND_W;
+  localparam integer HIGH_W = COL_W - COL_W / 2;
+  localparam integer LOW_W = COL_W / 2;
+  localparam integer HIGHS = 1 << HIGH_W;
+  localparam integer LOWS = 1 << LOW_W;
+  localparam [PEND_W-1:0] PUSH_AHEAD = LBP_OSD_PUSH_AHEAD[PEND_W-1:0];
+  localparam [HIGHS-1:0] HIGH_ONE = 1;
+  localparam [LOWS-1:0] LOW_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -63,59 +62,72 @@ module lbp_osd_collect (
   output reg [ROW_W-1:0] col_row_e0;
   output wire col_empty;
 
-  reg  [   LANES*COLS-1:0] word_q;
-  reg  [        LANES-1:0] flag_q;
-  reg                      end_c2_q;
-  wire [   LANES*COLS-1:0] word_next;
-  wire [        LANES-1:0] push;
-  wire [        LANES-1:0] pop;
-  wire [        LANES-1:0] fifo_full;
-  wire [        LANES-1:0] fifo_any;
-  wire [LANES*COUNT_W-1:0] fifo_count;
-  wire [  LANES*ROW_W-1:0] lane_row;
-  wire [  LANES*ROW_W-1:0] fifo_head;
-  wire [        LANES-1:0] hold_lane;
+  reg  [ LANES*COLS-1:0] word_q;
+  reg  [      LANES-1:0] flag_q;
+  reg                    end_c2_q;
+  reg  [LANES*ROW_W-1:0] row_q;
+  reg  [      LANES-1:0] row_valid_q;
+  reg  [     PEND_W-1:0] pending_q;
+  reg  [     PEND_W-1:0] push_count;
+  wire [ LANES*COLS-1:0] word_next;
+  wire [      LANES-1:0] push;
+  wire [      LANES-1:0] pop;
+  wire [LANES*ROW_W-1:0] lane_row;
+  wire                   keep_c1;
+  wire [     PEND_W-1:0] pending_next;
 
   // ==========================================================================
   // C1: row words
   // ==========================================================================
+  // Each slot gives a one-hot high and low part of INDEX, gated by LOCAL and
+  // the segment valid, and column c of the lane word is the OR over the
+  // slots of high[c / LOWS] AND low[c % LOWS]. The word register has no load
+  // enable. It clears on GRP_FIRST and keeps its value under a bubble.
+  assign keep_c1 = ~(seg_valid_c1 & seg_first_c1);
+
   genvar lane;
   genvar slot;
+  genvar high;
+  genvar low;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_word
-      wire [SLOTS*COLS-1:0] slot_word;
+      wire [SLOTS*HIGHS-1:0] slot_high;
+      wire [ SLOTS*LOWS-1:0] slot_low;
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
         wire [FIELD_W-1:0] field;
+        wire               local_valid;
 
         assign field = vpu_scan_cn1[(lane*SLOTS+slot)*FIELD_W+:FIELD_W];
-        assign slot_word[slot*COLS+:COLS] =
-            {COLS{field[LBP_OSD_FIELD_LOC]}} & (COL_ONE << field[COL_W-1:0]);
+        assign local_valid = field[LBP_OSD_FIELD_LOC] & seg_valid_c1;
+        assign slot_high[slot*HIGHS+:HIGHS] =
+            {HIGHS{local_valid}} & (HIGH_ONE << field[COL_W-1:LOW_W]);
+        assign slot_low[slot*LOWS+:LOWS] = LOW_ONE << field[LOW_W-1:0];
       end
 
-      // OR of the slot words, and the running word unless the group starts
-      reg     [COLS-1:0] lane_or;
-      integer            index;
+      for (high = 0; high < HIGHS; high = high + 1) begin : g_high
+        for (low = 0; low < LOWS; low = low + 1) begin : g_low
+          localparam integer COL = high * LOWS + low;
+          reg     column;
+          integer index;
 
-      always @(*) begin
-        lane_or = seg_first_c1 ? {COLS{1'b0}} : word_q[lane*COLS+:COLS];
-        for (index = 0; index < SLOTS; index = index + 1) begin
-          lane_or = lane_or | slot_word[index*COLS+:COLS];
+          always @(*) begin
+            column = keep_c1 & word_q[lane*COLS+COL];
+            for (index = 0; index < SLOTS; index = index + 1) begin
+              column = column | (slot_high[index*HIGHS+high] & slot_low[index*LOWS+low]);
+            end
+          end
+
+          assign word_next[lane*COLS+COL] = column;
         end
       end
-
-      assign word_next[lane*COLS+:COLS] = lane_or;
     end
   endgenerate
 
-  // The words are data, read only under end_c2_q
+  // Words and flags are data, read only under end_c2_q
   always @(posedge clk) begin
-    if (seg_valid_c1) begin
-      word_q <= word_next;
-    end
-    if (seg_valid_c1 & seg_last_c1) begin
-      flag_q <= chk_row_flag;
-    end
+    word_q <= word_next;
+    flag_q <= chk_row_flag;
   end
 
   // ==========================================================================
@@ -140,84 +152,43 @@ module lbp_osd_collect (
   endgenerate
 
   // ==========================================================================
-  // Lane FIFOs
+  // Lane row registers
   // ==========================================================================
+  // The hold term lets a group end push only when every earlier row has
+  // left by then, so a push never finds its lane's register still taken.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= {LANES{1'b0}};
+    end else if (col_start) begin
+      row_valid_q <= {LANES{1'b0}};
+    end else begin
+      row_valid_q <= push | (row_valid_q & ~pop);
+    end
+  end
+
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_fifo
-      reg [  ROW_W-1:0] entry_q    [0:DEPTH-1];
-      reg [  PTR_W-1:0] wr_ptr_q;
-      reg [  PTR_W-1:0] rd_ptr_q;
-      reg [COUNT_W-1:0] count_q;
-      reg [COUNT_W-1:0] count_next;
-      reg               full_q;
-      reg               any_q;
-
-      always @(*) begin
-        case ({
-          push[lane], pop[lane]
-        })
-          2'b10:   count_next = count_q + COUNT_ONE;
-          2'b01:   count_next = count_q - COUNT_ONE;
-          default: count_next = count_q;
-        endcase
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wr_ptr_q <= {PTR_W{1'b0}};
-          rd_ptr_q <= {PTR_W{1'b0}};
-          count_q  <= {COUNT_W{1'b0}};
-          full_q   <= 1'b0;
-          any_q    <= 1'b0;
-        end else if (col_start) begin
-          wr_ptr_q <= {PTR_W{1'b0}};
-          rd_ptr_q <= {PTR_W{1'b0}};
-          count_q  <= {COUNT_W{1'b0}};
-          full_q   <= 1'b0;
-          any_q    <= 1'b0;
-        end else begin
-          count_q <= count_next;
-          full_q  <= count_next == COUNT_FULL;
-          any_q   <= count_next != {COUNT_W{1'b0}};
-          if (push[lane]) begin
-            wr_ptr_q <= wr_ptr_q + PTR_ONE;
-          end
-          if (pop[lane]) begin
-            rd_ptr_q <= rd_ptr_q + PTR_ONE;
-          end
-        end
-      end
-
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_row
       always @(posedge clk) begin
         if (push[lane]) begin
-          entry_q[wr_ptr_q] <= lane_row[lane*ROW_W+:ROW_W];
+          row_q[lane*ROW_W+:ROW_W] <= lane_row[lane*ROW_W+:ROW_W];
         end
       end
-
-      assign fifo_full[lane] = full_q;
-      assign fifo_any[lane] = any_q;
-      assign fifo_count[lane*COUNT_W+:COUNT_W] = count_q;
-      assign fifo_head[lane*ROW_W+:ROW_W] = entry_q[rd_ptr_q];
     end
   endgenerate
 
   // ==========================================================================
   // E0: arbiter
   // ==========================================================================
-  // The lowest full lane goes first, then the lowest lane with a row
-  wire    [LANES-1:0] arb_request;
-  wire    [LANES-1:0] arb_grant;
+  // The lowest lane with a row goes first
   reg     [ROW_W-1:0] arb_row;
   integer             arb_lane;
 
-  assign arb_request = (|fifo_full) ? fifo_full : fifo_any;
-  assign arb_grant   = arb_request & (~arb_request + {{(LANES - 1) {1'b0}}, 1'b1});
-  assign pop         = arb_grant;
+  assign pop = row_valid_q & (~row_valid_q + {{(LANES - 1) {1'b0}}, 1'b1});
 
   always @(*) begin
     arb_row = {ROW_W{1'b0}};
     for (arb_lane = 0; arb_lane < LANES; arb_lane = arb_lane + 1) begin
-      arb_row = arb_row | ({ROW_W{arb_grant[arb_lane]}} & fifo_head[arb_lane*ROW_W+:ROW_W]);
+      arb_row = arb_row | ({ROW_W{pop[arb_lane]}} & row_q[arb_lane*ROW_W+:ROW_W]);
     end
   end
 
@@ -227,7 +198,7 @@ module lbp_osd_collect (
     end else if (col_start) begin
       col_row_valid_e0 <= 1'b0;
     end else begin
-      col_row_valid_e0 <= |fifo_any;
+      col_row_valid_e0 <= |row_valid_q;
     end
   end
 
@@ -236,29 +207,43 @@ module lbp_osd_collect (
   end
 
   // ==========================================================================
+  // Rows waiting
+  // ==========================================================================
+  integer push_lane;
+
+  always @(*) begin
+    push_count = {PEND_W{1'b0}};
+    for (push_lane = 0; push_lane < LANES; push_lane = push_lane + 1) begin
+      push_count = push_count + {{(PEND_W - 1) {1'b0}}, push[push_lane]};
+    end
+  end
+
+  assign pending_next = pending_q + push_count - {{(PEND_W - 1) {1'b0}}, |row_valid_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= {PEND_W{1'b0}};
+    end else if (col_start) begin
+      pending_q <= {PEND_W{1'b0}};
+    end else begin
+      pending_q <= pending_next;
+    end
+  end
+
+  // ==========================================================================
   // PC: hold term
   // ==========================================================================
-  // The term is for the segment that is at HZ next cycle, which is the HZ
-  // segment itself while HZ is stalled. Pops are not counted, so a group
-  // end is let in only when every lane has room for it and for every group
-  // end ahead of it.
-  wire             end_next;
-  wire [SUM_W-1:0] ends_ahead;
+  // The term is for the group end G that is at HZ next cycle, which is the
+  // HZ segment itself while HZ is stalled. G pushes PUSH_AHEAD cycles after
+  // it leaves HZ, and a row leaves in each of those cycles, so G may go once
+  // the rows waiting next cycle are no more than that. Any other group end
+  // between HZ and C1 holds G, because its row count is not yet known.
+  wire end_next;
+  wire end_ahead;
 
   assign end_next = sch_stall ? (seg_valid_hz & seg_last_hz) : (seg_valid_pc & seg_last_pc);
-  assign ends_ahead = {{(SUM_W - 1) {1'b0}}, ~sch_stall & seg_valid_hz & seg_last_hz} +
-      {{(SUM_W - 1) {1'b0}}, seg_valid_rx & seg_last_rx} +
-      {{(SUM_W - 1) {1'b0}}, seg_valid_c1 & seg_last_c1} + {{(SUM_W - 1) {1'b0}}, 1'b1};
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_hold
-      wire [SUM_W-1:0] lane_sum;
-
-      assign lane_sum = {1'b0, fifo_count[lane*COUNT_W+:COUNT_W]} +
-          {{(SUM_W - 1) {1'b0}}, push[lane]} + ends_ahead;
-      assign hold_lane[lane] = lane_sum > SUM_LIMIT;
-    end
-  endgenerate
+  assign end_ahead = (~sch_stall & seg_valid_hz & seg_last_hz) | (seg_valid_rx & seg_last_rx) |
+      (seg_valid_c1 & seg_last_c1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,14 +251,14 @@ module lbp_osd_collect (
     end else if (col_start) begin
       col_hold_hz <= 1'b0;
     end else begin
-      col_hold_hz <= end_next & (|hold_lane);
+      col_hold_hz <= end_next & (end_ahead | (pending_next > PUSH_AHEAD));
     end
   end
 
   // ==========================================================================
   // Drain
   // ==========================================================================
-  // Rows in C1, C2, a FIFO or E0 keep the collector busy
-  assign col_empty = ~seg_valid_c1 & ~end_c2_q & ~(|fifo_any) & ~col_row_valid_e0;
+  // Rows in C1, C2, a lane register or E0 keep the collector busy
+  assign col_empty = ~seg_valid_c1 & ~end_c2_q & ~(|row_valid_q) & ~col_row_valid_e0;
 
 endmodule

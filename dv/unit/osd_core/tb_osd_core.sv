@@ -186,10 +186,9 @@ module tb_osd_core;
   // Checkers
   // --------------------------------------------------------------------------
   bind lbp_osd_collect lbp_osd_collect_checker #(
-      .LANES  (LBP_LANES),
-      .ROW_W  (LBP_OSD_ROW_W),
-      .DEPTH  (LBP_OSD_FIFO_DEPTH),
-      .COUNT_W(LBP_OSD_FIFO_W)
+      .LANES (LBP_LANES),
+      .ROW_W (LBP_OSD_ROW_W),
+      .PEND_W(LBP_OSD_PEND_W)
   ) u_checker (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -198,9 +197,8 @@ module tb_osd_core;
       .end_c2          (end_c2_q),
       .push            (push),
       .pop             (pop),
-      .fifo_full       (fifo_full),
-      .fifo_any        (fifo_any),
-      .fifo_count      (fifo_count),
+      .row_valid       (row_valid_q),
+      .pending         (pending_q),
       .push_row        (lane_row),
       .col_hold_hz     (col_hold_hz),
       .col_row_valid_e0(col_row_valid_e0),
@@ -430,7 +428,7 @@ module tb_osd_core;
       hold_run <= col_hold_hz ? hold_run + 1 : 0;
       if (col_hold_hz) hit("collector hold");
       if (hold_run == 3) hit("hold of four cycles");
-      if (|u_collect.fifo_full && |u_collect.fifo_any) hit("full lane at the arbiter");
+      if (!col_hold_hz && hold_run != 0 && u_collect.pending_q != '0) hit("release with rows waiting");
     end
   end
 
@@ -694,7 +692,7 @@ module tb_osd_core;
              !seg_c1.valid)) begin
       @(posedge clk);
     end
-    if (|u_collect.fifo_any) hit("start with rows queued");
+    if (|u_collect.row_valid_q) hit("start with rows queued");
     if (elim_busy) hit("start with rows in the array");
     if (elim_inconsistent || elim_pivots != '0) hit("start with a used array");
     run_record(next, 1'b1, 1'b0);
@@ -762,7 +760,7 @@ module tb_osd_core;
         "zero row with r = 1",
         "collector hold",
         "hold of four cycles",
-        "full lane at the arbiter",
+        "release with rows waiting",
         "last row after an idle collector",
         "duplicate slot in a row",
         "start with rows queued",
