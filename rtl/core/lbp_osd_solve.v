@@ -60,7 +60,7 @@ module lbp_osd_solve (
   reg  [ CAND_W-1:0] free_count_q;
   reg  [ORDER_W-1:0] order_q;
   reg  [   COLS-1:0] select_q;
-  reg                visit_valid_q;
+  reg  [   COLS-1:0] visit_q;
   reg                visit_pivot_q;
   reg  [  ROW_W-1:0] visit_row_q;
   reg  [  COL_W-1:0] select_col_q;
@@ -74,6 +74,7 @@ module lbp_osd_solve (
   wire [   COLS-1:0] free_low;
   wire               free_more;
   wire               free_step;
+  wire               visit_valid;
   wire               visit_last;
   wire               out_last;
 
@@ -127,7 +128,8 @@ module lbp_osd_solve (
     end
   end
 
-  assign visit_last = visit_valid_q & (visit_col_q == {COL_W{1'b0}});
+  assign visit_valid = |visit_q;
+  assign visit_last  = visit_q[0];
 
   always @(posedge clk) begin
     visit_row_q   <= select_row;
@@ -145,7 +147,7 @@ module lbp_osd_solve (
       free_count_q   <= {CAND_W{1'b0}};
       order_q        <= {ORDER_W{1'b0}};
       select_q       <= {COLS{1'b0}};
-      visit_valid_q  <= 1'b0;
+      visit_q        <= {COLS{1'b0}};
       select_col_q   <= {COL_W{1'b0}};
       visit_col_q    <= {COL_W{1'b0}};
       out_index_q    <= {CAND_W{1'b0}};
@@ -154,7 +156,7 @@ module lbp_osd_solve (
       sol_cand_last  <= 1'b0;
     end else begin
       select_q       <= select_q >> 1;
-      visit_valid_q  <= |select_q;
+      visit_q        <= select_q;
       select_col_q   <= select_col_q - COL_ONE;
       visit_col_q    <= select_col_q;
       sol_cand_valid <= state_q == ST_OUT;
@@ -165,7 +167,7 @@ module lbp_osd_solve (
         free_count_q   <= {CAND_W{1'b0}};
         order_q        <= sol_order;
         select_q       <= {COLS{1'b0}};
-        visit_valid_q  <= 1'b0;
+        visit_q        <= {COLS{1'b0}};
         sol_cand_valid <= 1'b0;
         sol_cand_last  <= 1'b0;
       end else begin
@@ -243,7 +245,7 @@ module lbp_osd_solve (
       always @(posedge clk) begin
         if (sol_start) begin
           cand_x_q[cand] <= {COLS{1'b0}};
-        end else if (visit_valid_q) begin
+        end else if (visit_valid) begin
           cand_x_q[cand] <= {top_bit, cand_x_q[cand][COLS-1:1]};
         end
       end
