@@ -763,7 +763,7 @@ on a full flight adds no time to this bound, because it only stops TF. The
 watchdog limit is 128 cycles, so it fires only for a table that breaks the
 limits of the specification, such as one whose segments conflict in a way
 the bank check cannot see. The post-processor's SCAN pass adds a hold of
-its own, which lasts at most LANES + 4 cycles (section 8.3).
+its own, which lasts at most LANES - 1 cycles (section 8.3).
 
 5.8 Cases worked through
 ------------------------
@@ -1461,7 +1461,7 @@ in the way the posterior unit registers ``vpu_hazard_hz``, and the
 scheduler stalls HZ on it in a SCAN pass. ``sch_stall`` is high for either
 cause, and the watchdog counts either as a hold. ``sch_hold_cycle``, which
 feeds the interlock hold statistic, stays the interlock stall alone. A
-collector hold lasts at most LANES + 4 cycles (36 in the large build, 12 in
+collector hold lasts at most LANES - 1 cycles (31 in the large build, 7 in
 the small build, section 8.6), so the watchdog limit of 128 cycles is not
 reached on a legal table.
 
@@ -1614,13 +1614,15 @@ following table.
 Stage  Work
 =====  =====================================================================
 RX     Segment at RX. The posterior unit loads the slot's CN1 register
-C1     Each slot with LOCAL set decodes INDEX into a 64-bit one-hot word.
-       Each lane ORs its 8 words and its running row word (left out on
-       GRP_FIRST) into its row word register. With GRP_LAST,
-       ``chk_row_flag`` gives r_c, registered beside the word
+C1     Each slot with LOCAL set splits INDEX into two one-hot words of 8
+       bits, one for bits 5 .. 3 and one for bits 2 .. 0. Column c of the
+       lane's row word is the OR over its 8 slots of high[c / 8] AND
+       low[c mod 8], ORed with the running row word (left out on
+       GRP_FIRST) and registered. With GRP_LAST, ``chk_row_flag`` gives
+       r_c, registered beside the word
 C2     Row end (GRP_LAST at C1 the cycle before). A lane offers
        {r_c, row word} when the row word is not zero or r_c is 1, and
-       pushes it into its own row FIFO
+       pushes it into its own row register
 E0     The arbiter takes one row a cycle into the input register of the
        elimination array
 =====  =====================================================================
@@ -1639,56 +1641,63 @@ each variable once. A row that named one variable twice would get a 1
 where the code has none, but the evaluation pass counts with parity, so
 such a table can lose a correction and cannot report a false one.
 
-Each lane has a row FIFO of 4 rows of 65 bits in flip-flops, with r in
-bit 64. The arbiter takes, in each cycle, the lowest lane whose FIFO is
-full, or when none is full the lowest lane with a row. Its grant is the
-lowest set bit of the request word (req AND -req), and it selects the head
-rows through one AND-OR tree. The array never holds E0 back, so E0 is
-valid in the cycle after any FIFO holds a row. A row pushed at C2 can be
-taken in the next cycle, so a row reaches E0 three cycles after its last
-segment is at C1.
+The row word and r_c registers have no load enable, because ASAP7 has no
+enable flip-flop and an enable costs a select on every bit. The slot words
+are gated by the segment's valid bit, so a bubble at C1 leaves the row
+word as it is, and r_c is read only at C2.
+
+Each lane has one row register of 65 bits in flip-flops beside its row
+word, with r in bit 64. The arbiter takes, in each cycle, the lowest lane
+that holds a row. Its grant is the lowest set bit of the valid word (req
+AND -req), and it selects the rows through one AND-OR tree. The array never
+holds E0 back, so E0 is valid in the cycle after any lane holds a row. A
+row pushed at C2 can be taken in the next cycle, so a row reaches E0 three
+cycles after its last segment is at C1.
 
 At most one row a cycle leaves, while a row group can close LANES rows in
-one cycle, so the SCAN pass is held. The hold term (``col_hold_hz``) is
-registered at PC for the segment G that will be at HZ next cycle. While
-HZ is held, G is the segment held at HZ, and the group ends ahead of it
-are those at RX and C1. The term is set when G carries GRP_LAST and some
-lane's occupancy, plus its push of this cycle, plus the GRP_LAST segments
-ahead of G, plus 1, is above 4. Pops are not counted, so no row is let in
-that would find its FIFO full. With every FIFO empty and no push in the
-cycle, the sum is at most 4, because at most three group ends other than G
-can be between HZ and C1, so the hold cannot stop the issue while the
-collector is idle. With row groups of three or more addresses, at most one
-other group end is between HZ and C1, so a hold needs a lane that holds at
-least two rows, and the arbiter moves a row in each cycle of a hold.
-Groups of one or two addresses can also be held for one cycle when a push
-meets empty FIFOs.
+one cycle, so the SCAN pass is held. The collector counts the rows waiting
+in the row registers. The hold term (``col_hold_hz``) is registered at PC
+for the group end G that will be at HZ next cycle. While HZ is held, G is
+the segment held at HZ. G is at C2 three cycles after its last cycle at
+HZ, and a row leaves in each of the four cycles up to its push while any
+is waiting. The term is therefore set when G carries GRP_LAST and
+either more than 4 rows will be waiting next cycle, or another group end
+is at HZ and moving, at RX or at C1, because that group's row count is not
+yet known. Each push then finds every row register empty or being read,
+so the rows of one group end have all left when the next group end
+pushes. G is let go while up to 4 rows still wait, and its rows arrive as
+the last of them leaves, so the arbiter does not idle between groups
+while rows are waiting. With every register empty and no group end ahead,
+the term is clear, so the hold cannot stop the issue while the collector
+is idle.
 
-Once a hold starts, at most three admitted group ends are still to push,
-and each found room when it passed HZ. From the last of these pushes, no
-lane fills again, and each full lane gives a row before any lane that is
-not full, so all FIFOs are below full within LANES cycles. A hold
-therefore lasts at most LANES + 4 cycles, 36 in the large build and 12 in
-the small build.
+With row groups of four or more addresses, no other group end is between
+HZ and C1 when G is at PC, so a row moves in each cycle of a hold. A group
+of one to three addresses can hold the next group end for up to three
+cycles while its own end moves to C2, and no row moves in those cycles
+when the registers are empty. After a push of Q rows, a hold lasts until
+at most 4 rows are left, so a hold lasts at most LANES - 1 cycles, 31 in
+the large build and 7 in the small build.
 
 The collector is empty (``col_empty``) when no segment is at C1, no row
-end is at C2, no FIFO holds a row and E0 is not valid. The last row group
-of a pass pushes at C2 in the cycle in which the pass ends, so that row
-keeps the collector busy until the array has taken it. The osd start
-(``col_start``) clears the FIFO pointers and counts, the C2 and E0 valid
-bits and the hold term, as reset does, so rows left by an aborted SCAN
-never reach the next system. Row words and FIFO entries are data and are
-read only under those bits.
+end is at C2, no row register holds a row and E0 is not valid. The last
+row group of a pass pushes at C2 in the cycle in which the pass ends, so
+that row keeps the collector busy until the array has taken it. The osd
+start (``col_start``) clears the valid bits of the row registers, the
+count of waiting rows, the C2 and E0 valid bits and the hold term, as
+reset does, so rows left by an aborted SCAN never reach the next system.
+Row words, r_c and the row registers are data and are read only under
+those bits.
 
-The one-hot decode sits in front of the FIFOs, one decoder a slot (256 in
-the large build). Moving it behind the arbiter would leave one shared
-decoder, but the FIFOs would then hold segments rather than rows. A row's
-local slots can lie in several segments and its r_c comes with the last
-one, so the array would take up to one entry for each segment with a
-local slot plus one for each row end. In the budget case of section 8.10
-that is up to 768 + 831 entries at one a cycle, about 770 cycles more
-than the SCAN row allows, so the decode stays in front of the FIFOs. The
-collector is far above its estimate as a result (section 8.8).
+The decode sits in front of the row registers, one pair of 3-to-8
+decoders a slot (256 in the large build). Moving it behind the arbiter
+would leave one shared decoder, but the registers would then hold
+segments rather than rows. A row's local slots can lie in several
+segments and its r_c comes with the last one, so the array would take up
+to one entry for each segment with a local slot plus one for each row
+end. In the budget case of section 8.10 that is up to 768 + 831 entries
+at one a cycle, about 770 cycles more than the SCAN row allows, so the
+decode stays in front of the row registers.
 
 In the large build the rows of the local system number at most
 64 x 12 = 768 that touch a local column, plus at most 63 unsatisfied rows
@@ -1718,7 +1727,7 @@ Port                     Dir    Use
 ``col_hold_hz``          out    Hold term, registered, for the scheduler's stall
 ``col_row_valid_e0``     out    Row at E0
 ``col_row_e0``           out    {r, columns 63 .. 0} at E0
-``col_empty``            out    No row at C1, C2, in a FIFO or at E0
+``col_empty``            out    No row at C1, C2, in a row register or at E0
 =======================  =====  ==========================================================
 
 8.7 Elimination Array
@@ -1754,12 +1763,12 @@ order only, not on the order in which the rows arrive, so the arbiter's
 order does not change the result.
 
 The drain ends when the SCAN pass has ended, the collector is empty and no
-stage holds a valid row. The collector is empty when no valid row is at C1
-or C2, every row FIFO is empty and E0 holds no row. Rows at C1 and C2 must
-count, because SCAN segments retire two cycles after RX, in the cycle in
-which C2 pushes the last group's rows, so the pass can end while the last
-row is still on its way to its FIFO. The last row leaves stage 63 64
-cycles after it enters stage 0.
+stage holds a valid row. The collector is empty when no valid row is at
+C1 or C2, no row register holds a row and E0 holds no row. Rows at C1 and
+C2 must count, because SCAN segments retire two cycles after RX, in the
+cycle in which C2 pushes the last group's rows, so the pass can end while
+the last row is still on its way to its row register. The last row leaves
+stage 63 64 cycles after it enters stage 0.
 
 ``elim_busy`` is the OR of the valid bits of stages 1 to 63. The drain
 ends in the first cycle in which the SCAN pass has ended, ``col_empty`` is
@@ -1795,23 +1804,34 @@ consistent system. The free columns are the non-pivot columns below n,
 and columns at or above n hold no variable and are not candidates. In
 each cycle of the free step, while fewer than OSD_CS_ORDER columns are
 taken and the free mask is not empty, the lowest set bit of the mask
-(mask AND -mask) is taken as t_c, loaded as the start value of x_c, and
-cleared from the mask. No encoder is needed, because x_c is that one-hot
-word. The step takes m + 1 cycles, where m = min(OSD_CS_ORDER, number of
-free columns) is the free count (``sol_free_count``).
+(mask AND -mask) is taken as t_c, encoded to its index for candidate c,
+and cleared from the mask. The step takes m + 1 cycles, where
+m = min(OSD_CS_ORDER, number of free columns) is the free count
+(``sol_free_count``).
 
-The solver holds one 64-bit solution vector for each candidate c = 0 .. m
-(17 in all). x_0 starts at zero (OSD-0), and x_c starts with bit t_c set.
-Back substitution visits j = 63 down to 0, one stage a cycle. The basis row
-of stage j is selected by the visit counter one cycle ahead (a 64-to-1
-select of 65 bits) and registered. For all candidates at once, when stage
-j is occupied, x_c[j] takes r_j XOR the parity of (basis row AND x_c), and
-otherwise keeps its value. Bit j of x_c is still 0 when stage j is
-visited, and the basis row has no bit below j, so only bits j + 1 .. 63 of
-x_c enter, and a set free bit t_c below j does not enter row j. x_c then
-solves the system with r plus column t_c on the right, as the combination
-sweep needs. The feedback path is one 64-bit AND and a parity tree of six
-levels. The step takes 65 cycles.
+The solver holds one 64-bit shift register x_c for each candidate
+c = 0 .. m (17 in all), cleared on ``sol_start``, and the free column t_c
+of each order-1 candidate as a 6-bit index. x_0 is OSD-0 and has no free
+column. Back substitution visits j = 63 down to 0, one stage a cycle. A
+one-hot word walks down the stages, and the basis row that it selects is
+registered one cycle ahead. At each visit every candidate shifts down by
+one bit and takes a new top bit. When stage j is occupied, the new bit is
+r_j XOR the parity of (basis row AND x_c). Otherwise it is 1 for the
+candidate whose t_c is j and 0 for every other. At the visit of column j,
+column k > j of x_c therefore sits at bit 64 + j - k, and the select puts
+column k of the basis row at that bit. Columns up to j are left out,
+because a basis row has no column below its own stage and x_c[j] is the
+bit being found. A free column below j does not enter row j, because it
+has not been shifted in yet. x_c then solves the system with r plus
+column t_c on the right, as the combination sweep needs. After column 0,
+column k of x_c is at bit 63 - k, and the stream puts the columns back in
+order.
+
+The select takes column k only from stages 0 .. k - 1, so it is a triangle
+of 2,016 AND-OR terms plus 64 for r, where a 64-to-1 select of 65 bits
+would need 4,160. The shift registers need no write select by column.
+The feedback path is one 64-bit AND and a parity tree of six levels. The
+step takes 65 cycles.
 
 The solver then sends the candidates to the metric, one a cycle from
 c = 0 to m, through a registered select of x_c (``sol_cand_valid``,
@@ -1864,27 +1884,30 @@ gives these three steps.
 
 Each of the four submodules of sections 8.6 to 8.8 was synthesized alone
 at the large build with ``make synth SYNTH_RUNS="large:<module>:part"`` on
-commit 57fec68, in a copy whose large file list had the four modules
+commit 74c2b3c, in a copy whose large file list had the four modules
 appended, because lbp_top does not yet instantiate them. The results are
 listed in the following table. Slack is the worst setup slack at the slow
 corner against the 2,222 ps clock, with the SDC's port budgets, before
-layout. The estimate is that of section 8.11.
+layout. The first design is the same target on commit 5dac64c, with four
+rows of FIFO a lane in the collector and a 64-to-1 basis select in the
+solver.
 
-=================  =======  ==========  ========  ========  ========
-Submodule          Cells    Flip-flops  Area um2  Slack ps  Estimate
-=================  =======  ==========  ========  ========  ========
-lbp_osd_collect    71,927   10,756      9,521     720.4     29,500
-lbp_osd_eliminate  16,216   4,351       2,748     1,290.0   9,400
-lbp_osd_solve      19,180   1,320       2,165     1,250.1   5,850
-lbp_osd_metric     5,372    520         749       816.4     3,700
-Total              112,695  16,947      15,183              48,450
-=================  =======  ==========  ========  ========  ========
+=================  =======  ==========  ========  ========  ============
+Submodule          Cells    Flip-flops  Area um2  Slack ps  First design
+=================  =======  ==========  ========  ========  ============
+lbp_osd_collect    28,637   4,266       4,141     674.8     71,927
+lbp_osd_eliminate  16,216   4,351       2,748     1,290.0   16,216
+lbp_osd_solve      10,149   1,541       1,491     1,222.0   19,180
+lbp_osd_metric     5,372    520         749       816.4     5,372
+Total              60,374   10,678      9,129               112,695
+=================  =======  ==========  ========  ========  ============
 
-The four submodules alone are above the limit of 100,000 cells for the
-whole of lbp_osd, so the post-processor does not fit its area limit as
-designed. The collector's cells were not broken down by part. By its
-structure, most of them are the 256 slot decoders with their OR trees and
-the 8,320 FIFO bits with their load and read selects.
+The collector lost 6,490 flip-flops with the FIFOs. The predecode of
+section 8.6 is worth about 5,000 cells. The same collector with a 64-bit
+one-hot word for each slot, as in the first design, synthesized to 33,642
+cells in an uncommitted copy of commit a378eb4, whose collector is that
+of commit 74c2b3c. About 2,900 of the array's cells are buffers in the
+synthesis report, and their cause has not been traced.
 
 The ports of lbp_osd_solve and lbp_osd_metric are listed in the following
 table. The metric's start is ``sol_start``.
@@ -2011,8 +2034,8 @@ is an issue or a hold, each hold cycle moves a row into the array
 (section 8.6), and the last row then needs 64 cycles in the array. When
 the rows are spread over the groups so that the arbiter has a row in each
 cycle from the first row on, the SCAN takes R + 75 = 906 cycles, for a
-total of 1,853. A table with groups of one or two addresses adds at most
-one cycle for each such group. Radius 1 leaves out the MARK_FAR pass
+total of 1,853. In a table with groups of one to three addresses, a group
+end can add up to three hold cycles in which no row moves (section 8.6). Radius 1 leaves out the MARK_FAR pass
 (143 cycles).
 A window that converges, or runs with the post-processor disabled, keeps
 the release figures, because the hand-over happens only after the last
@@ -2038,40 +2061,36 @@ The limit of 100,000 cells in the large build is for lbp_osd. The cells
 that the post-processor adds to other units, about 44,000 in lbp_vpu for
 the selects of KEY and APPLY and 1,024 flip-flops in lbp_sol_select for
 the prior copy of APPLY, are not part of it, and ``make synth`` reports
-them separately with those units. The estimate of lbp_osd in the large
-build is listed in the following table. It is counted from the structure
-above, and no synthesis run has measured it.
+them separately with those units. The figures of lbp_osd in the large
+build are listed in the following table. The collector, the array, the
+solver and the metric are the ``make synth`` figures of section 8.8 on
+commit 74c2b3c. The selector, the index writer and the sequencer are not
+yet in the RTL, and their figures are estimates counted by hand from the
+structure.
 
-=====================  ============  ===============  ============
-Submodule              Flip-flops    Other cells      Total
-=====================  ============  ===============  ============
-Column selector        6,900         35,600           42,500
-Index writer           20            300              320
-Row collector          10,500        19,000           29,500
-Elimination array      4,400         5,000            9,400
-Solver                 1,250         4,600            5,850
-Metric                 200           3,500            3,700
-Sequencer              300           1,500            1,800
-Total                  23,570        69,500           93,070
-=====================  ============  ===============  ============
+=====================  ============  ===============  ============  ===========
+Submodule              Flip-flops    Other cells      Total         Source
+=====================  ============  ===============  ============  ===========
+Column selector        6,900         35,600           42,500        Estimate
+Index writer           20            300              320           Estimate
+Row collector          4,266         24,371           28,637        make synth
+Elimination array      4,351         11,865           16,216        make synth
+Solver                 1,541         8,608            10,149        make synth
+Metric                 520           4,852            5,372         make synth
+Sequencer              300           1,500            1,800         Estimate
+Total                  17,898        87,096           104,994
+=====================  ============  ===============  ============  ===========
 
-The histogram (128 bins, each a 64-input compressor and a saturating
-counter) is about 18,000 cells of the selector, and the one-hot decode of
-the collector's 256 slots into 64-bit words about 10,000. The elimination
-array keeps 4,288 basis and row bits, half the square, because each stage
-stores only its own columns and those after them. The whole unit is
-estimated at 93,070 cells, under the limit with about 7 % to spare. A
-recount of the collector gives more than the table. The one-hot decode and
-the 8-way OR come to about 16,000 cells, the FIFO read selects and the
-arbiter's row select to about 6,000, and a load mux on each of the 8,320
-FIFO flip-flops to about 8,300 unless the entries are clock gated. The
-elimination array also needs an XOR and an output select for each kept
-bit. With these, lbp_osd can reach about 96,000 to 104,000 cells, so only
-``make synth`` of lbp_osd decides. If it synthesizes over the limit, the
-collector decodes after the arbiter, with one shared decoder feeding E0 in
-place of one for each slot, and the hold term and the cycle budget are
-worked again for that structure. The selects of KEY and APPLY add about
-2 % to the large lbp_vpu.
+The four measured submodules come to 60,374 cells, so the limit leaves
+39,626 cells for the selector, the index writer and the sequencer. Their
+estimate is 44,620, and with it lbp_osd comes to about 105,000 cells, over
+the limit by about 5 %. The histogram (128 bins, each a 64-input
+compressor and a saturating counter) is about 18,000 cells of the
+selector's estimate. The hand estimates of the measured submodules were
+low by a factor of 1.5 to 3.3 in the first design, so the selector's
+figure is not a bound, and only ``make synth`` of lbp_osd decides whether
+the unit meets the limit. The selects of KEY and APPLY add about 2 % to the
+large lbp_vpu.
 
 The three paths to watch are listed in the following table with their
 structure.
@@ -2101,7 +2120,7 @@ Submodule               Job
 ======================  ========================================================================
 lbp_osd_select          Key value, histograms, threshold, count table, picker and sorter
 lbp_osd_index           Index writes of the local columns by ID
-lbp_osd_collect         Row words, row FIFOs, arbiter and the SCAN hold term
+lbp_osd_collect         Row words, row registers, arbiter and the SCAN hold term
 lbp_osd_eliminate       64-stage elimination array and the inconsistent flag
 lbp_osd_solve           Free columns and back substitution of all candidates
 lbp_osd_metric          Weight change of each candidate and the choice
@@ -2151,20 +2170,22 @@ a_osd_elim_start_clear         The start leaves no occupied stage, no row in a s
 a_osd_elim_flag_cause          The flag rises only when a row with r = 1 leaves stage 63
 a_osd_elim_flag_sticky         The flag stays set until the next start
 a_osd_elim_busy                ``elim_busy`` is high exactly when a row is in stages 1 to 63
-a_osd_collect_no_drop          Each offered row is pushed, not into a full FIFO, and each push
-                               reaches E0 once, in push order within its lane
-a_osd_collect_start_clear      The start empties the FIFOs, C2 and E0 and clears the hold term
-a_osd_collect_one_pop          At most one row a cycle leaves the FIFOs
-a_osd_collect_pops_any         A row leaves in every cycle in which a FIFO holds one
-a_osd_collect_full_first       A full lane is served ahead of every lane that is not full
-a_osd_collect_e0_follows       E0 is valid exactly in the cycle after a row leaves a FIFO
-a_osd_collect_count            A lane's FIFO has a row exactly when its count is not 0
-a_osd_collect_empty            ``col_empty`` only with no row at C1, C2, in a FIFO or at E0
-a_osd_drain_balance            At the drain end, rows pushed into the row FIFOs = rows taken by
+a_osd_collect_no_drop          Each offered row is pushed into an empty row register or one being
+                               read, and each push reaches E0 once, in push order within its lane
+a_osd_collect_start_clear      The start empties the row registers, C2 and E0, and clears the count
+                               of waiting rows and the hold term
+a_osd_collect_one_pop          At most one row a cycle leaves the row registers
+a_osd_collect_pops_any         A row leaves in every cycle in which a row register holds one
+a_osd_collect_batch            A group end pushes only when every row register is empty or being read
+a_osd_collect_e0_follows       E0 is valid exactly in the cycle after a row leaves a row register
+a_osd_collect_count            The count of waiting rows equals the number of row registers that hold
+                               a row
+a_osd_collect_empty            ``col_empty`` only with no row at C1, C2, in a row register or at E0
+a_osd_drain_balance            At the drain end, rows pushed into the row registers = rows taken by
                                stages + rows out of stage 63
-a_osd_start_clear              In the cycle after a start, every row FIFO, E0 and every stage are
+a_osd_start_clear              In the cycle after a start, every row register, E0 and every stage are
                                empty and the inconsistent flag is clear
-a_osd_hold_bound               A collector hold lasts at most LANES + 4 cycles
+a_osd_hold_bound               A collector hold lasts at most LANES - 1 cycles
 a_osd_solve_solution           Every candidate solves every basis row
 a_osd_solve_base               OSD-0 has every free bit 0
 a_osd_solve_free_bit           An order-1 candidate has exactly one free bit set
@@ -2230,7 +2251,7 @@ Total marked count below 64                      All marked variables are local,
                                                  second bin, so the low sweep runs there and the
                                                  sorter takes 64 keys
 Last row of the SCAN in the last row group       C2 pushes it in the cycle in which the last
-                                                 segment retires. It counts at C2 and in its FIFO,
+                                                 segment retires. It counts at C2 and in its row register,
                                                  so the drain waits for it
 Rows left in the collector by an abort in SCAN   Cleared at the next start, so no stale row enters
                                                  the next window's system
