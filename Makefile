@@ -4,6 +4,8 @@
 
 SHELL  := /bin/bash
 BUILDS := small large
+# Post-processor blocks that lbp_top does not instantiate yet, linted alone
+UNPLACED := $(basename $(notdir $(wildcard rtl/core/lbp_osd_*.v)))
 PYTHON ?= python3
 
 .PHONY: all lint test elab coverage test-unit test-model test-top accuracy \
@@ -27,6 +29,12 @@ lint:
 	  echo "lint slang $$b"; \
 	  slang -q --error-limit 50 -f rtl/lbp_$$b.f --top lbp_top; \
 	done
+	@set -e; for b in $(BUILDS); do for m in $(UNPLACED); do \
+	  echo "lint verilator slang $$b $$m"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt +incdir+rtl/include \
+	    +incdir+rtl/include/$$b rtl/core/$$m.v --top-module $$m; \
+	  slang -q --error-limit 50 -Irtl/include -Irtl/include/$$b rtl/core/$$m.v --top $$m; \
+	done; done
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design of each build
