@@ -221,4 +221,17 @@ localparam integer LBP_OSD_CAND_W     = 5;
 localparam integer LBP_OSD_PRIOR_W    = LBP_MSG_W;
 localparam integer LBP_OSD_DW_W       = 14;
 
+// Column selector key: {FAR, NEAR, best, P} of each sweep position
+localparam integer LBP_OSD_KEY_W      = LBP_POST_W + 3;
+localparam integer LBP_OSD_KEY_BEST   = LBP_POST_W;
+localparam integer LBP_OSD_KEY_NEAR   = LBP_POST_W + 1;
+localparam integer LBP_OSD_KEY_FAR    = LBP_POST_W + 2;
+localparam integer LBP_OSD_V_W        = LBP_POST_W + 1;
+localparam integer LBP_OSD_HIGH_W     = 7;
+localparam integer LBP_OSD_LOW_W      = 6;
+localparam integer LBP_OSD_BINS       = 128;
+localparam integer LBP_OSD_GROUP      = 8;
+localparam integer LBP_OSD_GROUPS     = LBP_OSD_BINS / LBP_OSD_GROUP;
+localparam integer LBP_OSD_INDEX_LAND = 2;
+
 // verilator lint_on UNUSEDPARAM

@@ -1,0 +1,110 @@
+// ============================================================================
+// lbp_osd_index.v : index writes of the local columns by ID
+// ============================================================================
+
+module lbp_osd_index (
+    clk,
+    rst_n,
+    idx_start,
+    csel_count,
+    csel_index,
+    osd_index_wr,
+    osd_index_wr_id,
+    osd_index_wr_col,
+    idx_busy,
+    idx_done
+);
+
+  `include "lbp_build.vh"
+  `include "lbp_defs.vh"
+
+  localparam integer COLS = LBP_OSD_COLS;
+  localparam integer COL_W = LBP_OSD_COL_W;
+  localparam integer COUNT_W = LBP_OSD_NCOL_W;
+  localparam integer VAR_W = LBP_VAR_W;
+  localparam integer STEP_W = LBP_SWEEP_W;
+  localparam integer POS_W = 6;
+  localparam integer LANE_BANKS = 8;
+  localparam integer LAND = LBP_OSD_INDEX_LAND;
+
+  input wire clk;
+  input wire rst_n;
+  input wire idx_start;
+  input wire [COUNT_W-1:0] csel_count;
+  input wire [COLS*VAR_W-1:0] csel_index;
+  output reg osd_index_wr;
+  output reg [VAR_W-1:0] osd_index_wr_id;
+  output reg [COL_W-1:0] osd_index_wr_col;
+  output wire idx_busy;
+  output wire idx_done;
+
+  // Position k of step s is plane k / 8, bank (s / 16) x 8 + k mod 8 and
+  // entry s mod 16
+  function [VAR_W-1:0] variable_id;
+    input [VAR_W-1:0] sweep_index;
+    reg [STEP_W-1:0] step;
+    reg [ POS_W-1:0] position;
+    begin
+      step = sweep_index[VAR_W-1:POS_W];
+      position = sweep_index[POS_W-1:0];
+      variable_id = (({{(VAR_W - 3) {1'b0}}, position[5:3]} * LBP_BANKS[VAR_W-1:0] +
+                      ({{(VAR_W - STEP_W) {1'b0}}, step} >> 4) * LANE_BANKS[VAR_W-1:0] +
+                      {{(VAR_W - 3) {1'b0}}, position[2:0]}) * LBP_ENTRIES[VAR_W-1:0]) +
+          {{(VAR_W - 4) {1'b0}}, step[3:0]};
+    end
+  endfunction
+
+  reg                active_q;
+  reg  [COUNT_W-1:0] column_q;
+  reg  [   LAND-1:0] landing_q;
+
+  wire [COUNT_W-1:0] column;
+  wire               issue;
+  wire               finish;
+
+  // ==========================================================================
+  // One write a cycle, column 0 first
+  // ==========================================================================
+  assign column = idx_start ? {COUNT_W{1'b0}} : column_q;
+  assign issue  = (idx_start | active_q) & (column < csel_count);
+  assign finish = (idx_start | active_q) & ~issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q     <= 1'b0;
+      column_q     <= {COUNT_W{1'b0}};
+      osd_index_wr <= 1'b0;
+    end else begin
+      osd_index_wr <= issue;
+      if (issue) begin
+        active_q <= 1'b1;
+        column_q <= column + 1'b1;
+      end else begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      osd_index_wr_id  <= variable_id(csel_index[column*VAR_W+:VAR_W]);
+      osd_index_wr_col <= column[COL_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Done once the last write has passed W1 and W2 of the posterior unit
+  // ==========================================================================
+  // With no local column the finish comes in the start cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landing_q <= {LAND{1'b0}};
+    end else begin
+      landing_q <= {landing_q[LAND-2:0], finish};
+    end
+  end
+
+  assign idx_busy = active_q | (|landing_q[LAND-2:0]);
+  assign idx_done = landing_q[LAND-1];
+
+endmodule
