@@ -1525,83 +1525,171 @@ variable is marked when NEAR is set, or, at radius 2, when FAR is set. The
 local columns are the first 64 marked variables in key order, column j
 being the variable of rank j.
 
-At SW2 lbp_osd registers ``vpu_key_sw1`` and the priors and forms the
-13-bit key value V = {class, k_v + 2047}. P is symmetric within plus or
-minus 2047, so k_v + 2047 fits 12 unsigned bits, and V orders the keys by
-class and then k_v. Keys of one step arrive together in position order and
-steps arrive in ascending order, so keys of equal V arrive in sweep index
-order. The selector uses that order in place of comparing sweep indices.
+The column selector (lbp_osd_select) runs steps 4 to 6. It drives the
+KEY sweep itself, and lbp_osd passes its requests to ``osd_sweep_*_sw0``
+with the KEY op. At SW2 it forms the 13-bit key value V = {class, k_v +
+2047} of each position. P is symmetric within plus or minus 2047, so k_v +
+2047 fits 12 unsigned bits, and V orders the keys by class and then k_v.
+Keys of one step arrive together in position order and steps arrive in
+ascending order, so keys of equal V arrive in sweep index order. The
+selector uses that order in place of comparing sweep indices.
+
+The ports of lbp_osd_select are listed in the following table. Widths
+are those of the large build.
+
+========================  =====  ===========  ============================================
+Port                      Dir    Width        Use
+========================  =====  ===========  ============================================
+``csel_start``            in     1            Start of step 4, a pulse while
+                                              ``csel_busy`` is low
+``osd_radius2``           in     1            FAR marks count, held while busy
+``csel_key_valid_sw0``    out    1            KEY step request at SW0
+``csel_key_step_sw0``     out    6            Step of the request
+``vpu_key_sw1``           in     64 x 15      {FAR, NEAR, best, P} of each position
+``ctx_prior_sw1``         in     64 x 8       Prior of each position
+``csel_busy``             out    1            Steps 4 to 6 in progress
+``csel_done``             out    1            One-cycle pulse, the local columns are ready
+``csel_count``            out    7            \|L\|, 0 to 64
+``csel_index``            out    64 x 12      Sweep index of column j
+``csel_flip``             out    64           Best bit of column j, for the metric
+``csel_prior``            out    64 x 8       Prior of column j, for the metric
+========================  =====  ===========  ============================================
+
+The field positions of ``vpu_key_sw1`` are named in ``lbp_defs.vh``
+(``LBP_OSD_KEY_BEST``, ``LBP_OSD_KEY_NEAR``, ``LBP_OSD_KEY_FAR``). The KEY
+sweep has no hold, so data arrives exactly one cycle after each request.
 
 Two histogram sweeps find the threshold T, the V of the 64th key in key
-order, and the number B of keys with V below T. The first counts the
-marked keys by V[12:6] in 128 bins. The second counts the marked keys
-whose V[12:6] equals the chosen high digit by V[5:0] in 64 bins of the
-same array. Each bin is a 7-bit counter that saturates at 64. The
-quota is Q = 64 - B, at least 1. When the total marked count, the prefix
-over all 128 bins of the first sweep, is below 64, all marked keys are
-kept and the second sweep is not run. A test on single bins would not
-do, because 100 marked keys can fall 50 into each of two bins and leave
-every bin below 64.
+order, and the number B of keys with V below T. The high sweep counts the
+marked keys by V[12:6] in 128 bins. The low sweep counts the marked keys
+whose V[12:6] equals the chosen high bin by V[5:0] in bins 0 to 63 of the
+same counters. Each bin is a 7-bit counter that saturates at 64. The quota
+is Q = 64 - B, at least 1. When the total marked count, the prefix over all
+128 bins of the high sweep, is below 64, every marked key is kept and T
+and Q are not used. A test on single bins would not do, because 100
+marked keys can fall 50 into each of two bins and leave every bin below 64.
 
-The histogram pipeline is listed in the following table.
+The low sweep is issued before the high sweep's total is known, so it
+always runs, and its result is ignored when the total is below 64. This
+keeps the sequence fixed and costs nothing in the budget case.
 
-=======  =======================================================================
-Stage    Work
-=======  =======================================================================
-SW2      Register ``vpu_key_sw1`` and the priors, form V
-SW3      Register V and the marked bit of the 64 positions
-H1       Each bin compares the 64 digits with its own number and compresses the
-         64 match bits into a 7-bit count (full-adder tree, ten levels)
-H2       Each bin adds its count to its counter, saturating at 64
-S1       Sums of 8 bins (16 groups in the high sweep, 8 in the low one)
-S2       Prefix sums over the groups (Sklansky, four levels, saturating)
-S3       First group whose prefix reaches the need, and its 8 bins
-S4       Prefix within the group, first bin reaching the need, count below it
-=======  =======================================================================
+The pipeline of the selector is listed in the following table. The three
+kinds of sweep share SW0 to SW3 and part ways at SW3.
+
+=========  ======================================================================
+Stage      Work
+=========  ======================================================================
+SW0        Step request, with the sweep kind, first and last step tags
+SW1        ``vpu_key_sw1`` and ``ctx_prior_sw1`` registered
+SW2        V and the marked bit of each position, and the compare with T giving
+           the below and equal bits, registered
+SW3        Histogram (H1): each bin compares the 64 digits with its own number
+           and compresses the match bits into a 7-bit count. Count sweep: the
+           below and equal bits counted. Pick: picker loop and key select
+H2         Histogram: each bin adds its count, saturating at 64. Count sweep:
+           table write. Pick: sorter insert
+S1         Sums of 8 bins in 16 groups, saturating
+S2         Prefix sums over the groups (Sklansky, four levels, saturating)
+S3         First group whose prefix reaches the need, its 8 bins and the count
+           below it
+S4         Exact prefix within the group, first bin reaching the need, and the
+           count below it. The high sweep registers the high bin, the low sweep
+           T and Q
+=========  ======================================================================
 
 The need is 64 in the high sweep and 64 minus the count below the high
 bin in the low sweep. Saturation at 64 keeps the comparison exact, because
 the need is at most 64. The count below the chosen bin is below the need,
-so it is not saturated. T is {high bin, low bin}, and B is the count
-below the low bin plus the count below the high bin.
+so it is not saturated. T is {high bin, low bin}, and B is the count below
+the low bin plus the count below the high bin. The counters are cleared
+at ``csel_start`` and when the high sweep's S4 has read them.
 
 The kept keys are the marked keys with V below T, and the first Q keys
 with V equal to T in sweep order, which are exactly the first 64 in key
 order. With saturated posteriors (1,000 marked variables of class 0, each
-with P = 2047 and best bit 0) T is that V, B is 0 and Q is 64, so the first 64
-in sweep order are kept.
+with P = 2047 and best bit 0) T is that V, B is 0 and Q is 64, so the first
+64 in sweep order are kept.
 
 The count sweep reads all steps again. For each step it counts L_s, the
 keys below T, and E_s, the keys equal to T, keeps K_s = L_s + min(E_s,
-Q_left) in a table of STEPS 7-bit entries, and lowers Q_left by
-min(E_s, Q_left). Q_left starts at Q. With a total marked count below 64,
-all marked keys count as below T.
+Q_left) in a table of STEPS 7-bit entries, and lowers Q_left by min(E_s,
+Q_left). Q_left starts at Q. With a total marked count below 64, every
+marked key counts as below T. A pending bit is set for each step with K_s
+above 0.
 
-The pick then reads each step with K_s above 0, K_s times in consecutive
-cycles, in ascending step order (a priority encoder over the nonzero
-entries of the table). For each read the picker forms the mask (below T,
-or equal to T while fewer than Q_s equal keys of the step have been taken)
-and not yet taken, takes its lowest set position, and sets that position's
-taken bit. The picker keeps its own Q_left, which starts at Q and falls by
-one for each equal key taken, and Q_s is its value at the start of the
-step. The taken bits and the equal count clear when the step changes. The taken loop is one
-priority encoder and one OR a cycle. The chosen position's V, sweep index,
-best bit and prior go to the sorter, so the sorter takes exactly one key a
-cycle and at most 64 in all.
+The pick then reads each pending step K_s times in consecutive cycles, in
+ascending step order. When a step's reads are used up, a priority encoder
+over the pending bits gives the next step in the same cycle, so the reads
+follow back to back. For each read the picker forms the mask (below T, or
+equal to T while its own Q_left is above 0) and not yet taken, takes its
+lowest set position, and sets that position's taken bit. Q_left starts at
+Q and falls by one for each equal key taken. A step's equal keys are
+therefore taken while fewer than Q_s of them have been taken, where Q_s is
+Q_left at the start of the step, and no separate count is kept. The taken
+bits clear on the first read of a step. The taken loop is one priority
+encoder and one OR a cycle, and the key select (V, sweep index, best bit
+and prior of the chosen position) follows the encoder in the same stage.
+The sorter takes exactly one key a cycle and at most 64 in all.
 
 The sorter holds 64 entries in ascending key order. A new key is compared
-with the V of each entry, and lt_i is set when the new V is below entry i's V.
-A new key of equal V goes behind, because its sweep index is higher. Entry
-i takes entry i - 1 when lt_(i-1) is set, the new key when lt_i is set and
-lt_(i-1) is not, and otherwise holds. An empty entry compares as larger
-than any key. After the last insert entry j is local column j, and it
+with the V of each entry, and lt_i is set when the new V is below entry
+i's V. A new key of equal V goes behind, because its sweep index is higher.
+Entry i takes entry i - 1 when lt_(i-1) is set, the new key when lt_i is
+set and lt_(i-1) is not, and otherwise holds. An empty entry compares as
+larger than any key. The valid bits and ``csel_count`` clear at
+``csel_start``. After the last insert entry j is local column j, and it
 keeps the variable's sweep index, best bit and prior for the index writes
 and the metric.
 
-The index writer then writes entry j = 0 .. \|L\| - 1 in order, one a cycle,
-converting the sweep index into the physical ID. Position p of step s is
-plane p / 8, bank (s / 16) x 8 + p mod 8 and entry s mod 16, as in
-``lbp_vpu_sweep``.
+The sequencer of the selector issues the sweeps at fixed distances, which
+are listed in the following table. Each gap is the least that lets the
+next sweep find its inputs registered.
+
+===============  ==========  ===============================================================
+Phase            SW0 cycles  Start
+===============  ==========  ===============================================================
+High sweep       STEPS       Two cycles after ``csel_start``
+Low sweep        STEPS       Five idle cycles later, so that its first step reaches H1 in
+                             the cycle after S4 of the high sweep has registered the high bin
+Count sweep      STEPS       Six idle cycles later, so that its first step reaches SW2 in
+                             the cycle after S4 of the low sweep has registered T and Q
+Pick             \|L\|       Five idle cycles and a load cycle later, after the last table
+                             write
+Drain            0           ``csel_done`` six cycles after the last read
+===============  ==========  ===============================================================
+
+``csel_done`` therefore comes 3 x STEPS + \|L\| + 23 cycles after
+``csel_start``, 279 cycles in the large build with 64 columns, against
+3 x STEPS + \|L\| + 28 = 284 for the selector's rows of section 8.10. The
+unit testbench measures it on every window and fails above the budget
+(``make test-unit``, osd_select large variant, 279 cycles at commit
+8e9db52).
+
+The index writer (lbp_osd_index) then writes entry j = 0 .. \|L\| - 1 in
+order, one a cycle, converting the sweep index into the physical ID.
+Position p of step s is plane p / 8, bank (s / 16) x 8 + p mod 8 and entry
+s mod 16, as in ``lbp_vpu_sweep``. With power-of-two sizes the conversion
+is a reordering of the index bits. The write of column j leaves in the
+cycle j + 1 after ``idx_start``, and ``idx_done`` is raised in W2 of the
+last write, \|L\| + 2 cycles after ``idx_start``, so the SCAN request that
+follows it finds every index written. With no local column ``idx_done``
+comes two cycles after ``idx_start``. The ports of lbp_osd_index are listed
+in the following table.
+
+======================  =====  ===========  ================================================
+Port                    Dir    Width        Use
+======================  =====  ===========  ================================================
+``idx_start``           in     1            Start of step 7, a pulse while ``idx_busy`` is
+                                            low
+``csel_count``          in     7            \|L\|, held until ``idx_done``
+``csel_index``          in     64 x 12      Sweep index of each column, held until
+                                            ``idx_done``
+``osd_index_wr``        out    1            Index write, registered
+``osd_index_wr_id``     out    12           Physical ID of the variable
+``osd_index_wr_col``    out    6            Local column j
+``idx_busy``            out    1            Writes in progress or landing
+``idx_done``            out    1            One-cycle pulse, the last write has landed
+======================  =====  ===========  ================================================
 
 8.6 Row Collector
 -----------------
@@ -2187,8 +2275,38 @@ a_osd_outcome_rank             The outcome is solved exactly when the selection 
 a_osd_solved_count             An evaluation count of 0 gives the outcome solved. On a table whose
                                rows name each variable once, solved implies a count of 0
 a_osd_unsat_match              The MARK_NEAR count equals ``sel_best_unsat``
-a_osd_keep_count               The sorter takes min(64, marked) keys, in ascending sweep index
+a_osd_keep_count               The sorter takes min(64, marked) keys, in ascending sweep index, and
+                               no key while it is full
 a_osd_sorted                   Sorter entries stay in ascending (V, sweep index) order
+a_osd_select_known             No unknown busy, done, request or insert bit, and a known step and
+                               count where they are used
+a_osd_select_start_idle        ``csel_start`` comes only while ``csel_busy`` is low
+a_osd_select_start_busy        ``csel_busy`` rises in the cycle after ``csel_start``
+a_osd_select_done_pulse        ``csel_done`` lasts one cycle, with ``csel_busy`` low
+a_osd_select_done_follows      ``csel_busy`` falls only with ``csel_done``
+a_osd_select_radius_stable     The radius setting does not change while the selector is busy
+a_osd_select_sweep_busy        KEY requests come only while the selector is busy
+a_osd_select_sweep_order       The high, low and count sweeps each request their steps in order
+                               from step 0
+a_osd_select_sweep_whole       At ``csel_done`` each of those sweeps has requested STEPS steps and
+                               the pick \|L\| reads
+a_osd_pick_ascending           Pick reads name steps in ascending order
+a_osd_pick_hit                 Every pick read finds a key to take
+a_osd_select_quota_range       Q is 1 to 64 when not every marked key is kept
+a_osd_select_cycles            ``csel_done`` comes within 3 x STEPS + \|L\| + 28 cycles of
+                               ``csel_start``
+a_osd_index_known              No unknown busy, done or write bit, and each write carries a known ID
+                               and column
+a_osd_index_start_idle         ``idx_start`` comes only while the index writer is idle
+a_osd_index_done_pulse         ``idx_done`` lasts one cycle
+a_osd_index_inputs_stable      ``csel_count`` and ``csel_index`` do not change from ``idx_start``
+                               to ``idx_done``
+a_osd_index_in_run             Index writes come only between ``idx_start`` and ``idx_done``
+a_osd_index_order              Write k names column k, and k is below \|L\|
+a_osd_index_back_to_back       The writes of a run come in consecutive cycles
+a_osd_index_id                 Each write names the physical ID of its column's sweep index
+a_osd_index_done_count         ``idx_done`` follows exactly \|L\| writes, two cycles after the last
+a_osd_index_done_time          ``idx_done`` comes no later than two cycles after the last write
 a_osd_one_engine               No pass, sweep step and index write of the post-processor overlap
 a_osd_apply_dump               No APPLY step while ``cmt_dump_busy`` is high
 a_osd_no_solution_count        A selection with ``leg_sel_osd`` leaves ``sel_found`` unchanged

@@ -59,6 +59,7 @@ module lbp_osd_index (
   reg  [   LAND-1:0] landing_q;
 
   wire [COUNT_W-1:0] column;
+  wire [  VAR_W-1:0] column_id;
   wire               issue;
   wire               finish;
 
@@ -66,7 +67,8 @@ module lbp_osd_index (
   // One write a cycle, column 0 first
   // ==========================================================================
   assign column = idx_start ? {COUNT_W{1'b0}} : column_q;
-  assign issue  = (idx_start | active_q) & (column < csel_count);
+  assign column_id = variable_id(csel_index[column*VAR_W+:VAR_W]);
+  assign issue = (idx_start | active_q) & (column < csel_count);
   assign finish = (idx_start | active_q) & ~issue;
 
   always @(posedge clk or negedge rst_n) begin
@@ -87,7 +89,7 @@ module lbp_osd_index (
 
   always @(posedge clk) begin
     if (issue) begin
-      osd_index_wr_id  <= variable_id(csel_index[column*VAR_W+:VAR_W]);
+      osd_index_wr_id  <= column_id;
       osd_index_wr_col <= column[COL_W-1:0];
     end
   end

@@ -253,6 +253,8 @@ module lbp_osd_select (
   wire                         count_sw3;
   wire                         pick_sw3;
   wire [           STEP_W-1:0] next_pick_step;
+  wire [          COUNT_W-1:0] below_count_sw3;
+  wire [          COUNT_W-1:0] equal_count_sw3;
   wire [          COUNT_W-1:0] quota_k2;
   wire [          COUNT_W-1:0] equal_take_k2;
   wire [          COUNT_W-1:0] kept_q_next;
@@ -472,12 +474,14 @@ module lbp_osd_select (
   generate
     for (bin = 0; bin < BINS; bin = bin + 1) begin : g_bin
       wire [POSITIONS-1:0] match;
+      wire [  COUNT_W-1:0] total;
 
       for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_match
         assign match[pos] = counted_h1[pos] & (digit_h1[pos*HIGH_W+:HIGH_W] == bin);
       end
 
       assign count_h1[bin*COUNT_W+:COUNT_W] = count_ones(match);
+      assign total = add_sat(bin_q[bin*COUNT_W+:COUNT_W], count_h2_q[bin*COUNT_W+:COUNT_W]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -485,8 +489,7 @@ module lbp_osd_select (
         end else if ((csel_start && state_q == ST_IDLE) || (valid_s4_q && !low_s4_q)) begin
           bin_q[bin*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
         end else if (valid_h2_q) begin
-          bin_q[bin*COUNT_W+:COUNT_W] <=
-              add_sat(bin_q[bin*COUNT_W+:COUNT_W], count_h2_q[bin*COUNT_W+:COUNT_W]);
+          bin_q[bin*COUNT_W+:COUNT_W] <= total;
         end
       end
     end
@@ -561,25 +564,49 @@ module lbp_osd_select (
   endgenerate
 
   // Sklansky prefix, four levels
-  reg [GROUPS*COUNT_W-1:0] prefix_work;
-  integer level;
-  integer item;
+  wire [GROUPS*COUNT_W-1:0] prefix_l1;
+  wire [GROUPS*COUNT_W-1:0] prefix_l2;
+  wire [GROUPS*COUNT_W-1:0] prefix_l3;
+  wire [GROUPS*COUNT_W-1:0] prefix_l4;
 
-  always @(*) begin
-    prefix_work = group_s2_q;
-    for (level = 0; level < GROUP_W; level = level + 1) begin
-      for (item = 0; item < GROUPS; item = item + 1) begin
-        if (item[level]) begin
-          prefix_work[item*COUNT_W+:COUNT_W] = add_sat(
-            prefix_work[item*COUNT_W+:COUNT_W],
-            prefix_work[(((item>>level)<<level)-1)*COUNT_W+:COUNT_W]
-          );
-        end
+  genvar item;
+  generate
+    for (item = 0; item < GROUPS; item = item + 1) begin : g_prefix
+      localparam integer AT = item * COUNT_W;
+      localparam integer FROM1 = (item - 1) * COUNT_W;
+      localparam integer FROM2 = (((item >> 1) << 1) - 1) * COUNT_W;
+      localparam integer FROM3 = (((item >> 2) << 2) - 1) * COUNT_W;
+      localparam integer FROM4 = (((item >> 3) << 3) - 1) * COUNT_W;
+
+      if ((item >> 0) % 2 == 1) begin : g_add1
+        assign prefix_l1[AT+:COUNT_W] = add_sat(
+            group_s2_q[AT+:COUNT_W], group_s2_q[FROM1+:COUNT_W]
+        );
+      end else begin : g_pass1
+        assign prefix_l1[AT+:COUNT_W] = group_s2_q[AT+:COUNT_W];
+      end
+
+      if ((item >> 1) % 2 == 1) begin : g_add2
+        assign prefix_l2[AT+:COUNT_W] = add_sat(prefix_l1[AT+:COUNT_W], prefix_l1[FROM2+:COUNT_W]);
+      end else begin : g_pass2
+        assign prefix_l2[AT+:COUNT_W] = prefix_l1[AT+:COUNT_W];
+      end
+
+      if ((item >> 2) % 2 == 1) begin : g_add3
+        assign prefix_l3[AT+:COUNT_W] = add_sat(prefix_l2[AT+:COUNT_W], prefix_l2[FROM3+:COUNT_W]);
+      end else begin : g_pass3
+        assign prefix_l3[AT+:COUNT_W] = prefix_l2[AT+:COUNT_W];
+      end
+
+      if ((item >> 3) % 2 == 1) begin : g_add4
+        assign prefix_l4[AT+:COUNT_W] = add_sat(prefix_l3[AT+:COUNT_W], prefix_l3[FROM4+:COUNT_W]);
+      end else begin : g_pass4
+        assign prefix_l4[AT+:COUNT_W] = prefix_l3[AT+:COUNT_W];
       end
     end
-  end
+  endgenerate
 
-  assign prefix_s2 = prefix_work;
+  assign prefix_s2 = prefix_l4;
 
   // S3: first group whose prefix reaches the need
   reg [GROUP_W-1:0] group_pick;
@@ -681,6 +708,8 @@ module lbp_osd_select (
   // ==========================================================================
   // Count sweep: kept keys of each step
   // ==========================================================================
+  assign below_count_sw3 = count_ones(below_sw3_q);
+  assign equal_count_sw3 = count_ones(equal_sw3_q);
   assign quota_k2 = first_k2_q ? quota_q : count_left_q;
   assign equal_take_k2 = (equal_k2_q < quota_k2) ? equal_k2_q : quota_k2;
   assign kept_q_next = below_k2_q + equal_take_k2;
@@ -700,8 +729,8 @@ module lbp_osd_select (
   always @(posedge clk) begin
     first_k2_q <= first_sw3_q;
     step_k2_q  <= step_sw3_q;
-    below_k2_q <= count_ones(below_sw3_q);
-    equal_k2_q <= count_ones(equal_sw3_q);
+    below_k2_q <= below_count_sw3;
+    equal_k2_q <= equal_count_sw3;
     if (valid_k2_q) begin
       kept_q[step_k2_q*COUNT_W+:COUNT_W] <= kept_q_next;
     end
@@ -717,6 +746,7 @@ module lbp_osd_select (
   wire    [POSITIONS-1:0] eligible_pick;
   wire    [POSITIONS-1:0] onehot_pick;
   wire                    equal_pick;
+  wire    [    POS_W-1:0] position_pick;
   reg     [      V_W-1:0] value_pick;
   reg                     best_pick;
   reg     [  PRIOR_W-1:0] prior_pick;
@@ -728,6 +758,7 @@ module lbp_osd_select (
       ~taken_pick;
   assign onehot_pick = eligible_pick & (~eligible_pick + 1'b1);
   assign equal_pick = |(onehot_pick & equal_sw3_q);
+  assign position_pick = position_of(onehot_pick);
 
   always @(*) begin
     value_pick = {V_W{1'b0}};
@@ -757,7 +788,7 @@ module lbp_osd_select (
 
   always @(posedge clk) begin
     insert_v_q     <= value_pick;
-    insert_index_q <= {step_sw3_q, position_of(onehot_pick)};
+    insert_index_q <= {step_sw3_q, position_pick};
     insert_best_q  <= best_pick;
     insert_prior_q <= prior_pick;
   end
