@@ -1653,8 +1653,8 @@ Low sweep        STEPS       Five idle cycles later, so that its first step reac
                              the cycle after S4 of the high sweep has registered the high bin
 Count sweep      STEPS       Six idle cycles later, so that its first step reaches SW2 in
                              the cycle after S4 of the low sweep has registered T and Q
-Pick             \|L\|       Five idle cycles and a load cycle later, after the last table
-                             write
+Pick             \|L\|       Five idle cycles later. The last of them takes the first
+                             pending step from the table, whose last write has been made
 Drain            0           ``csel_done`` six cycles after the last read
 ===============  ==========  ===============================================================
 
@@ -1663,7 +1663,7 @@ Drain            0           ``csel_done`` six cycles after the last read
 3 x STEPS + \|L\| + 28 = 284 for the selector's rows of section 8.10. The
 unit testbench measures it on every window and fails above the budget
 (``make test-unit``, osd_select large variant, 279 cycles at commit
-8e9db52).
+593fa1f).
 
 The index writer (lbp_osd_index) then writes entry j = 0 .. \|L\| - 1 in
 order, one a cycle, converting the sweep index into the physical ID.
