@@ -1665,6 +1665,20 @@ unit testbench measures it on every window and fails above the budget
 (``make test-unit``, osd_select large variant, 279 cycles at commit
 593fa1f).
 
+Synthesized alone in the large build, lbp_osd_select comes to 90,355
+cells with 8,154 flip-flops and a worst setup slack of +422 ps at 450 MHz
+(``make synth`` with ``SYNTH_RUNS="large:lbp_osd_select
+large:lbp_osd_index"`` on a copy of commit 593fa1f whose large file list
+holds both modules, because neither is in lbp_top yet). That is more than
+twice the selector's estimate in section 8.11, and it leaves no room for
+the rest of lbp_osd under its limit of 100,000 cells. The histogram's H1
+stage is most of it. The same run with the 128 compressors and their match
+terms removed gives 39,008 cells, so the 8,192 match terms and the
+compressors take about 51,000 cells against the estimate's 18,000. Fewer
+bins a sweep with a third histogram sweep would cut H1 to about a quarter,
+but the third sweep costs about STEPS + 5 cycles, which the budget of
+section 8.10 barely holds, so the structure is left open here.
+
 The index writer (lbp_osd_index) then writes entry j = 0 .. \|L\| - 1 in
 order, one a cycle, converting the sweep index into the physical ID.
 Position p of step s is plane p / 8, bank (s / 16) x 8 + p mod 8 and entry
