@@ -1687,8 +1687,10 @@ is a reordering of the index bits. The write of column j leaves in the
 cycle j + 1 after ``idx_start``, and ``idx_done`` is raised in W2 of the
 last write, \|L\| + 2 cycles after ``idx_start``, so the SCAN request that
 follows it finds every index written. With no local column ``idx_done``
-comes two cycles after ``idx_start``. The ports of lbp_osd_index are listed
-in the following table.
+comes two cycles after ``idx_start``. In the synthesis run above,
+lbp_osd_index comes to 1,369 cells with 28 flip-flops and a worst setup
+slack of +1,129 ps. The ports of lbp_osd_index are listed in the following
+table.
 
 ======================  =====  ===========  ================================================
 Port                    Dir    Width        Use
