@@ -24,7 +24,10 @@ module lbp_osd_index (
   localparam integer VAR_W = LBP_VAR_W;
   localparam integer STEP_W = LBP_SWEEP_W;
   localparam integer POS_W = 6;
-  localparam integer LANE_BANKS = 8;
+  localparam integer WIDE_W = VAR_W + 4;
+  localparam [WIDE_W-1:0] BANKS = LBP_BANKS[WIDE_W-1:0];
+  localparam [WIDE_W-1:0] LANE_BANKS = 8;
+  localparam [WIDE_W-1:0] ENTRIES = LBP_ENTRIES[WIDE_W-1:0];
   localparam integer LAND = LBP_OSD_INDEX_LAND;
 
   input wire clk;
@@ -42,15 +45,21 @@ module lbp_osd_index (
   // entry s mod 16
   function [VAR_W-1:0] variable_id;
     input [VAR_W-1:0] sweep_index;
-    reg [STEP_W-1:0] step;
-    reg [ POS_W-1:0] position;
+    reg [WIDE_W-1:0] step;
+    reg [WIDE_W-1:0] plane;
+    reg [WIDE_W-1:0] lane_bank;
+    // Formed four bits wider so that builds of fewer than 16 steps fit, and
+    // only the low bits are the ID
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [WIDE_W-1:0] wide_id;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      step = sweep_index[VAR_W-1:POS_W];
-      position = sweep_index[POS_W-1:0];
-      variable_id = (({{(VAR_W - 3) {1'b0}}, position[5:3]} * LBP_BANKS[VAR_W-1:0] +
-                      ({{(VAR_W - STEP_W) {1'b0}}, step} >> 4) * LANE_BANKS[VAR_W-1:0] +
-                      {{(VAR_W - 3) {1'b0}}, position[2:0]}) * LBP_ENTRIES[VAR_W-1:0]) +
-          {{(VAR_W - 4) {1'b0}}, step[3:0]};
+      step = {{(WIDE_W - STEP_W) {1'b0}}, sweep_index[VAR_W-1:POS_W]};
+      plane = {{(WIDE_W - 3) {1'b0}}, sweep_index[POS_W-1:3]};
+      lane_bank = {{(WIDE_W - 3) {1'b0}}, sweep_index[2:0]};
+      wide_id = (plane * BANKS + (step >> 4) * LANE_BANKS + lane_bank) * ENTRIES +
+          {{(WIDE_W - 4) {1'b0}}, step[3:0]};
+      variable_id = wide_id[VAR_W-1:0];
     end
   endfunction
 
