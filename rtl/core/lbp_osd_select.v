@@ -46,7 +46,9 @@ module lbp_osd_select (
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INT[STEP_W-1:0];
   localparam [POST_W-1:0] KEY_OFFSET = LBP_POST_MAX[POST_W-1:0];
 
-  // Idle cycles between sweeps, set by when T, Q and the count table are ready
+  // Idle cycles between sweeps, set by when T, Q and the count table are ready.
+  // The low sweep starts before the high total is known, so it always runs,
+  // and its result is ignored when every marked key is kept.
   localparam integer GAP_W = 3;
   localparam [GAP_W-1:0] GAP_LOW = 3'd5;
   localparam [GAP_W-1:0] GAP_COUNT = 3'd6;
