@@ -358,6 +358,33 @@ The assertion a_eval_no_abort of the controller's bound checker checks in
 every simulation that no evaluation pass aborts, beside a_settings_range
 and a_settings_stable for the host's terms.
 
+The preparation state starts the INIT sweep in the first cycle without a
+swap request and without checking the sweeper or the scheduler, because
+both are always idle there. The state is entered in three ways:
+
+* At a job start. The host starts a job no earlier than four cycles after
+  ``cmt_job_done``, and the previous job's last sweep and pass ended
+  before its last report.
+* On ``cmt_win_release`` after a report. The last step of a window's last
+  sweep comes at least two cycles before the report, so its drain of
+  LBP_SWEEP_LAT cycles has ended three cycles after the report, which is
+  the earliest cycle in which a release in the cycle after
+  ``leg_win_done`` brings the controller back. The commit unit releases
+  at its handoff, which waits for the end of its OUTPUT pass and for the
+  observable sweep of STEPS steps, so the release comes at least
+  STEPS + 2 cycles after ``leg_win_done`` and after ``sch_busy`` has
+  fallen.
+* From the ready state on a swap request. The ready state follows the
+  end of the INIT sweep's drain.
+
+While the controller waits in the state for a swap, nothing starts a pass
+or a sweep, because the commit unit requests its pass only on a report.
+The proof task window proves p_prep_quiet (idle sweeper and scheduler in
+the preparation state) with the release term of the following table, and
+the checker's a_sweep_start_quiet checks in every simulation that each
+sweep starts LBP_SWEEP_LAT + 2 cycles or more after the previous step and
+with the scheduler idle.
+
 The controller and its neighbours agree on the terms listed in the
 following table. The proofs of the controller assume the inputs and prove
 the outputs.
@@ -374,7 +401,9 @@ Scheduler (assumed)                    ``sch_busy`` from the cycle after ``leg_p
                                        never aborts
 Selector (assumed)                     One ``sel_done`` for each ``leg_sel_req``
 Commit unit (assumed)                  ``cmt_job_done`` only after the report of the
-                                       job's last window
+                                       job's last window, and ``cmt_win_release`` only
+                                       after a report, at the earliest in the cycle
+                                       after ``leg_win_done``
 Legs and iterations (proved)           At most LEGS selections a window, and at most
                                        CAP[l] ITER passes in leg l (one layered run
                                        with ``leg_pass_cap`` = CAP[l])
@@ -386,6 +415,8 @@ Reports (proved)                       At most one ``leg_win_done`` for each tak
                                        pending, an open window never goes more than
                                        seven cycles without a request, a sweep step or
                                        the report
+Preparation (proved)                   No sweep step, drain or pass in any cycle of the
+                                       preparation state
 Converged request (proved)             A leg without an EVAL pass had its last ITER pass
                                        end converged (``sch_run_converged`` in layered
                                        order, ``chk_unsat`` = 0 in flooding order), and
@@ -394,6 +425,58 @@ Converged request (proved)             A leg without an EVAL pass had its last I
                                        of that pass. Only a converged layered leg raises
                                        ``leg_capture_snap``
 =====================================  ==================================================
+
+4.2 Memory-strength lanes
+-------------------------
+
+``lbp_lfsr_lanes`` makes the draws of the Interface Specification, section
+4.6, for the 64 sweep positions. It is seeded by ``leg_win_take``, draws
+in every step of a mixing LEG_END sweep, and registers the strengths,
+which reach the posterior unit on ``leg_gamma_sw1`` in the SW1 cycle of
+the step. Its registers are listed in the following table.
+
+==================================  ========  ==========================  =======================
+Register                            Bits      Seed load                   Draw
+==================================  ========  ==========================  =======================
+``base_q``                          32        Window seed                 Eight steps
+``stream_q``                        32        1 << 8                      Eight steps
+``history_q``                       5         0                           Stream outputs 3 to 7
+``zero_q``, ``zero_lane_q``         1, 6      Zero-seed lane, if any      Held
+``digit_one_q``, ``digit_two_q``    5 each    Booth digits of the span    Held
+``digit_neg_q``                     5         Booth digit signs           Held
+``bias_q``                          16        G_MIN x 256 and row terms   Held
+``gamma_q`` (every lane)            8         Held                        Strength
+==================================  ========  ==========================  =======================
+
+The LFSR step is linear over GF(2), so the state of lane k is the state
+run from the window seed XOR the state run from k << 8. Bit 8 + j of a
+state moves down to bit 8 in j steps without reaching the feedback, so
+the run from k << 8 is the XOR, over the set bits j of k, of the run from
+1 << 8 delayed by j steps. The lanes therefore share two LFSRs. The base
+LFSR is seeded with the window seed and the stream LFSR with 1 << 8, and
+both advance eight steps a draw. The stream LFSR gives the 16 outputs of
+the next 16 steps, and ``history_q`` keeps the last five outputs of the
+previous draw, so the outputs of a run delayed by 0 to 5 steps are each
+a window of these 21 bits. The draw of lane k is the eight outputs of the
+base LFSR XOR the windows of the set bits of k. Lane k takes the draw of
+lane k minus its top index bit and XORs in one window, so the 64 draws
+cost 63 XORs of 8 bits. A lane whose seeded state is zero runs from 1
+instead, which is 1 << 8 eight steps on, so its draw is the window of
+the stream eight steps ahead. The seed load registers whether the seed
+makes a lane zero and which lane, at most one a window.
+
+The span G_MAX - G_MIN + 1 (0 when G_MAX < G_MIN) is fixed for the job,
+so the seed load recodes it into five radix-4 Booth digits. Every lane
+adds five rows, each the draw, twice the draw or zero, shifted by two
+bits a digit and inverted for a negative digit, to ``bias_q``, which holds
+G_MIN x 256 and the +1 and sign terms of the inverted rows. Bits 15:8 of
+the 16-bit sum are the strength, G_MIN + ((u x span) >> 8) modulo 256,
+which is the specified value. The configuration ports reach only the
+seed-load logic.
+
+Before this structure each lane had its own 32-bit LFSR, an 8 x 9
+multiplier and a G_MIN adder, and the lanes made up nearly all of the
+leg controller's cells.
 
 5. Layered Order
 ================
