@@ -201,6 +201,29 @@ module lbp_leg_ctrl_checker #(
     end
   end
 
+  // A sweep starts only after the previous one has drained and with the
+  // scheduler idle. The init sweep starts without checking either, so this
+  // also holds the commit unit and the host to leaving both idle for it.
+  int since_last_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_last_step <= SWEEP_LAT + 2;
+    end else if (leg_sweep_valid_sw0) begin
+      since_last_step <= 1;
+    end else if (since_last_step < SWEEP_LAT + 2) begin
+      since_last_step <= since_last_step + 1;
+    end
+  end
+
+  a_sweep_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_sweep_valid_sw0 && leg_sweep_step_sw0 == '0 |->
+      since_last_step >= SWEEP_LAT + 2 && !$past(
+      sch_busy
+  ))
+  else $error("sweep started %0d cycles after a step or beside a pass", since_last_step);
+
   a_pass_after_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
       leg_pass_req && leg_pass_mode != 2'd1 |-> !leg_sweep_valid_sw0 && since_step > SWEEP_LAT)

@@ -6,6 +6,7 @@
 window
 progress
 converged
+draws
 gamma_0 gamma
 gamma_16 gamma
 gamma_32 gamma
@@ -17,6 +18,8 @@ window: mode prove
 window: depth 3
 progress: mode prove
 converged: mode prove
+draws: mode prove
+draws: depth 2
 gamma: mode prove
 gamma: depth 2
 cover: mode cover
@@ -26,6 +29,7 @@ cover: depth 60
 window: smtbmc yices
 progress: abc pdr
 converged: abc pdr
+draws: smtbmc yices
 gamma: smtbmc bitwuzla
 cover: smtbmc yices
 
@@ -34,6 +38,7 @@ window: read_slang -I . -D WINDOW lbp_lfsr_lanes_stub.sv lbp_leg_ctrl.v lbp_leg_
 progress: read_slang -I . -D PROGRESS lbp_lfsr_lanes_stub.sv lbp_leg_ctrl.v lbp_leg_ctrl_formal.sv --top lbp_leg_ctrl_formal
 converged: read_slang -I . -D CONVERGED lbp_lfsr_lanes_stub.sv lbp_leg_ctrl.v lbp_leg_ctrl_formal.sv --top lbp_leg_ctrl_formal
 cover: read_slang -I . -D COVER lbp_lfsr_lanes_stub.sv lbp_leg_ctrl.v lbp_leg_ctrl_formal.sv --top lbp_leg_ctrl_formal
+draws: read_slang -I . -D DRAWS lbp_lfsr_lanes.v lbp_lfsr_lanes_formal.sv --top lbp_lfsr_lanes_formal
 gamma_0: read_slang -I . -D LANE_FIRST=0 lbp_lfsr_lanes.v lbp_lfsr_lanes_formal.sv --top lbp_lfsr_lanes_formal
 gamma_16: read_slang -I . -D LANE_FIRST=16 lbp_lfsr_lanes.v lbp_lfsr_lanes_formal.sv --top lbp_lfsr_lanes_formal
 gamma_32: read_slang -I . -D LANE_FIRST=32 lbp_lfsr_lanes.v lbp_lfsr_lanes_formal.sv --top lbp_lfsr_lanes_formal
@@ -42,6 +47,7 @@ window: prep -flatten -top lbp_leg_ctrl_formal
 progress: prep -flatten -top lbp_leg_ctrl_formal
 converged: prep -flatten -top lbp_leg_ctrl_formal
 cover: prep -flatten -top lbp_leg_ctrl_formal
+draws: prep -flatten -top lbp_lfsr_lanes_formal
 gamma: prep -flatten -top lbp_lfsr_lanes_formal
 
 [files]

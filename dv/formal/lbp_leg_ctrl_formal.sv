@@ -263,9 +263,22 @@ module lbp_leg_ctrl_formal (
     end
   end
 
+  // The commit unit releases a window after its report, at the earliest in
+  // the cycle after leg_win_done
+  logic release_due = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || host_job_start || cmt_win_release) begin
+      release_due <= 1'b0;
+    end else if (leg_win_done) begin
+      release_due <= 1'b1;
+    end
+  end
+
   always @(*) begin
     if (sel_done) assume (sel_pending);
     if (cmt_job_done) assume (last_reported);
+    if (cmt_win_release) assume (release_due);
   end
 
   // ==========================================================================
@@ -337,6 +350,9 @@ module lbp_leg_ctrl_formal (
   // ==========================================================================
   // Expected observer values, from the state of the controller
   // ==========================================================================
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_PREP = 4'd1;
+  localparam logic [3:0] ST_READY = 4'd3;
   localparam logic [3:0] ST_ITER = 4'd4;
   localparam logic [3:0] ST_UPDATE = 4'd5;
   localparam logic [3:0] ST_CAPTURE = 4'd6;
@@ -344,6 +360,7 @@ module lbp_leg_ctrl_formal (
   localparam logic [3:0] ST_LEG_END = 4'd8;
   localparam logic [3:0] ST_SELECT = 4'd9;
   localparam logic [3:0] ST_RELEASE = 4'd10;
+  localparam logic [3:0] ST_JOB_END = 4'd11;
 
   logic [    3:0] state;
   logic           sel_waiting;
@@ -407,6 +424,9 @@ module lbp_leg_ctrl_formal (
                 (host_cfg_flooding ? leg_runs < {1'b0, leg_cap} : leg_runs == '0));
       end
       if (sweep_start && window_open) p_sweeps_per_leg : assert (leg_sweeps < leg_runs + 2'd2);
+      if (state == ST_PREP) begin
+        p_prep_quiet : assert (!dut.sweep_active_q && dut.sweep_drain_q == '0 && !sch_busy);
+      end
 
       // Helpers that close the induction: the observers against the state
       h_window : assert (window_open == (dut.window_q || dut.done_q));
@@ -452,7 +472,22 @@ module lbp_leg_ctrl_formal (
       assert (dut.window_q || !dut.sweep_active_q || dut.sweep_op_q == LBP_SWEEP_INIT);
       h_init_state :
       assert (!dut.sweep_active_q || dut.sweep_op_q != LBP_SWEEP_INIT || state == 4'd2);
-      if (state == 4'd3) h_ready_quiet : assert (!dut.sweep_active_q && dut.sweep_drain_q == '0);
+      if (state == ST_READY) h_ready_quiet : assert (!dut.sweep_active_q && dut.sweep_drain_q == '0);
+      h_drain_range : assert (dut.sweep_drain_q <= 3'(LBP_SWEEP_LAT));
+      if (state == ST_IDLE || state == ST_JOB_END) begin
+        h_idle_quiet : assert (!dut.sweep_active_q && dut.sweep_drain_q == '0);
+      end
+      if (state == ST_SELECT) begin
+        h_select_drain :
+        assert (!dut.sweep_active_q && dut.sweep_drain_q <= (dut.sel_req_q ? 3'd4 : 3'd3));
+      end
+      if (state == ST_RELEASE) begin
+        h_release_drain :
+        assert (!dut.sweep_active_q && dut.sweep_drain_q <= (dut.done_q ? 3'd2 : 3'd1));
+      end
+      if (release_due) begin
+        h_release_due : assert (!dut.done_q && (state == ST_RELEASE || state == ST_IDLE));
+      end
       h_sweep_step : assert (!dut.sweep_active_q || dut.sweep_step_q <= dut.sweep_end_q);
       h_sweep_drain : assert (!dut.sweep_active_q || dut.sweep_drain_q == '0);
       h_sweep_end :
@@ -490,7 +525,7 @@ module lbp_leg_ctrl_formal (
 `ifdef COVER
   // A quick environment, so that the covers are reached at a small depth
   always @(*) begin
-    assume (!host_swap_req && !cmt_dump_busy && cmt_win_release && ing_win_ready);
+    assume (!host_swap_req && !cmt_dump_busy && cmt_win_release == release_due && ing_win_ready);
     assume (host_cfg_legs == 5'd2 && host_cfg_sol_target == 5'd1);
     assume (host_cfg_caps == {{(LBP_MAX_LEGS - 1) {8'd2}}, 8'd1});
     assume (host_cfg_gamma_min == '0 && host_cfg_gamma_max == '0 && ing_win_index == '0);
