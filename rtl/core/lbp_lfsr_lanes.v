@@ -154,7 +154,7 @@ module lbp_lfsr_lanes (
     end
   end
 
-  // Bias plus the Booth rows of one draw; the strength is the high byte
+  // Bias plus the Booth rows of one draw, with the strength in the high byte
   function [SCALED_W-1:0] scale;
     input [DRAW_W-1:0] draw;
     reg     [SCALED_W-1:0] sum;

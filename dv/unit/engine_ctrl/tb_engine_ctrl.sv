@@ -2791,17 +2791,20 @@ module tb_engine_ctrl;
   task automatic test_lfsr();
     job_t       settings;
     window_plan scripts  [$];
-    int         ranges   [4] [2];
+    int         ranges   [5] [2];
     start_test("lfsr");
     apply_reset();
     leg_table();
-    ranges = '{'{-32, 96}, '{5, -3}, '{-128, 127}, '{0, 0}};
+    ranges = '{'{-32, 96}, '{5, -3}, '{-128, 127}, '{0, 0}, '{-20, 40}};
     foreach (ranges[index]) begin
       int draws_before;
       settings = make_job($sformatf("lfsr_%0d", index), 3, 4, 16, '{1, 1, 1, 1});
       settings.gamma_min = ranges[index][0];
       settings.gamma_max = ranges[index][1];
       if (index == 2) settings.seed = 32'h0000_00A5;
+
+      // The first window's seed is zero in lane 45 (0x2D)
+      if (index == 4) settings.seed = 32'h0000_2DA5;
       scripts.delete();
       for (int window = 0; window < 3; window++) begin
         scripts.push_back(tbl.make_plan(settings, '{-1, 0, -1, -1}, '{0, 0, 0, 0}));
