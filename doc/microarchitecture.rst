@@ -476,7 +476,22 @@ seed-load logic.
 
 Before this structure each lane had its own 32-bit LFSR, an 8 x 9
 multiplier and a G_MIN adder, and the lanes made up nearly all of the
-leg controller's cells.
+leg controller's cells. The unit runs of the leg controller
+(``make synth SYNTH_RUNS=small:lbp_leg_ctrl`` and ``large:lbp_leg_ctrl``)
+on both structures are listed in the following table.
+
+=========  =======  ===========  ===========  ===========  ==========
+Build      Commit   Cells        Flip-flops   Area (um2)   Slack (ps)
+=========  =======  ===========  ===========  ===========  ==========
+Small      c9b730f  46,325       2,689        5,702        549.6
+Small      c566c3d  25,036       717          3,140        619.4
+Large      c9b730f  47,064       2,692        5,786        568.6
+Large      c566c3d  24,910       720          3,125        596.7
+=========  =======  ===========  ===========  ===========  ==========
+
+The worst path of every run starts at ``host_swap_req`` and ends at
+``leg_win_take``, outside the lanes. The worst path into a strength
+register has 865.3 ps of slack in the small run on c566c3d.
 
 5. Layered Order
 ================
@@ -915,9 +930,15 @@ small build.
 -----------
 
 The figures of this section come from the default ``make synth`` on
-commit 8f7d15c. Its RTL differs from the current RTL only by a register
+commit 8f7d15c. Its RTL differs from the current RTL by a register
 slice module (``lbp_reg_slice``) that no unit instantiated and that was
-removed later.
+removed later, and by the strength lanes of the leg controller (section
+4.2). The lbp_leg_ctrl rows therefore come from the unit runs
+``make synth SYNTH_RUNS=small:lbp_leg_ctrl`` and ``large:lbp_leg_ctrl`` on
+commit c566c3d, in which the ports carry the budgets of section 6.1. The
+Whole and Sum rows were not rerun and still count the earlier leg
+controller, which had 46,543 cells (2,689 flip-flops, 5,730 um2) in the
+whole small build and 47,064 cells in the large unit run.
 
 The figures of the small build, synthesized whole, are listed in the
 following table. Slack is the worst setup slack of the paths that end in
@@ -937,7 +958,7 @@ lbp_edge_mem    23,686     5,071        24      9,799        1,210.3
 lbp_vpu         613,792    44,346       8       73,125       250.1
 lbp_cnp_array   21,522     1,736        6       3,987        1,025.6
 lbp_synd_check  11,120     604          0       1,290        1,352.6
-lbp_leg_ctrl    46,543     2,689        0       5,730        868.2
+lbp_leg_ctrl    25,036     717          0       3,140        619.4
 lbp_sol_select  3,972      180          0       502          224.4
 lbp_commit      14,217     1,153        0       2,001        1,290.6
 lbp_top itself  5          2            0       1            1,207.5
@@ -965,7 +986,7 @@ lbp_edge_mem    147,376    23,703       104     47,371       387.2
 lbp_vpu         2,478,769  165,888      32      286,496      -204.7
 lbp_cnp_array   86,211     6,752        21      15,235       559.5
 lbp_synd_check  148,378    2,612        0       16,166       945.0
-lbp_leg_ctrl    47,064     2,692        0       5,786        568.6
+lbp_leg_ctrl    24,910     720          0       3,125        596.7
 lbp_sol_select  3,958      180          0       501          711.5
 lbp_commit      14,165     1,155        0       2,004        621.5
 Sum             3,036,018  223,918      615     542,291      -204.7

@@ -94,6 +94,12 @@ regmap            The register header ``sw/include/lbp_regs.h`` against the     
                   register map of lbp_host
 ================  ============================================================  =====
 
+The lfsr case of the engine control test compares every draw of every
+lane with a scalar model of the Interface Specification, section 4.6, in
+five ranges (G_MAX below G_MIN, the full range and a single value among
+them). Two of its jobs have seeds that make the seeded state of lane 0 and
+of lane 45 zero in the first window.
+
 A variant runs the seeds of its test. The engine control test at the
 large build's sizes (``dv/unit/engine_ctrl/files_large.f``) is run by
 ``make engine-large``, outside ``make test`` and CI, because its build is
@@ -1585,8 +1591,6 @@ lbp_sol_select           lbp_sol_select, priors, candidate bits and unsatisfied
                          legs
 lbp_leg_ctrl_window,     lbp_leg_ctrl with the LFSR lanes free and its neighbours
 _progress, _converged    as in section 4.1 of the Lynton-BPD Microarchitecture
-lbp_leg_ctrl_gamma_0     lbp_lfsr_lanes, 16 lanes a task
-to _48
 lbp_leg_ctrl_cover       as the window task with LEGS 2, SOL_TARGET 1, caps 1 and 2
 lbp_converged_sched      lbp_sched with the syndrome checker replaced by a model of
                          its iteration result (a free failure per row, on record
@@ -1757,12 +1761,12 @@ lbp_leg_ctrl_window        The report follows the decision that brings the  prov
                            below it while legs are left
 lbp_leg_ctrl_window        Exactly one report for every window taken, and   prove  3      2          a_done_in_window, a_pass_idle
                            passes only while the scheduler is idle
+lbp_leg_ctrl_window        The sweeper and the scheduler are idle in every  prove  3      2 (a)      a_sweep_start_quiet
+                           cycle of the preparation state, so the INIT
+                           sweep starts without checking them
 lbp_leg_ctrl_progress      Sweeps of at most 16 steps, and an open window   prove  pdr    8          a_sweep_length,
                            with nothing pending never goes 8 cycles                                  a_sweep_next_step,
                            without a request, sweep step or report                                   a_window_progress
-lbp_leg_ctrl_gamma_0 to    A drawn memory strength lies within the          prove  2      18 / 17 /  a_gamma_range
-_48                        programmed range (G_MIN when G_MAX is below                    18 / 18
-                           G_MIN), 16 lanes a task
 lbp_converged_sched_prove  A layered run ends converged only when the end   prove  3      23         a_converged_checked
                            marker of its last iteration has passed the
                            checker with no failed row of that iteration on
@@ -1780,6 +1784,20 @@ e                          a satisfying leg was decided (selector and           
                            commit unit together)
 =========================  ===============================================  =====  =====  =========  ================================
 
+
+The row marked (a) was added after that run. Its time is the window
+task's wall time in a run of ``dv/formal/run_formal.sh lbp_leg_ctrl`` on
+commit 9ee4f3f, on a shared machine, in which the four tasks of the file
+passed. The strength lanes (lbp_lfsr_lanes)
+have no proof task. The range proofs of the earlier lanes (16 lanes a
+task) were removed with their 8 x 9 multipliers. Harnesses that tied the shared
+LFSR sequences and the Booth rows of the current lanes to a per-lane model
+of the Interface Specification, section 4.6, ran out of the 600 s limit
+at 16 and at 4 lanes a task with yices and bitwuzla, so the draws and
+strengths are checked only in simulation, by the lfsr case of the engine
+control test, by a_gamma_range of the bound checker, and through the
+records of the top-level cases with more than one leg, which the model
+decodes with the specified strengths.
 
 Ten of the 22 task files also hold cover tasks (eleven in all), which show
 that the behaviour of their harness is reachable under the same
