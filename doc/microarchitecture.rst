@@ -359,31 +359,34 @@ every simulation that no evaluation pass aborts, beside a_settings_range
 and a_settings_stable for the host's terms.
 
 The preparation state starts the INIT sweep in the first cycle without a
-swap request and without checking the sweeper or the scheduler, because
-both are always idle there. The state is entered in three ways:
+swap request in which the sweeper and the scheduler are idle. The wait is
+kept as a guard. A change that dropped it argued that both are always idle
+there, but the argument was not closed for the whole design:
 
-* At a job start. The host starts a job no earlier than four cycles after
-  ``cmt_job_done``, and the previous job's last sweep and pass ended
-  before its last report.
-* On ``cmt_win_release`` after a report. The last step of a window's last
-  sweep comes at least two cycles before the report, so its drain of
-  LBP_SWEEP_LAT cycles has ended three cycles after the report, which is
-  the earliest cycle in which a release in the cycle after
-  ``leg_win_done`` brings the controller back. The commit unit releases
-  at its handoff, which waits for the end of its OUTPUT pass and for the
-  observable sweep of STEPS steps, so the release comes at least
-  STEPS + 2 cycles after ``leg_win_done`` and after ``sch_busy`` has
-  fallen.
-* From the ready state on a swap request. The ready state follows the
-  end of the INIT sweep's drain.
+* A window's last sweep step can come two cycles before the report, and a
+  release in the cycle after ``leg_win_done`` would start the INIT sweep
+  three cycles after the report. That is five cycles after the last step,
+  while a clean start needs LBP_SWEEP_LAT + 2 = 6 (LBP_SWEEP_LAT is 4).
+  In the whole design the commit unit releases a normal window only at
+  its handoff, after the OUTPUT pass has ended and after the observable
+  sweep of STEPS steps, and the last window of a job has no OUTPUT pass.
+  STEPS is set by the loaded code and can be 1, and the host's start
+  after ``cmt_job_done`` was not counted cycle by cycle, so no exact bound
+  was written.
+* The proof of p_prep_quiet assumes the commit term of the following
+  table and drives ``sch_busy`` only from the controller's own passes, so
+  it does not cover the commit unit's OUTPUT pass.
 
-While the controller waits in the state for a swap, nothing starts a pass
-or a sweep, because the commit unit requests its pass only on a report.
-The proof task window proves p_prep_quiet (idle sweeper and scheduler in
-the preparation state) with the release term of the following table, and
-the checker's a_sweep_start_quiet checks in every simulation that each
-sweep starts LBP_SWEEP_LAT + 2 cycles or more after the previous step and
-with the scheduler idle.
+With the guard, an early release or job start delays the INIT sweep
+instead of overlapping a drain or a pass. The cover point c_prep_wait of
+the engine_ctrl testbench counts the cycles in which the guard holds the
+sweep back. It is waived in the coverage exclusions as never hit, so a run
+in which the guard acts fails ``make coverage``. The checker's
+a_sweep_start_quiet checks in every simulation that each sweep starts
+LBP_SWEEP_LAT + 2 cycles or more after the previous step and with the
+scheduler idle. While the controller waits in the state for a swap,
+nothing starts a pass or a sweep, because the commit unit requests its
+pass only on a report.
 
 The controller and its neighbours agree on the terms listed in the
 following table. The proofs of the controller assume the inputs and prove
@@ -416,7 +419,7 @@ Reports (proved)                       At most one ``leg_win_done`` for each tak
                                        seven cycles without a request, a sweep step or
                                        the report
 Preparation (proved)                   No sweep step, drain or pass in any cycle of the
-                                       preparation state
+                                       preparation state, under the commit term above
 Converged request (proved)             A leg without an EVAL pass had its last ITER pass
                                        end converged (``sch_run_converged`` in layered
                                        order, ``chk_unsat`` = 0 in flooding order), and
@@ -458,18 +461,39 @@ both advance eight steps a draw. The stream LFSR gives the 16 outputs of
 the next 16 steps, and ``history_q`` keeps the last five outputs of the
 previous draw, so the outputs of a run delayed by 0 to 5 steps are each
 a window of these 21 bits. The draw of lane k is the eight outputs of the
-base LFSR XOR the windows of the set bits of k. Lane k takes the draw of
-lane k minus its top index bit and XORs in one window, so the 64 draws
-cost 63 XORs of 8 bits. A lane whose seeded state is zero runs from 1
-instead, which is 1 << 8 eight steps on, so its draw is the window of
-the stream eight steps ahead. The seed load registers whether the seed
-makes a lane zero and which lane, at most one a window.
+base LFSR XOR the windows of the set bits of k. The LFSRs are in the
+Galois right-shift form of the specification, for which the delay holds.
+A chain of raw values (``mix``) forms these sums: lane k takes the raw
+value of lane k minus its top index bit and XORs in one window, so the
+chain costs 63 XORs of 8 bits. A lane whose seeded state is zero runs
+from 1 instead, which is 1 << 8 eight steps on, so its draw is the window
+of the stream eight steps ahead. Its raw value is zero, and the override
+is ORed into that lane's own draw only, never into the chain, so the
+lanes that descend from it keep their own sequences. The seed load
+registers whether the seed makes a lane zero and which lane, at most one
+a window. The override costs, by count rather than from a synthesis
+report, an 8-bit AND-OR in each of the 64 lanes (512 gates) and a compare
+of ``zero_lane_q`` with the lane index in each lane, beside the chain's
+504 XOR2.
+
+The first draw after a seed load is the same in every lane but the zero
+lane. Seed bits 8 and up reach the output only after eight steps, and the
+lane seeds differ only in bits 8 to 13, so the first eight outputs depend
+on the low byte alone. This follows from the seeding of the Interface
+Specification, section 4.6, and the separate LFSRs before this structure
+gave the same draws. The lanes_scale case of the engine_ctrl testbench
+compares every lane's first draw with a plain LFSR of its own, and the
+first strength sweep of every window therefore gives all positions but
+one the same strength.
 
 The span G_MAX - G_MIN + 1 (0 when G_MAX < G_MIN) is fixed for the job,
 so the seed load recodes it into five radix-4 Booth digits. Every lane
 adds five rows, each the draw, twice the draw or zero, shifted by two
 bits a digit and inverted for a negative digit, to ``bias_q``, which holds
-G_MIN x 256 and the +1 and sign terms of the inverted rows. Bits 15:8 of
+G_MIN x 256 and the +1 and sign terms of the inverted rows. One flag,
+``digit_neg_q``, drives both the row inversion and these bias terms, and
+a digit of zero is never negative (span bits 111 give +0), so the two
+always agree. Bits 15:8 of
 the 16-bit sum are the strength, G_MIN + ((u x span) >> 8) modulo 256,
 which is the specified value. The configuration ports reach only the
 seed-load logic.

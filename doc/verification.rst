@@ -95,10 +95,21 @@ regmap            The register header ``sw/include/lbp_regs.h`` against the     
 ================  ============================================================  =====
 
 The lfsr case of the engine control test compares every draw of every
-lane with a scalar model of the Interface Specification, section 4.6, in
-five ranges (G_MAX below G_MIN, the full range and a single value among
-them). Two of its jobs have seeds that make the seeded state of lane 0 and
-of lane 45 zero in the first window.
+lane with a scalar model of the Interface Specification, section 4.6, a
+plain LFSR for each lane and a multiply, in eight jobs (G_MAX below
+G_MIN, the full range and a single value among the ranges). Five jobs
+have seeds that make the seeded state of one lane zero in the first
+window (window seeds 0x0, 0x2D00, 0x0100, 0x2A00 and 0x3F00, so lanes 0,
+45, 1, 42 and 63). The lanes derive each lane's draw from a lower lane, so
+a zero lane that reached its descendants would show in the first three.
+
+The lanes_scale case drives a separate ``lbp_lfsr_lanes`` with every span
+from 0 to 256, three G_MIN values for each (the lowest, the highest and
+the middle one that the span allows, and three empty ranges for span 0),
+and the seeds 0 to 255, whose first draws cover every draw value 0 .. 255.
+It compares the strength of every lane after the first draw with
+G_MIN + floor(u x span / 256) from its own LFSR model, 197,376 cases in
+all, and fails if a draw value was not reached.
 
 A variant runs the seeds of its test. The engine control test at the
 large build's sizes (``dv/unit/engine_ctrl/files_large.f``) is run by
@@ -1762,8 +1773,9 @@ lbp_leg_ctrl_window        The report follows the decision that brings the  prov
 lbp_leg_ctrl_window        Exactly one report for every window taken, and   prove  3      2          a_done_in_window, a_pass_idle
                            passes only while the scheduler is idle
 lbp_leg_ctrl_window        The sweeper and the scheduler are idle in every  prove  3      2 (a)      a_sweep_start_quiet
-                           cycle of the preparation state, so the INIT
-                           sweep starts without checking them
+                           cycle of the preparation state, under the
+                           assumed commit term (the INIT sweep keeps its
+                           guard)
 lbp_leg_ctrl_progress      Sweeps of at most 16 steps, and an open window   prove  pdr    8          a_sweep_length,
                            with nothing pending never goes 8 cycles                                  a_sweep_next_step,
                            without a request, sweep step or report                                   a_window_progress
@@ -2064,9 +2076,13 @@ Files that hold only declarations, continuous assignments and instances
 and ``lbp_cnp_array``) have no line or branch points and are not listed.
 
 The one branch not taken is the wait of the leg controller's preparation
-state while the sweeper or the scheduler is still busy
-(``rtl/core/lbp_leg_ctrl.v``, line 309). No run starts a window's
-preparation before both are idle.
+state while the sweeper or the scheduler is still busy. No run starts a
+window's preparation before both are idle. The wait is a guard
+(Microarchitecture, section 4.1), so its line (``rtl/core/lbp_leg_ctrl.v``,
+line 312) is now excluded, and the waived cover point c_prep_wait of the
+engine control testbench fails ``make coverage`` if the guard ever acts.
+The table above was measured before the exclusion, and ``make coverage``
+has not been run since.
 
 10.3 Exclusions
 ---------------
@@ -2084,6 +2100,9 @@ Constant functions                 ``tile_width``, ``tile_depth``,              
                                    ``position_id`` of ``lbp_vpu_sweep``
 Counter saturation                 ``sat_add`` of ``lbp_host_stats``               A 32-bit statistics counter saturates only
                                                                                    after 2^32 counts
+Guards never used                  The init sweep wait of ``lbp_leg_ctrl``'s       Kept because the argument that the sweeper
+                                   preparation state, and the waived cover point   and scheduler are always idle there is not
+                                   ``tb_engine_ctrl.c_prep_wait``                  closed. The waiver fails if the wait acts
 =================================  ==============================================  ===========================================
 
 10.4 Cover Points

@@ -298,9 +298,9 @@ module lbp_leg_ctrl (
 
     case (state_q)
       // Init sweep, or a window with a framing error taken at once. The
-      // sweeper and the scheduler are idle on entry and stay so, because
-      // the commit unit releases a window after its own pass has ended and
-      // the window's last sweep has drained, so the sweep starts unchecked.
+      // wait for an idle sweeper and scheduler is kept as a guard, because
+      // the argument that both are always idle here is not closed for the
+      // whole design. The checker's c_prep_wait shows it is never used.
       ST_PREP: begin
         if (!host_swap_req) begin
           if (ing_win_ready && ing_win_error) begin
@@ -309,7 +309,7 @@ module lbp_leg_ctrl (
             report_error = 1'b1;
             report_code  = LBP_JOB_FRAMING;
             state_next   = ST_RELEASE;
-          end else begin
+          end else if (can_sweep) begin
             sweep_go     = 1'b1;
             sweep_go_op  = LBP_SWEEP_INIT;
             sweep_go_end = STEP_LAST_SWEEP;

@@ -2332,6 +2332,14 @@ module tb_engine_ctrl;
     endcase
   endfunction
 
+  // The init sweep guard of the preparation state, waived as never hit
+  localparam logic [3:0] LEG_ST_PREP = 4'd1;
+
+  c_prep_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_leg_ctrl.state_q == LEG_ST_PREP && !host_swap_req &&
+      !(ing_win_ready && ing_win_error) && !u_leg_ctrl.can_sweep);
+
   // Memory strengths one cycle after each mixing step
   always @(posedge clk) begin
     if (rst_n && gamma_check) begin
@@ -2786,25 +2794,36 @@ module tb_engine_ctrl;
     run_job(settings, '{plan});
   endtask
 
-  // Memory strengths over several windows and ranges, one with a seed that
-  // makes lane 0 of window 0 zero
+  // Memory strengths over several windows and ranges. The directed seeds
+  // make one lane of window 0 zero (window seed 0x0, 0x2D00, 0x0100, 0x2A00
+  // and 0x3F00 for lanes 0, 45, 1, 42 and 63), because the shared lanes
+  // derive every other lane from a lower one.
   task automatic test_lfsr();
-    job_t       settings;
-    window_plan scripts  [$];
-    int         ranges   [5] [2];
+    job_t        settings;
+    window_plan  scripts  [$];
+    int          ranges   [8] [2];
+    int unsigned zero_seeds[8];
     start_test("lfsr");
     apply_reset();
     leg_table();
-    ranges = '{'{-32, 96}, '{5, -3}, '{-128, 127}, '{0, 0}, '{-20, 40}};
+    ranges = '{
+        '{-32, 96},
+        '{5, -3},
+        '{-128, 127},
+        '{0, 0},
+        '{-20, 40},
+        '{-128, 127},
+        '{-50, 77},
+        '{-128, 127}
+    };
+    zero_seeds = '{0, 0, 32'h0000_00A5, 0, 32'h0000_2DA5, 32'h0000_01A5, 32'h0000_2AA5,
+                   32'h0000_3FA5};
     foreach (ranges[index]) begin
       int draws_before;
       settings = make_job($sformatf("lfsr_%0d", index), 3, 4, 16, '{1, 1, 1, 1});
       settings.gamma_min = ranges[index][0];
       settings.gamma_max = ranges[index][1];
-      if (index == 2) settings.seed = 32'h0000_00A5;
-
-      // The first window's seed is zero in lane 45 (0x2D)
-      if (index == 4) settings.seed = 32'h0000_2DA5;
+      if (zero_seeds[index] != 0) settings.seed = zero_seeds[index];
       scripts.delete();
       for (int window = 0; window < 3; window++) begin
         scripts.push_back(tbl.make_plan(settings, '{-1, 0, -1, -1}, '{0, 0, 0, 0}));
@@ -2814,6 +2833,100 @@ module tb_engine_ctrl;
       expect_int($sformatf("job %s draws", settings.name), 3 * 3 * STEPS,
                  gamma_draws - draws_before);
     end
+  endtask
+
+  // Every draw against every span on a lanes copy of its own, clocked
+  // apart so that the 197,376 cases cost few bench cycles. The seeds 0 to
+  // 255 give every first draw, which all lanes but the zero lane share.
+  logic                          scale_clk = 1'b0;
+  logic                          scale_load = 1'b0;
+  logic                          scale_draw = 1'b0;
+  logic [                  31:0] scale_seed = '0;
+  logic [           GAMMA_W-1:0] scale_min = '0;
+  logic [           GAMMA_W-1:0] scale_max = '0;
+  wire  [POSITIONS*GAMMA_W-1:0] scale_gamma;
+
+  lbp_lfsr_lanes u_scale_lanes (
+      .clk           (scale_clk),
+      .rst_n         (rst_n),
+      .lfsr_seed_load(scale_load),
+      .lfsr_seed     (scale_seed),
+      .lfsr_gamma_min(scale_min),
+      .lfsr_gamma_max(scale_max),
+      .lfsr_draw     (scale_draw),
+      .lfsr_gamma    (scale_gamma)
+  );
+
+  task automatic scale_tick();
+    #1 scale_clk = 1'b1;
+    #1 scale_clk = 1'b0;
+  endtask
+
+  // First draw of a plain lane from its specified state
+  function automatic int first_draw(int unsigned state);
+    int draw;
+    if (state == 0) state = 1;
+    draw = 0;
+    for (int step = 0; step < 8; step++) begin
+      int unsigned out;
+      out   = state & 1;
+      state = (state >> 1) ^ (out != 0 ? 32'h8020_0003 : 32'h0);
+      draw |= int'(out) << step;
+    end
+    return draw;
+  endfunction
+
+  task automatic test_lanes_scale();
+    int    cases = 0;
+    bit    draw_seen[256];
+    string range_text;
+    start_test("lanes_scale");
+    apply_reset();
+    for (int span = 0; span <= 256; span++) begin
+      int lows[3];
+      if (span == 0) begin
+        lows = '{127, 5, -127};
+      end else begin
+        lows = '{-128, 128 - span, -128 + (256 - span) / 2};
+      end
+      foreach (lows[choice]) begin
+        int low;
+        int high;
+        low  = lows[choice];
+        high = (span == 0) ? ((choice == 1) ? -3 : -128) : low + span - 1;
+        range_text = $sformatf("range %0d .. %0d", low, high);
+        for (int seed = 0; seed < 256; seed++) begin
+          int draw;
+          scale_seed = seed;
+          scale_min  = GAMMA_W'(low);
+          scale_max  = GAMMA_W'(high);
+          scale_load = 1'b1;
+          scale_tick();
+          scale_load = 1'b0;
+          scale_draw = 1'b1;
+          scale_tick();
+          scale_draw = 1'b0;
+          for (int lane = 0; lane < POSITIONS; lane++) begin
+            int expected;
+            int seen;
+            draw = first_draw(seed ^ (lane << 8));
+            draw_seen[draw] = 1'b1;
+            expected = low + ((draw * span) >> 8);
+            seen = int'($signed(scale_gamma[lane*GAMMA_W+:GAMMA_W]));
+            if (seen != expected) begin
+              fail($sformatf("%s, seed %0d, lane %0d, draw %0d", range_text, seed, lane, draw),
+                   $sformatf("%0d", expected), $sformatf("%0d", seen));
+            end
+          end
+          cases++;
+        end
+      end
+    end
+    foreach (draw_seen[draw]) begin
+      if (!draw_seen[draw]) fail("first draws of seeds 0 .. 255", "every draw", $sformatf(
+                                 "draw %0d missing", draw));
+    end
+    expect_int("lanes_scale cases", 257 * 3 * 256, cases);
   endtask
 
   // Windows, folds, swaps, backpressure and errors
@@ -3025,6 +3138,7 @@ module tb_engine_ctrl;
     test_leg_converge();
     test_leg_select();
     test_lfsr();
+    test_lanes_scale();
     test_window_flow();
     test_reset_mid_job();
     test_leg_layered();
