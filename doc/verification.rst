@@ -1600,6 +1600,8 @@ lbp_synd_check           lbp_synd_check at 4 lanes and 16 checks, otherwise the
 lbp_sol_select           lbp_sol_select, priors, candidate bits and unsatisfied
                          counts free, sweeps of at most 16 steps, any number of
                          legs
+lbp_lfsr_lanes_gamma     lbp_lfsr_lanes with a free seed and range at each load,
+_after_load              lane 63 checked
 lbp_leg_ctrl_window,     lbp_leg_ctrl with the LFSR lanes free and its neighbours
 _progress, _converged    as in section 4.1 of the Lynton-BPD Microarchitecture
 lbp_leg_ctrl_cover       as the window task with LEGS 2, SOL_TARGET 1, caps 1 and 2
@@ -1787,6 +1789,9 @@ lbp_leg_ctrl_converged     A selection request without an evaluation pass   prov
                            follows a converged run and carries 0                                     a_eval_not_converged,
                            unsatisfied checks, and an evaluation pass                                a_snap_converged
                            follows only a run that did not converge
+lbp_lfsr_lanes_gamma_afte  The strength of lane 63 after a seed load is     bmc    5      232 (b)    p_gamma_spec, h_digits, h_bias
+r_load                     G_MIN + floor(u x span / 256) for every draw u
+                           and every range
 lbp_converged_commit_prov  A record has CONVERGED set exactly when its      prove  3      2          a_converged_commit,
 e                          window had no error and the best unsatisfied                              a_converged_exact,
                            count was 0 at the window end, and never on an                            a_converged_error,
@@ -1797,23 +1802,44 @@ e                          a satisfying leg was decided (selector and           
 =========================  ===============================================  =====  =====  =========  ================================
 
 
-The row marked (a) was added after that run. Its time is the window
+The row marked (a) was added after that run, and the row marked (b) is
+described below. Its time is the window
 task's wall time in a run of ``dv/formal/run_formal.sh lbp_leg_ctrl`` on
 commit 9ee4f3f, on a shared machine, in which the four tasks of the file
-passed. The strength lanes (lbp_lfsr_lanes)
-have no proof task. The range proofs of the earlier lanes (16 lanes a
-task) were removed with their 8 x 9 multipliers. Harnesses that tied the shared
-LFSR sequences and the Booth rows of the current lanes to a per-lane model
-of the Interface Specification, section 4.6, ran out of the 600 s limit
-at 16 and at 4 lanes a task with yices and bitwuzla, so the draws and
-strengths are checked only in simulation, by the lfsr case of the engine
-control test, by a_gamma_range of the bound checker, and through the
-records of the top-level cases with more than one leg, which the model
-decodes with the specified strengths.
+passed.
 
-Ten of the 22 task files also hold cover tasks (eleven in all), which show
+The task lbp_lfsr_lanes_gamma_after_load checks lane 63's strength
+against G_MIN + floor(u x span / 256), computed in the harness from its
+draw and from the latched range with a plain multiply, together with the
+Booth digits (h_digits) and the bias (h_bias). It is a bounded check of
+depth 5 with bitwuzla, which took 232 s in a run of ``dv/formal/run_formal.sh
+lbp_lfsr_lanes`` on a shared machine (the commit that adds the task). The
+range registers change only at a seed load, and the load's seed and
+range are free, so the first draw after it reaches every draw value and
+every range, and the check covers the Booth arithmetic of that lane in
+full. It is not an induction proof, and the other 63 lanes are separate
+copies of the same logic that it does not check. A copy of the lanes
+with the span sign-extended into the top Booth digit (wrong only for a
+span of 256) failed the task at step 3, and was not committed. Attempts
+that did not finish were:
+
+* the same property by induction (depth 2, bitwuzla) on lane 63, stopped
+  after 351 s;
+* the draws of lanes 62 and 63 against plain per-lane LFSRs by induction
+  (depth 2, yices), with the stream history and zero-lane helpers, cut at
+  the 900 s limit;
+* the 64-lane draws task and the strengths of all 64 lanes as a depth-5
+  bounded check, stopped after 153 s and cut at 300 s.
+
+The sharing of the LFSR sequences therefore has no proof. It is checked in
+simulation by the lfsr and lanes_scale cases of the engine control test,
+by a_gamma_range of the bound checker, and through the records of the
+top-level cases with more than one leg, which the model decodes with the
+specified strengths.
+
+Ten of the 23 task files also hold cover tasks (eleven in all), which show
 that the behaviour of their harness is reachable under the same
-assumptions. The other twelve files have none. Each cover task is listed in the following table with its depth and
+assumptions. The other thirteen files have none. Each cover task is listed in the following table with its depth and
 what it reaches, and every cover statement of each task was reached in the
 same run.
 
