@@ -360,8 +360,8 @@ and a_settings_stable for the host's terms.
 
 The preparation state starts the INIT sweep in the first cycle without a
 swap request in which the sweeper and the scheduler are idle. The wait is
-kept as a guard. A change that dropped it argued that both are always idle
-there, but the argument was not closed for the whole design:
+kept as a guard, because the argument that both are always idle there is
+not closed for the whole design:
 
 * A window's last sweep step can come two cycles before the report, and a
   release in the cycle after ``leg_win_done`` would start the INIT sweep

@@ -1813,7 +1813,7 @@ against G_MIN + floor(u x span / 256), computed in the harness from its
 draw and from the latched range with a plain multiply, together with the
 Booth digits (h_digits) and the bias (h_bias). It is a bounded check of
 depth 5 with bitwuzla, which took 232 s in a run of ``dv/formal/run_formal.sh
-lbp_lfsr_lanes`` on a shared machine (the commit that adds the task). The
+lbp_lfsr_lanes`` on commit 4dda51c on a shared machine. The
 range registers change only at a seed load, and the load's seed and
 range are free, so the first draw after it reaches every draw value and
 every range, and the check covers the Booth arithmetic of that lane in
