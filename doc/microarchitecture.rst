@@ -406,6 +406,36 @@ The assertion a_eval_no_abort of the controller's bound checker checks in
 every simulation that no evaluation pass aborts, beside a_settings_range
 and a_settings_stable for the host's terms.
 
+The preparation state starts the INIT sweep in the first cycle without a
+swap request in which the sweeper and the scheduler are idle. The wait is
+kept as a guard, because the argument that both are always idle there is
+not closed for the whole design:
+
+* A window's last sweep step can come two cycles before the report, and a
+  release in the cycle after ``leg_win_done`` would start the INIT sweep
+  three cycles after the report. That is five cycles after the last step,
+  while a clean start needs LBP_SWEEP_LAT + 2 = 6 (LBP_SWEEP_LAT is 4).
+  In the whole design the commit unit releases a normal window only at
+  its handoff, after the OUTPUT pass has ended and after the observable
+  sweep of STEPS steps, and the last window of a job has no OUTPUT pass.
+  STEPS is set by the loaded code and can be 1, and the host's start
+  after ``cmt_job_done`` was not counted cycle by cycle, so no exact bound
+  was written.
+* The proof of p_prep_quiet assumes the commit term of the following
+  table and drives ``sch_busy`` only from the controller's own passes, so
+  it does not cover the commit unit's OUTPUT pass.
+
+With the guard, an early release or job start delays the INIT sweep
+instead of overlapping a drain or a pass. The cover point c_prep_wait of
+the engine_ctrl testbench counts the cycles in which the guard holds the
+sweep back. It is waived in the coverage exclusions as never hit, so a run
+in which the guard acts fails ``make coverage``. The checker's
+a_sweep_start_quiet checks in every simulation that each sweep starts
+LBP_SWEEP_LAT + 2 cycles or more after the previous step and with the
+scheduler idle. While the controller waits in the state for a swap,
+nothing starts a pass or a sweep, because the commit unit requests its
+pass only on a report.
+
 The controller and its neighbours agree on the terms listed in the
 following table. The proofs of the controller assume the inputs and prove
 the outputs.
@@ -422,7 +452,9 @@ Scheduler (assumed)                    ``sch_busy`` from the cycle after ``leg_p
                                        never aborts
 Selector (assumed)                     One ``sel_done`` for each ``leg_sel_req``
 Commit unit (assumed)                  ``cmt_job_done`` only after the report of the
-                                       job's last window
+                                       job's last window, and ``cmt_win_release`` only
+                                       after a report, at the earliest in the cycle
+                                       after ``leg_win_done``
 Legs and iterations (proved)           At most LEGS selections a window, and at most
                                        CAP[l] ITER passes in leg l (one layered run
                                        with ``leg_pass_cap`` = CAP[l])
@@ -434,6 +466,8 @@ Reports (proved)                       At most one ``leg_win_done`` for each tak
                                        pending, an open window never goes more than
                                        seven cycles without a request, a sweep step or
                                        the report
+Preparation (proved)                   No sweep step, drain or pass in any cycle of the
+                                       preparation state, under the commit term above
 Converged request (proved)             A leg without an EVAL pass had its last ITER pass
                                        end converged (``sch_run_converged`` in layered
                                        order, ``chk_unsat`` = 0 in flooding order), and
@@ -442,6 +476,94 @@ Converged request (proved)             A leg without an EVAL pass had its last I
                                        of that pass. Only a converged layered leg raises
                                        ``leg_capture_snap``
 =====================================  ==================================================
+
+4.2 Memory-strength lanes
+-------------------------
+
+``lbp_lfsr_lanes`` makes the draws of the Interface Specification, section
+4.6, for the 64 sweep positions. It is seeded by ``leg_win_take``, draws
+in every step of a mixing LEG_END sweep, and registers the strengths,
+which reach the posterior unit on ``leg_gamma_sw1`` in the SW1 cycle of
+the step. Its registers are listed in the following table.
+
+==================================  ========  ==========================  =======================
+Register                            Bits      Seed load                   Draw
+==================================  ========  ==========================  =======================
+``base_q``                          32        Window seed                 Eight steps
+``stream_q``                        32        1 << 8                      Eight steps
+``history_q``                       5         0                           Stream outputs 3 to 7
+``zero_q``, ``zero_lane_q``         1, 6      Zero-seed lane, if any      Held
+``digit_one_q``, ``digit_two_q``    5 each    Booth digits of the span    Held
+``digit_neg_q``                     5         Booth digit signs           Held
+``bias_q``                          16        G_MIN x 256 and row terms   Held
+``gamma_q`` (every lane)            8         Held                        Strength
+==================================  ========  ==========================  =======================
+
+The LFSR step is linear over GF(2), so the state of lane k is the state
+run from the window seed XOR the state run from k << 8. Bit 8 + j of a
+state moves down to bit 8 in j steps without reaching the feedback, so
+the run from k << 8 is the XOR, over the set bits j of k, of the run from
+1 << 8 delayed by j steps. The lanes therefore share two LFSRs. The base
+LFSR is seeded with the window seed and the stream LFSR with 1 << 8, and
+both advance eight steps a draw. The stream LFSR gives the 16 outputs of
+the next 16 steps, and ``history_q`` keeps the last five outputs of the
+previous draw, so the outputs of a run delayed by 0 to 5 steps are each
+a window of these 21 bits. The draw of lane k is the eight outputs of the
+base LFSR XOR the windows of the set bits of k. The LFSRs are in the
+Galois right-shift form of the specification, for which the delay holds.
+A chain of raw values (``mix``) forms these sums: lane k takes the raw
+value of lane k minus its top index bit and XORs in one window, so the
+chain costs 63 XORs of 8 bits. A lane whose seeded state is zero runs
+from 1 instead, which is 1 << 8 eight steps on, so its draw is the window
+of the stream eight steps ahead. Its raw value is zero, and the override
+is ORed into that lane's own draw only, never into the chain, so the
+lanes that descend from it keep their own sequences. The seed load
+registers whether the seed makes a lane zero and which lane, at most one
+a window. The override costs, by count rather than from a synthesis
+report, an 8-bit AND-OR in each of the 64 lanes (512 gates) and a compare
+of ``zero_lane_q`` with the lane index in each lane, beside the chain's
+504 XOR2.
+
+The first draw after a seed load is the same in every lane but the zero
+lane. Seed bits 8 and up reach the output only after eight steps, and the
+lane seeds differ only in bits 8 to 13, so the first eight outputs depend
+on the low byte alone. This follows from the seeding of the Interface
+Specification, section 4.6, and the separate LFSRs before this structure
+gave the same draws. The lanes_scale case of the engine_ctrl testbench
+compares every lane's first draw with a plain LFSR of its own, and the
+first strength sweep of every window therefore gives all positions but
+one the same strength.
+
+The span G_MAX - G_MIN + 1 (0 when G_MAX < G_MIN) is fixed for the job,
+so the seed load recodes it into five radix-4 Booth digits. Every lane
+adds five rows, each the draw, twice the draw or zero, shifted by two
+bits a digit and inverted for a negative digit, to ``bias_q``, which holds
+G_MIN x 256 and the +1 and sign terms of the inverted rows. One flag,
+``digit_neg_q``, drives both the row inversion and these bias terms, and
+a digit of zero is never negative (span bits 111 give +0), so the two
+always agree. Bits 15:8 of
+the 16-bit sum are the strength, G_MIN + ((u x span) >> 8) modulo 256,
+which is the specified value. The configuration ports reach only the
+seed-load logic.
+
+Before this structure each lane had its own 32-bit LFSR, an 8 x 9
+multiplier and a G_MIN adder, and the lanes made up nearly all of the
+leg controller's cells. The unit runs of the leg controller
+(``make synth SYNTH_RUNS=small:lbp_leg_ctrl`` and ``large:lbp_leg_ctrl``)
+on both structures are listed in the following table.
+
+=========  =======  ===========  ===========  ===========  ==========
+Build      Commit   Cells        Flip-flops   Area (um2)   Slack (ps)
+=========  =======  ===========  ===========  ===========  ==========
+Small      c9b730f  46,325       2,689        5,702        549.6
+Small      c566c3d  25,036       717          3,140        619.4
+Large      c9b730f  47,064       2,692        5,786        568.6
+Large      c566c3d  24,910       720          3,125        596.7
+=========  =======  ===========  ===========  ===========  ==========
+
+The worst path of every run starts at ``host_swap_req`` and ends at
+``leg_win_take``, outside the lanes. The worst path into a strength
+register has 865.3 ps of slack in the small run on c566c3d.
 
 5. Layered Order
 ================
@@ -886,10 +1008,17 @@ small build.
 
 The figures of this section come from the default ``make synth`` on
 commit 8f7d15c. Its RTL differs from the current RTL by a register slice
-module (``lbp_reg_slice``) that no unit instantiated and by the OUT pop.
-The pop has since been moved onto registered copies, with one OUT queue
-per plane (sections 2.5 and 6.4), so the figures of this section for the
-OUT queue and the OUT and WX registers do not time the current RTL.
+module (``lbp_reg_slice``) that no unit instantiated, by the OUT pop and
+by the strength lanes of the leg controller (section 4.2). The pop has
+since been moved onto registered copies, with one OUT queue per plane
+(sections 2.5 and 6.4), so the figures of this section for the OUT queue
+and the OUT and WX registers do not time the current RTL. The
+lbp_leg_ctrl rows come from the unit runs
+``make synth SYNTH_RUNS=small:lbp_leg_ctrl`` and ``large:lbp_leg_ctrl`` on
+commit c566c3d, in which the ports carry the budgets of section 6.1. The
+Whole and Sum rows were not rerun and still count the earlier leg
+controller, which had 46,543 cells (2,689 flip-flops, 5,730 um2) in the
+whole small build and 47,064 cells in the large unit run.
 
 The figures of the small build, synthesized whole, are listed in the
 following table. Slack is the worst setup slack of the paths that end in
@@ -909,7 +1038,7 @@ lbp_edge_mem    23,686     5,071        24      9,799        1,210.3
 lbp_vpu         613,792    44,346       8       73,125       250.1
 lbp_cnp_array   21,522     1,736        6       3,987        1,025.6
 lbp_synd_check  11,120     604          0       1,290        1,352.6
-lbp_leg_ctrl    46,543     2,689        0       5,730        868.2
+lbp_leg_ctrl    25,036     717          0       3,140        619.4
 lbp_sol_select  3,972      180          0       502          224.4
 lbp_commit      14,217     1,153        0       2,001        1,290.6
 lbp_top itself  5          2            0       1            1,207.5
@@ -937,7 +1066,7 @@ lbp_edge_mem    147,376    23,703       104     47,371       387.2
 lbp_vpu         2,478,769  165,888      32      286,496      -204.7
 lbp_cnp_array   86,211     6,752        21      15,235       559.5
 lbp_synd_check  148,378    2,612        0       16,166       945.0
-lbp_leg_ctrl    47,064     2,692        0       5,786        568.6
+lbp_leg_ctrl    24,910     720          0       3,125        596.7
 lbp_sol_select  3,958      180          0       501          711.5
 lbp_commit      14,165     1,155        0       2,004        621.5
 Sum             3,036,018  223,918      615     542,291      -204.7

@@ -97,6 +97,23 @@ regmap            The register header ``sw/include/lbp_regs.h`` against the     
                   register map of lbp_host
 ================  ============================================================  =====
 
+The lfsr case of the engine control test compares every draw of every
+lane with a scalar model of the Interface Specification, section 4.6, a
+plain LFSR for each lane and a multiply, in eight jobs (G_MAX below
+G_MIN, the full range and a single value among the ranges). Five jobs
+have seeds that make the seeded state of one lane zero in the first
+window (window seeds 0x0, 0x2D00, 0x0100, 0x2A00 and 0x3F00, so lanes 0,
+45, 1, 42 and 63). The lanes derive each lane's draw from a lower lane, so
+a zero lane that reached its descendants would show in the first three.
+
+The lanes_scale case drives a separate ``lbp_lfsr_lanes`` with every span
+from 0 to 256, three G_MIN values for each (the lowest, the highest and
+the middle one that the span allows, and three empty ranges for span 0),
+and the seeds 0 to 255, whose first draws cover every draw value 0 .. 255.
+It compares the strength of every lane after the first draw with
+G_MIN + floor(u x span / 256) from its own LFSR model, 197,376 cases in
+all, and fails if a draw value was not reached.
+
 A variant runs the seeds of its test. The engine control test at the
 large build's sizes (``dv/unit/engine_ctrl/files_large.f``) is run by
 ``make engine-large``, outside ``make test`` and CI, because its build is
@@ -1732,10 +1749,10 @@ lbp_synd_check           lbp_synd_check at 4 lanes and 16 checks, otherwise the
 lbp_sol_select           lbp_sol_select, priors, candidate bits and unsatisfied
                          counts free, sweeps of at most 16 steps, any number of
                          legs
+lbp_lfsr_lanes_gamma     lbp_lfsr_lanes with a free seed and range at each load,
+_after_load              lane 63 checked
 lbp_leg_ctrl_window,     lbp_leg_ctrl with the LFSR lanes free and its neighbours
 _progress, _converged    as in section 4.1 of the Lynton-BPD Microarchitecture
-lbp_leg_ctrl_gamma_0     lbp_lfsr_lanes, 16 lanes a task
-to _48
 lbp_leg_ctrl_cover       as the window task with LEGS 2, SOL_TARGET 1, caps 1 and 2
 lbp_converged_sched      lbp_sched with the syndrome checker replaced by a model of
                          its iteration result (a free failure per row, on record
@@ -1906,12 +1923,13 @@ lbp_leg_ctrl_window        The report follows the decision that brings the  prov
                            below it while legs are left
 lbp_leg_ctrl_window        Exactly one report for every window taken, and   prove  3      2          a_done_in_window, a_pass_idle
                            passes only while the scheduler is idle
+lbp_leg_ctrl_window        The sweeper and the scheduler are idle in every  prove  3      2 (a)      a_sweep_start_quiet
+                           cycle of the preparation state, under the
+                           assumed commit term (the INIT sweep keeps its
+                           guard)
 lbp_leg_ctrl_progress      Sweeps of at most 16 steps, and an open window   prove  pdr    8          a_sweep_length,
                            with nothing pending never goes 8 cycles                                  a_sweep_next_step,
                            without a request, sweep step or report                                   a_window_progress
-lbp_leg_ctrl_gamma_0 to    A drawn memory strength lies within the          prove  2      18 / 17 /  a_gamma_range
-_48                        programmed range (G_MIN when G_MAX is below                    18 / 18
-                           G_MIN), 16 lanes a task
 lbp_converged_sched_prove  A layered run ends converged only when the end   prove  3      23         a_converged_checked
                            marker of its last iteration has passed the
                            checker with no failed row of that iteration on
@@ -1920,6 +1938,9 @@ lbp_leg_ctrl_converged     A selection request without an evaluation pass   prov
                            follows a converged run and carries 0                                     a_eval_not_converged,
                            unsatisfied checks, and an evaluation pass                                a_snap_converged
                            follows only a run that did not converge
+lbp_lfsr_lanes_gamma_afte  The strength of lane 63 after a seed load is     bmc    5      232 (b)    p_gamma_spec, h_digits, h_bias
+r_load                     G_MIN + floor(u x span / 256) for every draw u
+                           and every range
 lbp_converged_commit_prov  A record has CONVERGED set exactly when its      prove  3      2          a_converged_commit,
 e                          window had no error and the best unsatisfied                              a_converged_exact,
                            count was 0 at the window end, and never on an                            a_converged_error,
@@ -1930,9 +1951,44 @@ e                          a satisfying leg was decided (selector and           
 =========================  ===============================================  =====  =====  =========  ================================
 
 
-Ten of the 22 task files also hold cover tasks (eleven in all), which show
+The row marked (a) was added after that run, and the row marked (b) is
+described below. Its time is the window
+task's wall time in a run of ``dv/formal/run_formal.sh lbp_leg_ctrl`` on
+commit 9ee4f3f, on a shared machine, in which the four tasks of the file
+passed.
+
+The task lbp_lfsr_lanes_gamma_after_load checks lane 63's strength
+against G_MIN + floor(u x span / 256), computed in the harness from its
+draw and from the latched range with a plain multiply, together with the
+Booth digits (h_digits) and the bias (h_bias). It is a bounded check of
+depth 5 with bitwuzla, which took 232 s in a run of ``dv/formal/run_formal.sh
+lbp_lfsr_lanes`` on commit 4dda51c on a shared machine. The
+range registers change only at a seed load, and the load's seed and
+range are free, so the first draw after it reaches every draw value and
+every range, and the check covers the Booth arithmetic of that lane in
+full. It is not an induction proof, and the other 63 lanes are separate
+copies of the same logic that it does not check. A copy of the lanes
+with the span sign-extended into the top Booth digit (wrong only for a
+span of 256) failed the task at step 3, and was not committed. Attempts
+that did not finish were:
+
+* the same property by induction (depth 2, bitwuzla) on lane 63, stopped
+  after 351 s;
+* the draws of lanes 62 and 63 against plain per-lane LFSRs by induction
+  (depth 2, yices), with the stream history and zero-lane helpers, cut at
+  the 900 s limit;
+* the 64-lane draws task and the strengths of all 64 lanes as a depth-5
+  bounded check, stopped after 153 s and cut at 300 s.
+
+The sharing of the LFSR sequences therefore has no proof. It is checked in
+simulation by the lfsr and lanes_scale cases of the engine control test,
+by a_gamma_range of the bound checker, and through the records of the
+top-level cases with more than one leg, which the model decodes with the
+specified strengths.
+
+Ten of the 23 task files also hold cover tasks (eleven in all), which show
 that the behaviour of their harness is reachable under the same
-assumptions. The other twelve files have none. Each cover task is listed in the following table with its depth and
+assumptions. The other thirteen files have none. Each cover task is listed in the following table with its depth and
 what it reaches, and every cover statement of each task was reached in the
 same run.
 
@@ -2195,9 +2251,13 @@ Files that hold only declarations, continuous assignments and instances
 and ``lbp_cnp_array``) have no line or branch points and are not listed.
 
 The one branch not taken is the wait of the leg controller's preparation
-state while the sweeper or the scheduler is still busy
-(``rtl/core/lbp_leg_ctrl.v``, line 309). No run starts a window's
-preparation before both are idle.
+state while the sweeper or the scheduler is still busy. No run starts a
+window's preparation before both are idle. The wait is a guard
+(Microarchitecture, section 4.1), so its line (``rtl/core/lbp_leg_ctrl.v``,
+line 312) is now excluded, and the waived cover point c_prep_wait of the
+engine control testbench fails ``make coverage`` if the guard ever acts.
+The table above was measured before the exclusion, and ``make coverage``
+has not been run since.
 
 10.3 Exclusions
 ---------------
@@ -2215,6 +2275,9 @@ Constant functions                 ``tile_width``, ``tile_depth``,              
                                    ``position_id`` of ``lbp_vpu_sweep``
 Counter saturation                 ``sat_add`` of ``lbp_host_stats``               A 32-bit statistics counter saturates only
                                                                                    after 2^32 counts
+Guards never used                  The init sweep wait of ``lbp_leg_ctrl``'s       Kept because the argument that the sweeper
+                                   preparation state, and the waived cover point   and scheduler are always idle there is not
+                                   ``tb_engine_ctrl.c_prep_wait``                  closed. The waiver fails if the wait acts
 =================================  ==============================================  ===========================================
 
 10.4 Cover Points
