@@ -385,16 +385,15 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   in the Lynton-BPD Microarchitecture, section 4.1, assumed by the leg
   controller proofs and asserted in simulation, but not proved
   (Verification Plan, section 8.3).
-- lbp_vpu has two inputs that it does not read (`sch_ctl_out` and
-  `sch_valid_wb`), and lbp_sched keeps an HZ and a WB address register
-  that only the bound checkers and proofs read. Synthesis removes them.
-  They were found after the release runs outside CI had started, and are
-  left for the next release so that those runs stay valid for the released
-  RTL.
-- Code coverage excludes two groups, listed in `dv/coverage/exclusions.txt`:
+- Code coverage excludes three groups, listed in `dv/coverage/exclusions.txt`:
   the constant functions of the RAM wrappers, the context store and the
-  sweep, which run at elaboration only, and the saturation of the 32-bit
-  statistics counters.
+  sweep, which run at elaboration only, the saturation of the 32-bit
+  statistics counters, and the leg controller's wait in its preparation
+  state. That wait holds an init sweep while the sweeper or the scheduler
+  is busy. No test has reached it (its cover point `c_prep_wait` counts 0),
+  and the argument that it cannot be reached is not closed, because the
+  sweep latency of 4 leaves the drain margin of the Lynton-BPD
+  Microarchitecture, section 4.1, one cycle short. It is kept as a guard.
 - `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
   confined to two cores, on commit 584c50c (Verification Plan, section 11).
   The release run on commit 9ca045a passed in 82 minutes on eight cores
@@ -406,9 +405,43 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   it. The engine control unit test raises it (sched_hold and
   sched_throttle), and the host unit test checks
   the report of code 2 from a stand-in engine.
-- The table of the large-build case large_phenom_qc, compiled without its
-  layout hints, takes 131 cycles an iteration in the compiler's cycle
-  model. The case checks records, not the period, and the windowed
-  two-block code of `make perf` takes 96 cycles in RTL.
+- The compiler spreads the rows of a circulant code evenly over the
+  planes (at most ceil(w / 8) variables of a row of weight w in one plane),
+  but other codes keep the placement of its earlier search. The table of
+  large_smoke keeps 4 variables in one plane in 698 of its 1,024 rows. Every
+  code of `make perf` meets the 128-cycle target, and a rough count
+  suggests that no even placement exists for large_smoke or `w32c12`, but
+  that is not shown. A plane search by swaps with a tabu list was tried and
+  not kept, because it still left 71 rows of the random code above their
+  target (87 with the kept search) and 584 of the 768 rows of `w32`.
+- The memory-strength lanes share two LFSRs and form the span product
+  from Booth rows (Lynton-BPD Microarchitecture, section 4.2). Their
+  arithmetic is checked exhaustively in simulation (the engine control
+  case lanes_scale) and by a bounded proof of one lane, but the sharing of
+  the LFSR sequences between lanes has no proof, because every induction
+  tried ran out of time.
+- By the seeding of the Interface Specification, section 4.6, the first
+  draw after a seed load gives every lane the same strength except the lane
+  whose seed is zero. This was so before the lanes were shared, and the
+  specification is unchanged.
+- The localized ordered-statistics post-processor is specified (Lynton-BPD
+  Interface Specification, sections 4.7 to 4.10 and 7.4, DEC_OSD and two
+  statistics), modelled in the bit-exact and float64 models, and designed
+  (Lynton-BPD Microarchitecture, section 8). Its row collector,
+  elimination array, solver, metric, column selector and index writer are
+  written and pass their unit tests (osd_core and osd_select), but the
+  sequencer and the changes to the other units are not written, so lbp_top
+  does not contain it. The DEC_OSD offset and the two statistics read as
+  zero, and every record carries OSD code 0. The blocks synthesized alone
+  at the large build come to about 60,400 cells for the four GF(2) blocks
+  and 90,355 for the column selector (`make synth` on copies of commits
+  74c2b3c and 593fa1f with the blocks added to the large file list), so
+  the unit is over its limit of 100,000 cells. By its design, a window with
+  more than 64 radius-1 variables can leave an unsatisfied row without a
+  local column and then ends as inconsistent (Lynton-BPD Design Review,
+  section 10).
+- The mutant table has 29 rows. Row M11 left it because its line, the
+  reset of the scheduler's WB address register, was removed with that
+  register.
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
