@@ -19,9 +19,9 @@ module lbp_osd_select_checker #(
     input logic                       osd_radius2,
     input logic                       csel_key_valid_sw0,
     input logic [         STEP_W-1:0] csel_key_step_sw0,
-    input logic [                1:0] kind_sw0_q,
+    input logic [                2:0] kind_sw0_q,
     input logic                       valid_sw1_q,
-    input logic [                1:0] kind_sw1_q,
+    input logic [                2:0] kind_sw1_q,
     input logic [POSITIONS*KEY_W-1:0] vpu_key_sw1,
     input logic                       pick_sw3,
     input logic [      POSITIONS-1:0] eligible_pick,
@@ -40,15 +40,17 @@ module lbp_osd_select_checker #(
     input logic [        COUNT_W-1:0] csel_count
 );
 
-  localparam logic [1:0] KIND_HIGH = 2'd0;
-  localparam logic [1:0] KIND_LOW = 2'd1;
-  localparam logic [1:0] KIND_COUNT = 2'd2;
-  localparam logic [1:0] KIND_PICK = 2'd3;
+  localparam int KINDS = 5;
+  localparam logic [2:0] KIND_COARSE = 3'd0;
+  localparam logic [2:0] KIND_MIDDLE = 3'd1;
+  localparam logic [2:0] KIND_FINE = 3'd2;
+  localparam logic [2:0] KIND_COUNT = 3'd3;
+  localparam logic [2:0] KIND_PICK = 3'd4;
 
-  // Cycle budget of the selector's rows: two histogram sweeps, the count
+  // Cycle budget of the selector's rows: three histogram sweeps, the count
   // sweep and the pick
   function automatic int budget(input int columns);
-    return 2 * (STEPS + 9) + (STEPS + 5) + (columns + 5);
+    return (STEPS + 7) + (STEPS + 5) + (STEPS + 3) + (STEPS + 5) + (columns + 5);
   endfunction
 
   function automatic int marked_in(input logic [POSITIONS*KEY_W-1:0] keys);
@@ -74,12 +76,12 @@ module lbp_osd_select_checker #(
     return 1'b1;
   endfunction
 
-  // Run bookkeeping: marked keys seen in the high sweep, inserts, steps of
+  // Run bookkeeping: marked keys seen in the coarse sweep, inserts, steps of
   // each sweep, cycles since the start
   int       marked;
   int       inserts;
   int       cycles;
-  int       sweep_steps[4];
+  int       sweep_steps[KINDS];
   int       last_index;
   int       last_pick_step;
 
@@ -90,17 +92,17 @@ module lbp_osd_select_checker #(
       cycles         <= 0;
       last_index     <= -1;
       last_pick_step <= -1;
-      for (int kind = 0; kind < 4; kind++) sweep_steps[kind] <= 0;
+      for (int kind = 0; kind < KINDS; kind++) sweep_steps[kind] <= 0;
     end else if (csel_start && !csel_busy) begin
       marked         <= 0;
       inserts        <= 0;
       cycles         <= 1;
       last_index     <= -1;
       last_pick_step <= -1;
-      for (int kind = 0; kind < 4; kind++) sweep_steps[kind] <= 0;
+      for (int kind = 0; kind < KINDS; kind++) sweep_steps[kind] <= 0;
     end else begin
       if (csel_busy) cycles <= cycles + 1;
-      if (valid_sw1_q && kind_sw1_q == KIND_HIGH) marked <= marked + marked_in(vpu_key_sw1);
+      if (valid_sw1_q && kind_sw1_q == KIND_COARSE) marked <= marked + marked_in(vpu_key_sw1);
       if (insert_q) begin
         inserts    <= inserts + 1;
         last_index <= int'(insert_index_q);
@@ -130,15 +132,16 @@ module lbp_osd_select_checker #(
   a_osd_select_radius_stable : assert property (@(posedge clk) disable iff (!rst_n)
       csel_busy |-> $stable(osd_radius2));
 
-  // Sweep requests only while busy, the three full sweeps in step order
+  // Sweep requests only while busy, the four full sweeps in step order
   a_osd_select_sweep_busy : assert property (@(posedge clk) disable iff (!rst_n)
       csel_key_valid_sw0 |-> csel_busy);
   a_osd_select_sweep_order : assert property (@(posedge clk) disable iff (!rst_n)
       csel_key_valid_sw0 && kind_sw0_q != KIND_PICK |->
           int'(csel_key_step_sw0) == sweep_steps[kind_sw0_q]);
   a_osd_select_sweep_whole : assert property (@(posedge clk) disable iff (!rst_n)
-      csel_done |-> sweep_steps[KIND_HIGH] == STEPS && sweep_steps[KIND_LOW] == STEPS &&
-          sweep_steps[KIND_COUNT] == STEPS && sweep_steps[KIND_PICK] == int'(csel_count));
+      csel_done |-> sweep_steps[KIND_COARSE] == STEPS && sweep_steps[KIND_MIDDLE] == STEPS &&
+          sweep_steps[KIND_FINE] == STEPS && sweep_steps[KIND_COUNT] == STEPS &&
+          sweep_steps[KIND_PICK] == int'(csel_count));
 
   // Pick reads in ascending step order, each finding a key to take
   a_osd_pick_ascending : assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,12 +33,12 @@ module lbp_osd_select (
   localparam integer POST_W = LBP_POST_W;
   localparam integer PRIOR_W = LBP_OSD_PRIOR_W;
   localparam integer V_W = LBP_OSD_V_W;
-  localparam integer HIGH_W = LBP_OSD_HIGH_W;
-  localparam integer LOW_W = LBP_OSD_LOW_W;
+  localparam integer DIGIT_W = LBP_OSD_DIGIT_W;
+  localparam integer FINE_W = LBP_OSD_FINE_W;
   localparam integer BINS = LBP_OSD_BINS;
   localparam integer GROUP = LBP_OSD_GROUP;
   localparam integer GROUPS = LBP_OSD_GROUPS;
-  localparam integer GROUP_W = 4;
+  localparam integer GROUP_W = 2;
   localparam integer BIN_W = 3;
   localparam integer LOCAL_W = COUNT_W + BIN_W;
   localparam integer LAST_STEP_INT = STEPS - 1;
@@ -46,28 +46,33 @@ module lbp_osd_select (
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INT[STEP_W-1:0];
   localparam [POST_W-1:0] KEY_OFFSET = LBP_POST_MAX[POST_W-1:0];
 
-  // Idle cycles between sweeps, set by when T, Q and the count table are ready.
-  // The low sweep starts before the high total is known, so it always runs,
-  // and its result is ignored when every marked key is kept.
+  // Idle cycles between sweeps, set by when the digits, T, Q and the count
+  // table are ready. The later sweeps start before the coarse total is known,
+  // so they always run, and their result is ignored when every marked key is
+  // kept.
   localparam integer GAP_W = 3;
-  localparam [GAP_W-1:0] GAP_LOW = 3'd5;
-  localparam [GAP_W-1:0] GAP_COUNT = 3'd6;
+  localparam [GAP_W-1:0] GAP_MIDDLE = 3'd5;
+  localparam [GAP_W-1:0] GAP_FINE = 3'd5;
+  localparam [GAP_W-1:0] GAP_COUNT = 3'd3;
   localparam [GAP_W-1:0] GAP_PICK = 3'd5;
 
   // Sequencer states
   localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_HIGH = 3'd1;
-  localparam [2:0] ST_LOW = 3'd2;
-  localparam [2:0] ST_COUNT = 3'd3;
-  localparam [2:0] ST_PICK = 3'd4;
-  localparam [2:0] ST_GAP = 3'd5;
-  localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_COARSE = 3'd1;
+  localparam [2:0] ST_MIDDLE = 3'd2;
+  localparam [2:0] ST_FINE = 3'd3;
+  localparam [2:0] ST_COUNT = 3'd4;
+  localparam [2:0] ST_PICK = 3'd5;
+  localparam [2:0] ST_GAP = 3'd6;
+  localparam [2:0] ST_DRAIN = 3'd7;
 
   // Sweep kinds carried with each step
-  localparam [1:0] KIND_HIGH = 2'd0;
-  localparam [1:0] KIND_LOW = 2'd1;
-  localparam [1:0] KIND_COUNT = 2'd2;
-  localparam [1:0] KIND_PICK = 2'd3;
+  localparam integer KIND_W = 3;
+  localparam [KIND_W-1:0] KIND_COARSE = 3'd0;
+  localparam [KIND_W-1:0] KIND_MIDDLE = 3'd1;
+  localparam [KIND_W-1:0] KIND_FINE = 3'd2;
+  localparam [KIND_W-1:0] KIND_COUNT = 3'd3;
+  localparam [KIND_W-1:0] KIND_PICK = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -164,24 +169,24 @@ module lbp_osd_select (
   reg  [            STEPS-1:0] pend_q;
 
   // Step tags, SW0 to SW3
-  reg  [                  1:0] kind_sw0_q;
+  reg  [           KIND_W-1:0] kind_sw0_q;
   reg                          first_sw0_q;
   reg                          last_sw0_q;
   reg                          step_first_sw0_q;
   reg                          valid_sw1_q;
-  reg  [                  1:0] kind_sw1_q;
+  reg  [           KIND_W-1:0] kind_sw1_q;
   reg                          first_sw1_q;
   reg                          last_sw1_q;
   reg                          step_first_sw1_q;
   reg  [           STEP_W-1:0] step_sw1_q;
   reg                          valid_sw2_q;
-  reg  [                  1:0] kind_sw2_q;
+  reg  [           KIND_W-1:0] kind_sw2_q;
   reg                          first_sw2_q;
   reg                          last_sw2_q;
   reg                          step_first_sw2_q;
   reg  [           STEP_W-1:0] step_sw2_q;
   reg                          valid_sw3_q;
-  reg  [                  1:0] kind_sw3_q;
+  reg  [           KIND_W-1:0] kind_sw3_q;
   reg                          first_sw3_q;
   reg                          last_sw3_q;
   reg                          step_first_sw3_q;
@@ -200,28 +205,30 @@ module lbp_osd_select (
   // Histogram
   reg                          valid_h2_q;
   reg                          last_h2_q;
-  reg                          low_h2_q;
+  reg  [           KIND_W-1:0] kind_h2_q;
   reg  [     BINS*COUNT_W-1:0] count_h2_q;
   reg  [     BINS*COUNT_W-1:0] bin_q;
   reg                          valid_s1_q;
-  reg                          low_s1_q;
+  reg                          middle_s1_q;
   reg                          valid_s2_q;
-  reg                          low_s2_q;
+  reg                          middle_s2_q;
   reg  [   GROUPS*COUNT_W-1:0] group_s2_q;
   reg                          valid_s3_q;
-  reg                          low_s3_q;
+  reg                          middle_s3_q;
   reg  [   GROUPS*COUNT_W-1:0] prefix_s3_q;
   reg                          valid_s4_q;
-  reg                          low_s4_q;
+  reg                          middle_s4_q;
+  reg                          fine_s4_q;
   reg  [          GROUP_W-1:0] group_s4_q;
   reg  [          COUNT_W-1:0] below_s4_q;
-  reg  [    GROUP*COUNT_W-1:0] bins_s4_q;
+  reg  [    GROUP*COUNT_W-1:0] group_bins_s4_q;
 
   // Threshold and quota
   reg                          keep_all_q;
-  reg  [           HIGH_W-1:0] high_q;
-  reg  [          COUNT_W-1:0] below_high_q;
-  reg  [            LOW_W-1:0] low_q;
+  reg  [          DIGIT_W-1:0] coarse_q;
+  reg  [          DIGIT_W-1:0] middle_q;
+  reg  [           FINE_W-1:0] fine_q;
+  reg  [          COUNT_W-1:0] below_digits_q;
   reg  [          COUNT_W-1:0] quota_q;
 
   // Count table
@@ -251,7 +258,8 @@ module lbp_osd_select (
   wire                         pipe_busy;
   wire                         sweep_last;
   wire                         hist_sw3;
-  wire                         low_sw3;
+  wire                         middle_sw3;
+  wire                         fine_sw3;
   wire                         count_sw3;
   wire                         pick_sw3;
   wire [           STEP_W-1:0] next_pick_step;
@@ -261,12 +269,13 @@ module lbp_osd_select (
   wire [          COUNT_W-1:0] equal_take_k2;
   wire [          COUNT_W-1:0] kept_q_next;
 
-  assign threshold = {high_q, low_q};
+  assign threshold = {coarse_q, middle_q, fine_q};
   assign csel_busy = (state_q != ST_IDLE);
   assign pipe_busy = csel_key_valid_sw0 | valid_sw1_q | valid_sw2_q | valid_sw3_q | insert_q;
   assign sweep_last = (step_q == LAST_STEP);
-  assign hist_sw3 = valid_sw3_q & ((kind_sw3_q == KIND_HIGH) | (kind_sw3_q == KIND_LOW));
-  assign low_sw3 = (kind_sw3_q == KIND_LOW);
+  assign hist_sw3 = valid_sw3_q & (kind_sw3_q < KIND_COUNT);
+  assign middle_sw3 = (kind_sw3_q == KIND_MIDDLE);
+  assign fine_sw3 = (kind_sw3_q == KIND_FINE);
   assign count_sw3 = valid_sw3_q & (kind_sw3_q == KIND_COUNT);
   assign pick_sw3 = valid_sw3_q & (kind_sw3_q == KIND_PICK);
   assign next_pick_step = first_step(pend_q);
@@ -285,7 +294,7 @@ module lbp_osd_select (
       pick_begin_q       <= 1'b0;
       csel_key_valid_sw0 <= 1'b0;
       csel_key_step_sw0  <= {STEP_W{1'b0}};
-      kind_sw0_q         <= KIND_HIGH;
+      kind_sw0_q         <= KIND_COARSE;
       first_sw0_q        <= 1'b0;
       last_sw0_q         <= 1'b0;
       step_first_sw0_q   <= 1'b0;
@@ -296,16 +305,17 @@ module lbp_osd_select (
         ST_IDLE: begin
           csel_key_valid_sw0 <= 1'b0;
           if (csel_start) begin
-            state_q <= ST_HIGH;
+            state_q <= ST_COARSE;
             step_q  <= {STEP_W{1'b0}};
           end
         end
 
-        ST_HIGH, ST_LOW, ST_COUNT: begin
+        ST_COARSE, ST_MIDDLE, ST_FINE, ST_COUNT: begin
           csel_key_valid_sw0 <= 1'b1;
           csel_key_step_sw0 <= step_q;
-          kind_sw0_q         <= (state_q == ST_HIGH) ? KIND_HIGH :
-                                (state_q == ST_LOW) ? KIND_LOW : KIND_COUNT;
+          kind_sw0_q         <= (state_q == ST_COARSE) ? KIND_COARSE :
+                                (state_q == ST_MIDDLE) ? KIND_MIDDLE :
+                                (state_q == ST_FINE) ? KIND_FINE : KIND_COUNT;
           first_sw0_q <= (step_q == {STEP_W{1'b0}});
           last_sw0_q <= sweep_last;
           step_first_sw0_q <= 1'b1;
@@ -313,11 +323,15 @@ module lbp_osd_select (
           if (sweep_last) begin
             state_q <= ST_GAP;
             case (state_q)
-              ST_HIGH: begin
-                gap_q       <= GAP_LOW - 1'b1;
-                after_gap_q <= ST_LOW;
+              ST_COARSE: begin
+                gap_q       <= GAP_MIDDLE - 1'b1;
+                after_gap_q <= ST_MIDDLE;
               end
-              ST_LOW: begin
+              ST_MIDDLE: begin
+                gap_q       <= GAP_FINE - 1'b1;
+                after_gap_q <= ST_FINE;
+              end
+              ST_FINE: begin
                 gap_q       <= GAP_COUNT - 1'b1;
                 after_gap_q <= ST_COUNT;
               end
@@ -456,19 +470,28 @@ module lbp_osd_select (
   // ==========================================================================
   // Histogram H1 and H2
   // ==========================================================================
-  // The low sweep counts V[5:0] of the keys in the chosen high bin, so bins
-  // 64 to 127 stay 0 in it
-  wire [POSITIONS*HIGH_W-1:0] digit_h1;
-  wire [       POSITIONS-1:0] counted_h1;
-  wire [    BINS*COUNT_W-1:0] count_h1;
+  // V splits into a coarse digit V[12:8], a middle digit V[7:3] and a fine
+  // digit V[2:0]. Each later sweep counts only the keys whose upper digits
+  // equal those already chosen, and the fine sweep uses bins 0 to 7.
+  wire [POSITIONS*DIGIT_W-1:0] digit_h1;
+  wire [        POSITIONS-1:0] counted_h1;
+  wire [     BINS*COUNT_W-1:0] count_h1;
 
   generate
     for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_digit
-      wire [V_W-1:0] value;
+      wire [    V_W-1:0] value;
+      wire [DIGIT_W-1:0] coarse;
+      wire [DIGIT_W-1:0] middle;
+      wire [ FINE_W-1:0] fine;
 
       assign value = v_sw3_q[pos*V_W+:V_W];
-      assign digit_h1[pos*HIGH_W+:HIGH_W] = low_sw3 ? {1'b0, value[LOW_W-1:0]} : value[V_W-1:LOW_W];
-      assign counted_h1[pos] = mark_sw3_q[pos] & (~low_sw3 | (value[V_W-1:LOW_W] == high_q));
+      assign coarse = value[V_W-1-:DIGIT_W];
+      assign middle = value[FINE_W+:DIGIT_W];
+      assign fine = value[FINE_W-1:0];
+      assign digit_h1[pos*DIGIT_W+:DIGIT_W] = middle_sw3 ? middle :
+          fine_sw3 ? {{(DIGIT_W - FINE_W) {1'b0}}, fine} : coarse;
+      assign counted_h1[pos] = mark_sw3_q[pos] &
+          (~(middle_sw3 | fine_sw3) | ((coarse == coarse_q) & (middle_sw3 | (middle == middle_q))));
     end
   endgenerate
 
@@ -479,7 +502,7 @@ module lbp_osd_select (
       wire [  COUNT_W-1:0] total;
 
       for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_match
-        assign match[pos] = counted_h1[pos] & (digit_h1[pos*HIGH_W+:HIGH_W] == bin);
+        assign match[pos] = counted_h1[pos] & (digit_h1[pos*DIGIT_W+:DIGIT_W] == bin);
       end
 
       assign count_h1[bin*COUNT_W+:COUNT_W] = count_ones(match);
@@ -488,7 +511,7 @@ module lbp_osd_select (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bin_q[bin*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if ((csel_start && state_q == ST_IDLE) || (valid_s4_q && !low_s4_q)) begin
+        end else if ((csel_start && state_q == ST_IDLE) || valid_s4_q) begin
           bin_q[bin*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
         end else if (valid_h2_q) begin
           bin_q[bin*COUNT_W+:COUNT_W] <= total;
@@ -497,46 +520,50 @@ module lbp_osd_select (
     end
   endgenerate
 
+  // The fine sweep skips S1 to S3, because its bins all lie in group 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_h2_q <= 1'b0;
-      last_h2_q  <= 1'b0;
-      valid_s1_q <= 1'b0;
-      low_s1_q   <= 1'b0;
+      valid_h2_q  <= 1'b0;
+      last_h2_q   <= 1'b0;
+      valid_s1_q  <= 1'b0;
+      middle_s1_q <= 1'b0;
+      fine_s4_q   <= 1'b0;
     end else begin
       valid_h2_q <= hist_sw3;
       last_h2_q  <= hist_sw3 & last_sw3_q;
-      valid_s1_q <= valid_h2_q & last_h2_q;
+      valid_s1_q <= valid_h2_q & last_h2_q & (kind_h2_q != KIND_FINE);
+      fine_s4_q  <= valid_h2_q & last_h2_q & (kind_h2_q == KIND_FINE);
       if (valid_h2_q & last_h2_q) begin
-        low_s1_q <= low_h2_q;
+        middle_s1_q <= (kind_h2_q == KIND_MIDDLE);
       end
     end
   end
 
   always @(posedge clk) begin
     count_h2_q <= count_h1;
-    low_h2_q   <= low_sw3;
+    kind_h2_q  <= kind_sw3_q;
   end
 
   // ==========================================================================
-  // S1 to S4: threshold search
+  // S1 to S4: digit search
   // ==========================================================================
   // Counts saturate at 64, which keeps every comparison with the need exact
   wire [GROUPS*COUNT_W-1:0] group_s1;
   wire [GROUPS*COUNT_W-1:0] prefix_s2;
-  wire [       COUNT_W-1:0] need_s3;
-  wire [       COUNT_W-1:0] need_s4;
+  wire [       COUNT_W-1:0] need;
   wire [        GROUPS-1:0] reach_s3;
   wire [       GROUP_W-1:0] group_s3;
   wire [       COUNT_W-1:0] below_s3;
+  wire [ GROUP*COUNT_W-1:0] bins_s4;
+  wire [       COUNT_W-1:0] base_s4;
+  wire [       GROUP_W-1:0] group_s4;
   wire [       COUNT_W-1:0] remain_s4;
   wire [ GROUP*LOCAL_W-1:0] local_s4;
   wire [         GROUP-1:0] reach_s4;
   wire [         BIN_W-1:0] bin_s4;
   wire [       COUNT_W-1:0] below_s4;
 
-  assign need_s3 = low_s3_q ? FULL - below_high_q : FULL;
-  assign need_s4 = low_s4_q ? FULL - below_high_q : FULL;
+  assign need = FULL - below_digits_q;
 
   genvar group;
   generate
@@ -561,54 +588,20 @@ module lbp_osd_select (
       assign group_s1[group*COUNT_W+:COUNT_W] = add_sat(
           add_sat(sum01, sum23), add_sat(sum45, sum67)
       );
-      assign reach_s3[group] = (prefix_s3_q[group*COUNT_W+:COUNT_W] >= need_s3);
+      assign reach_s3[group] = (prefix_s3_q[group*COUNT_W+:COUNT_W] >= need);
     end
   endgenerate
 
-  // Sklansky prefix, four levels
-  wire [GROUPS*COUNT_W-1:0] prefix_l1;
-  wire [GROUPS*COUNT_W-1:0] prefix_l2;
-  wire [GROUPS*COUNT_W-1:0] prefix_l3;
-  wire [GROUPS*COUNT_W-1:0] prefix_l4;
+  // S2: prefix over the four groups, two levels
+  wire [COUNT_W-1:0] pair01_s2;
+  wire [COUNT_W-1:0] pair23_s2;
 
-  genvar item;
-  generate
-    for (item = 0; item < GROUPS; item = item + 1) begin : g_prefix
-      localparam integer AT = item * COUNT_W;
-      localparam integer FROM1 = (item - 1) * COUNT_W;
-      localparam integer FROM2 = (((item >> 1) << 1) - 1) * COUNT_W;
-      localparam integer FROM3 = (((item >> 2) << 2) - 1) * COUNT_W;
-      localparam integer FROM4 = (((item >> 3) << 3) - 1) * COUNT_W;
-
-      if ((item >> 0) % 2 == 1) begin : g_add1
-        assign prefix_l1[AT+:COUNT_W] = add_sat(
-            group_s2_q[AT+:COUNT_W], group_s2_q[FROM1+:COUNT_W]
-        );
-      end else begin : g_pass1
-        assign prefix_l1[AT+:COUNT_W] = group_s2_q[AT+:COUNT_W];
-      end
-
-      if ((item >> 1) % 2 == 1) begin : g_add2
-        assign prefix_l2[AT+:COUNT_W] = add_sat(prefix_l1[AT+:COUNT_W], prefix_l1[FROM2+:COUNT_W]);
-      end else begin : g_pass2
-        assign prefix_l2[AT+:COUNT_W] = prefix_l1[AT+:COUNT_W];
-      end
-
-      if ((item >> 2) % 2 == 1) begin : g_add3
-        assign prefix_l3[AT+:COUNT_W] = add_sat(prefix_l2[AT+:COUNT_W], prefix_l2[FROM3+:COUNT_W]);
-      end else begin : g_pass3
-        assign prefix_l3[AT+:COUNT_W] = prefix_l2[AT+:COUNT_W];
-      end
-
-      if ((item >> 3) % 2 == 1) begin : g_add4
-        assign prefix_l4[AT+:COUNT_W] = add_sat(prefix_l3[AT+:COUNT_W], prefix_l3[FROM4+:COUNT_W]);
-      end else begin : g_pass4
-        assign prefix_l4[AT+:COUNT_W] = prefix_l3[AT+:COUNT_W];
-      end
-    end
-  endgenerate
-
-  assign prefix_s2 = prefix_l4;
+  assign pair01_s2 = add_sat(group_s2_q[0*COUNT_W+:COUNT_W], group_s2_q[1*COUNT_W+:COUNT_W]);
+  assign pair23_s2 = add_sat(group_s2_q[2*COUNT_W+:COUNT_W], group_s2_q[3*COUNT_W+:COUNT_W]);
+  assign prefix_s2[0*COUNT_W+:COUNT_W] = group_s2_q[0*COUNT_W+:COUNT_W];
+  assign prefix_s2[1*COUNT_W+:COUNT_W] = pair01_s2;
+  assign prefix_s2[2*COUNT_W+:COUNT_W] = add_sat(pair01_s2, group_s2_q[2*COUNT_W+:COUNT_W]);
+  assign prefix_s2[3*COUNT_W+:COUNT_W] = add_sat(pair01_s2, pair23_s2);
 
   // S3: first group whose prefix reaches the need
   reg [GROUP_W-1:0] group_pick;
@@ -628,8 +621,12 @@ module lbp_osd_select (
   assign below_s3 = (group_s3 == {GROUP_W{1'b0}}) ? {COUNT_W{1'b0}} :
       prefix_s3_q[group_ahead_s3*COUNT_W+:COUNT_W];
 
-  // S4: first bin of the group reaching the need, exact sums within the group
-  assign remain_s4 = need_s4 - below_s4_q;
+  // S4: first bin of the group reaching the need, exact sums within the group.
+  // The fine sweep reads group 0 straight from the counters.
+  assign bins_s4 = fine_s4_q ? bin_q[0+:GROUP*COUNT_W] : group_bins_s4_q;
+  assign base_s4 = fine_s4_q ? {COUNT_W{1'b0}} : below_s4_q;
+  assign group_s4 = fine_s4_q ? {GROUP_W{1'b0}} : group_s4_q;
+  assign remain_s4 = need - base_s4;
 
   generate
     for (group = 0; group < GROUP; group = group + 1) begin : g_local
@@ -639,7 +636,7 @@ module lbp_osd_select (
       always @(*) begin
         sum = {LOCAL_W{1'b0}};
         for (part = 0; part <= group; part = part + 1) begin
-          sum = sum + {{BIN_W{1'b0}}, bins_s4_q[part*COUNT_W+:COUNT_W]};
+          sum = sum + {{BIN_W{1'b0}}, bins_s4[part*COUNT_W+:COUNT_W]};
         end
       end
 
@@ -662,49 +659,57 @@ module lbp_osd_select (
 
   assign bin_s4 = bin_pick;
   assign bin_ahead_s4 = bin_s4 - 1'b1;
-  assign below_s4 = below_s4_q + ((bin_s4 == {BIN_W{1'b0}}) ? {COUNT_W{1'b0}} :
+  assign below_s4 = base_s4 + ((bin_s4 == {BIN_W{1'b0}}) ? {COUNT_W{1'b0}} :
       local_s4[bin_ahead_s4*LOCAL_W+:COUNT_W]);
 
+  // The count below the chosen digits adds up over the coarse and middle
+  // sweeps, and the fine sweep leaves Q = need - below
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2_q   <= 1'b0;
-      valid_s3_q   <= 1'b0;
-      valid_s4_q   <= 1'b0;
-      low_s2_q     <= 1'b0;
-      low_s3_q     <= 1'b0;
-      low_s4_q     <= 1'b0;
-      keep_all_q   <= 1'b0;
-      high_q       <= {HIGH_W{1'b0}};
-      below_high_q <= {COUNT_W{1'b0}};
-      low_q        <= {LOW_W{1'b0}};
-      quota_q      <= {COUNT_W{1'b0}};
+      valid_s2_q     <= 1'b0;
+      valid_s3_q     <= 1'b0;
+      valid_s4_q     <= 1'b0;
+      middle_s2_q    <= 1'b0;
+      middle_s3_q    <= 1'b0;
+      middle_s4_q    <= 1'b0;
+      keep_all_q     <= 1'b0;
+      coarse_q       <= {DIGIT_W{1'b0}};
+      middle_q       <= {DIGIT_W{1'b0}};
+      fine_q         <= {FINE_W{1'b0}};
+      below_digits_q <= {COUNT_W{1'b0}};
+      quota_q        <= {COUNT_W{1'b0}};
     end else begin
-      valid_s2_q <= valid_s1_q;
-      valid_s3_q <= valid_s2_q;
-      valid_s4_q <= valid_s3_q;
-      low_s2_q   <= low_s1_q;
-      low_s3_q   <= low_s2_q;
-      low_s4_q   <= low_s3_q;
-      if (valid_s3_q && !low_s3_q) begin
+      valid_s2_q  <= valid_s1_q;
+      valid_s3_q  <= valid_s2_q;
+      valid_s4_q  <= valid_s3_q;
+      middle_s2_q <= middle_s1_q;
+      middle_s3_q <= middle_s2_q;
+      middle_s4_q <= middle_s3_q;
+      if (valid_s3_q && !middle_s3_q) begin
         keep_all_q <= (prefix_s3_q[(GROUPS-1)*COUNT_W+:COUNT_W] < FULL);
       end
-      if (valid_s4_q && !low_s4_q) begin
-        high_q       <= {group_s4_q, bin_s4};
-        below_high_q <= below_s4;
+      if (csel_start && state_q == ST_IDLE) begin
+        below_digits_q <= {COUNT_W{1'b0}};
+      end else if (valid_s4_q && !middle_s4_q) begin
+        coarse_q       <= {group_s4, bin_s4};
+        below_digits_q <= below_s4;
+      end else if (valid_s4_q && middle_s4_q) begin
+        middle_q       <= {group_s4, bin_s4};
+        below_digits_q <= below_s4 + below_digits_q;
       end
-      if (valid_s4_q && low_s4_q) begin
-        low_q   <= {group_s4_q[GROUP_W-2:0], bin_s4};
-        quota_q <= need_s4 - below_s4;
+      if (fine_s4_q) begin
+        fine_q  <= bin_s4;
+        quota_q <= need - below_s4;
       end
     end
   end
 
   always @(posedge clk) begin
-    group_s2_q  <= group_s1;
-    prefix_s3_q <= prefix_s2;
-    group_s4_q  <= group_s3;
-    below_s4_q  <= below_s3;
-    bins_s4_q   <= bin_q[group_s3*GROUP*COUNT_W+:GROUP*COUNT_W];
+    group_s2_q      <= group_s1;
+    prefix_s3_q     <= prefix_s2;
+    group_s4_q      <= group_s3;
+    below_s4_q      <= below_s3;
+    group_bins_s4_q <= bin_q[group_s3*GROUP*COUNT_W+:GROUP*COUNT_W];
   end
 
   // ==========================================================================

@@ -430,7 +430,7 @@ module tb_osd_select;
 
     reference(sorted);
     expected = (sorted.size() < COLS) ? sorted.size() : COLS;
-    budget = 2 * (STEPS + 9) + (STEPS + 5) + (expected + 5);
+    budget = 4 * STEPS + 20 + (expected + 5);
 
     // Selector
     osd_radius2 <= radius2;
@@ -493,7 +493,7 @@ module tb_osd_select;
     radius1 = 0;
     foreach (sorted[item]) begin
       if (sorted[item].cls == 0) radius1++;
-      high_bins[sorted[item].cls*64+(sorted[item].cost+POST_MAX)/64]++;
+      high_bins[sorted[item].cls*32+(sorted[item].cost+POST_MAX)/256]++;
     end
     bins_below = 1'b1;
     foreach (high_bins[bin]) if (high_bins[bin] >= COLS) bins_below = 1'b0;
@@ -548,7 +548,7 @@ module tb_osd_select;
     end
     foreach (cov[case_name]) $display("cover %-40s %0d", case_name, cov[case_name]);
     $display("windows %0d, largest selector cycles %0d (budget %0d with 64 columns)", windows,
-             max_select_cycles, 2 * (STEPS + 9) + (STEPS + 5) + (COLS + 5));
+             max_select_cycles, 4 * STEPS + 20 + (COLS + 5));
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
