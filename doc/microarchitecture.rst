@@ -1706,21 +1706,26 @@ The field positions of ``vpu_key_sw1`` are named in ``lbp_defs.vh``
 (``LBP_OSD_KEY_BEST``, ``LBP_OSD_KEY_NEAR``, ``LBP_OSD_KEY_FAR``). The KEY
 sweep has no hold, so data arrives exactly one cycle after each request.
 
-Two histogram sweeps find the threshold T, the V of the 64th key in key
-order, and the number B of keys with V below T. The high sweep counts the
-marked keys by V[12:6] in 128 bins. The low sweep counts the marked keys
-whose V[12:6] equals the chosen high bin by V[5:0] in bins 0 to 63 of the
-same counters. Each bin is a 7-bit counter that saturates at 64. The quota
-is Q = 64 - B, at least 1. When the total marked count, the prefix over all
-128 bins of the high sweep, is below 64, every marked key is kept and T
-and Q are not used. A test on single bins would not do, because 100
-marked keys can fall 50 into each of two bins and leave every bin below 64.
+Three histogram sweeps find the threshold T, the V of the 64th key in key
+order, and the number B of keys with V below T. V is split into a coarse
+digit V[12:8], a middle digit V[7:3] and a fine digit V[2:0]. The coarse
+sweep counts the marked keys by the coarse digit in 32 bins. The middle
+sweep counts the marked keys whose coarse digit equals the chosen coarse
+bin by the middle digit in the same 32 counters. The fine sweep counts the
+marked keys whose coarse and middle digits both equal the chosen bins by
+the fine digit in bins 0 to 7. Each bin is a 7-bit counter that saturates
+at 64. The quota is Q = 64 - B, at least 1. When the total marked count,
+the prefix over all 32 bins of the coarse sweep, is below 64, every marked
+key is kept and T and Q are not used. A test on single bins would not do,
+because 100 marked keys can fall 50 into each of two bins and leave every
+bin below 64.
 
-The low sweep is issued before the high sweep's total is known, so it
-always runs, and its result is ignored when the total is below 64. This
-keeps the sequence fixed and costs nothing in the budget case.
+The middle and fine sweeps are issued before the coarse sweep's total is
+known, so they always run, and their results are ignored when the total is
+below 64. This keeps the sequence fixed and costs nothing in the budget
+case.
 
-The pipeline of the selector is listed in the following table. The three
+The pipeline of the selector is listed in the following table. The
 kinds of sweep share SW0 to SW3 and part ways at SW3.
 
 =========  ======================================================================
@@ -1735,21 +1740,26 @@ SW3        Histogram (H1): each bin compares the 64 digits with its own number
            below and equal bits counted. Pick: picker loop and key select
 H2         Histogram: each bin adds its count, saturating at 64. Count sweep:
            table write. Pick: sorter insert
-S1         Sums of 8 bins in 16 groups, saturating
-S2         Prefix sums over the groups (Sklansky, four levels, saturating)
+S1         Sums of 8 bins in 4 groups, saturating
+S2         Prefix sums over the groups (two levels, saturating)
 S3         First group whose prefix reaches the need, its 8 bins and the count
            below it
 S4         Exact prefix within the group, first bin reaching the need, and the
-           count below it. The high sweep registers the high bin, the low sweep
-           T and Q
+           count below it. The coarse and middle sweeps register their digit,
+           the fine sweep T and Q
 =========  ======================================================================
 
-The need is 64 in the high sweep and 64 minus the count below the high
-bin in the low sweep. Saturation at 64 keeps the comparison exact, because
-the need is at most 64. The count below the chosen bin is below the need,
-so it is not saturated. T is {high bin, low bin}, and B is the count below
-the low bin plus the count below the high bin. The counters are cleared
-at ``csel_start`` and when the high sweep's S4 has read them.
+The fine sweep skips S1 to S3. Its bins all lie in group 0, so S4 reads
+them from the counters in the cycle after the last H2.
+
+The need is 64 in the coarse sweep, 64 minus the count below the coarse
+bin in the middle sweep, and 64 minus the counts below the coarse and
+middle bins in the fine sweep. Saturation at 64 keeps the comparison
+exact, because the need is at most 64. The count below a chosen bin is
+below the need, so it is not saturated. T is {coarse bin, middle bin, fine
+bin}, and B is the sum of the three counts below the chosen bins. The
+counters are cleared at ``csel_start`` and when S4 of the coarse and of
+the middle sweep has read them.
 
 The kept keys are the marked keys with V below T, and the first Q keys
 with V equal to T in sweep order, which are exactly the first 64 in key
@@ -1795,36 +1805,33 @@ next sweep find its inputs registered.
 ===============  ==========  ===============================================================
 Phase            SW0 cycles  Start
 ===============  ==========  ===============================================================
-High sweep       STEPS       Two cycles after ``csel_start``
-Low sweep        STEPS       Five idle cycles later, so that its first step reaches H1 in
-                             the cycle after S4 of the high sweep has registered the high bin
-Count sweep      STEPS       Six idle cycles later, so that its first step reaches SW2 in
-                             the cycle after S4 of the low sweep has registered T and Q
+Coarse sweep     STEPS       Two cycles after ``csel_start``
+Middle sweep     STEPS       Five idle cycles later, so that its first step reaches H1 in
+                             the cycle after S4 of the coarse sweep has registered the
+                             coarse bin
+Fine sweep       STEPS       Five idle cycles later, likewise for the middle bin
+Count sweep      STEPS       Three idle cycles later, so that its first step reaches SW2 in
+                             the cycle after S4 of the fine sweep has registered T and Q
 Pick             \|L\|       Five idle cycles later. The last of them takes the first
                              pending step from the table, whose last write has been made
 Drain            0           ``csel_done`` six cycles after the last read
 ===============  ==========  ===============================================================
 
-``csel_done`` therefore comes 3 x STEPS + \|L\| + 23 cycles after
-``csel_start``, 279 cycles in the large build with 64 columns, against
-3 x STEPS + \|L\| + 28 = 284 for the selector's rows of section 8.10. The
-unit testbench measures it on every window and fails above the budget
-(``make test-unit``, osd_select large variant, 279 cycles at commit
-593fa1f).
+``csel_done`` therefore comes 4 x STEPS + \|L\| + 25 cycles after
+``csel_start``, 345 cycles in the large build with 64 columns, which is
+the sum of the selector's rows in section 8.10. The unit testbench measures it
+on every window and fails above that figure (``make test-unit``,
+osd_select large variant, 345 cycles at commit 76feaf6).
 
-Synthesized alone in the large build, lbp_osd_select comes to 90,355
-cells with 8,154 flip-flops and a worst setup slack of +422 ps at 450 MHz
-(``make synth`` with ``SYNTH_RUNS="large:lbp_osd_select
-large:lbp_osd_index"`` on a copy of commit 593fa1f whose large file list
-holds both modules, because neither is in lbp_top yet). That is more than
-twice the selector's estimate in section 8.11, and it leaves no room for
-the rest of lbp_osd under its limit of 100,000 cells. The histogram's H1
-stage is most of it. The same run with the 128 compressors and their match
-terms removed gives 39,008 cells, so the 8,192 match terms and the
-compressors take about 51,000 cells against the estimate's 18,000. Fewer
-bins a sweep with a third histogram sweep would cut H1 to about a quarter,
-but the third sweep costs about STEPS + 5 cycles, which the budget of
-section 8.10 barely holds, so the structure is left open here.
+Synthesized alone in the large build, lbp_osd_select comes to 43,345
+cells with 6,647 flip-flops and a worst setup slack of +316 ps at 450 MHz
+(``make synth`` with ``SYNTH_RUNS="large:lbp_osd_select:part"`` on a copy
+of commit 76feaf6 whose large file list holds the module, because it is
+not in lbp_top yet). The earlier structure, two sweeps of 128 bins, came
+to 90,355 cells with 8,154 flip-flops on commit 593fa1f, and its 128
+compressors took about 51,000 cells. Three sweeps of 32 bins cost 66
+cycles more, which section 8.10 holds. The selector is still above its
+share of the lbp_osd limit (section 8.11).
 
 The index writer (lbp_osd_index) then writes entry j = 0 .. \|L\| - 1 in
 order, one a cycle, converting the sweep index into the physical ID.
@@ -1834,9 +1841,11 @@ is a reordering of the index bits. The write of column j leaves in the
 cycle j + 1 after ``idx_start``, and ``idx_done`` is raised in W2 of the
 last write, \|L\| + 2 cycles after ``idx_start``, so the SCAN request that
 follows it finds every index written. With no local column ``idx_done``
-comes two cycles after ``idx_start``. In the synthesis run above,
-lbp_osd_index comes to 1,369 cells with 28 flip-flops and a worst setup
-slack of +1,129 ps. The ports of lbp_osd_index are listed in the following
+comes two cycles after ``idx_start``. Synthesized alone in the large
+build, lbp_osd_index comes to 1,369 cells with 28 flip-flops and a worst
+setup slack of +1,129 ps (``make synth`` with
+``SYNTH_RUNS="large:lbp_osd_select large:lbp_osd_index"`` on a copy of
+commit 593fa1f whose large file list holds both modules). The ports of lbp_osd_index are listed in the following
 table.
 
 ======================  =====  ===========  ================================================
@@ -2263,9 +2272,10 @@ Hand-over             Start pulse, first request                              2
 MARK_NEAR pass        Request, L_IT issues, HZ to WB of the last group's      143
                       n_g segments, pass end (L_IT + n_g + 11)
 MARK_FAR pass         As MARK_NEAR                                            143
-High histogram        STEPS steps, SW1 to H2 (5), S1 to S4 (4)                73
-Low histogram         As the high histogram                                   73
-Count sweep           STEPS steps, SW1 to the table write (5)                 69
+Coarse histogram      Start (2), STEPS steps, five idle cycles                71
+Middle histogram      STEPS steps, five idle cycles                           69
+Fine histogram        STEPS steps, three idle cycles                          67
+Count sweep           STEPS steps, five idle cycles                           69
 Pick                  \|L\| reads, SW1 to the sorter insert (5)               69
 Index writes          \|L\| writes, W1 and W2                                 66
 SCAN and drain        Request, L_IT issues and R rows at most, first row      1,035
@@ -2276,16 +2286,20 @@ Metric and choice     17 candidates, M1 to M3 and the hand-over               21
 APPLY sweep           STEPS steps, EVAL request after the last                65
 Evaluation            Request, L_IT issues, RX, pass end, selection           138
 Hand-back             ``osd_done``, report                                    2
-Total                                                                         1,982
+Total                                                                         2,043
 ====================  ======================================================  =======
 
-The total is within the bound of 2,048 added cycles, with 66 to spare.
+The total is within the bound of 2,048 added cycles, with 5 to spare. The
+five rows of the column selector are its ``csel_done`` latency of 4 x
+STEPS + \|L\| + 25 = 345 cycles, which the unit testbench measures
+(``make test-unit``, osd_select large variant, commit 76feaf6). The other
+rows are unchanged.
 The SCAN row is a bound. With groups of 4 addresses each cycle of the pass
 is an issue or a hold, each hold cycle moves a row into the array
 (section 8.6), and the last row then needs 64 cycles in the array. When
 the rows are spread over the groups so that the arbiter has a row in each
 cycle from the first row on, the SCAN takes R + 75 = 906 cycles, for a
-total of 1,853. In a table with groups of one to three addresses, a group
+total of 1,914. In a table with groups of one to three addresses, a group
 end can add up to three hold cycles in which no row moves (section 8.6). Radius 1 leaves out the MARK_FAR pass
 (143 cycles).
 A window that converges, or runs with the post-processor disabled, keeps
@@ -2315,32 +2329,31 @@ the prior copy of APPLY, are not part of it, and ``make synth`` reports
 them separately with those units. The figures of lbp_osd in the large
 build are listed in the following table. The collector, the array, the
 solver and the metric are the ``make synth`` figures of section 8.8 on
-commit 74c2b3c. The selector, the index writer and the sequencer are not
-yet in the RTL, and their figures are estimates counted by hand from the
-structure.
+commit 74c2b3c. The selector is the ``make synth`` figure of section 8.5
+on commit 76feaf6, and the index writer that of section 8.5 on commit
+593fa1f. The sequencer is not yet in the RTL, and its figure is an
+estimate counted by hand from the structure.
 
 =====================  ============  ===============  ============  ===========
 Submodule              Flip-flops    Other cells      Total         Source
 =====================  ============  ===============  ============  ===========
-Column selector        6,900         35,600           42,500        Estimate
-Index writer           20            300              320           Estimate
+Column selector        6,647         36,698           43,345        make synth
+Index writer           28            1,341            1,369         make synth
 Row collector          4,266         24,371           28,637        make synth
 Elimination array      4,351         11,865           16,216        make synth
 Solver                 1,541         8,608            10,149        make synth
 Metric                 520           4,852            5,372         make synth
 Sequencer              300           1,500            1,800         Estimate
-Total                  17,898        87,096           104,994
+Total                  17,653        89,235           106,888
 =====================  ============  ===============  ============  ===========
 
-The four measured submodules come to 60,374 cells, so the limit leaves
-39,626 cells for the selector, the index writer and the sequencer. Their
-estimate is 44,620, and with it lbp_osd comes to about 105,000 cells, over
-the limit by about 5 %. The histogram (128 bins, each a 64-input
-compressor and a saturating counter) is about 18,000 cells of the
-selector's estimate. The hand estimates of the measured submodules were
-low by a factor of 1.5 to 3.3 in the first design, so the selector's
-figure is not a bound, and only ``make synth`` of lbp_osd decides whether
-the unit meets the limit. The selects of KEY and APPLY add about 2 % to the
+The four submodules of section 8.8 come to 60,374 cells, so the limit
+leaves 39,626 cells for the selector, the index writer and the sequencer.
+The selector and the index writer measure 44,714 cells, and with the
+sequencer's estimate lbp_osd comes to about 106,900 cells, over the limit
+by about 7 %. The selector would have to fall to about 36,400 cells for
+lbp_osd to meet it. Only ``make synth`` of lbp_osd decides whether the
+unit meets the limit. The selects of KEY and APPLY add about 2 % to the
 large lbp_vpu.
 
 The three paths to watch are listed in the following table with their
