@@ -434,9 +434,14 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   does not contain it. The DEC_OSD offset and the two statistics read as
   zero, and every record carries OSD code 0. The blocks synthesized alone
   at the large build come to about 60,400 cells for the four GF(2) blocks
-  and 90,355 for the column selector (`make synth` on copies of commits
-  74c2b3c and 593fa1f with the blocks added to the large file list), so
-  the unit is over its limit of 100,000 cells. By its design, a window with
+  and 43,345 for the column selector with three histogram sweeps of 32
+  bins, down from 90,355 with two sweeps of 128 (`make synth` on copies
+  of commits 74c2b3c, 76feaf6 and 593fa1f with the blocks added to the
+  large file list). With the index writer and an estimate of the
+  sequencer the unit comes to about 106,900 cells, over its limit of
+  100,000, and the third sweep leaves 5 of the 2,048 cycles that the
+  post-processor may add (Lynton-BPD Microarchitecture, sections 8.10
+  and 8.11). By its design, a window with
   more than 64 radius-1 variables can leave an unsatisfied row without a
   local column and then ends as inconsistent (Lynton-BPD Design Review,
   section 10).
