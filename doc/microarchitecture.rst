@@ -908,7 +908,10 @@ its own, which lasts at most LANES - 1 cycles (section 8.3).
 ------------------------
 
 The cases listed in the following table were worked through the design
-above.
+above. The unit testbenches also run the cases of the selector and the
+collector as directed windows and systems (Lynton-BPD Verification Plan,
+section 1.1). The others need the sequencer or the changed units and are
+not yet run.
 
 =============================================  ==============================================
 Case                                           Outcome
@@ -1395,7 +1398,11 @@ between a request and its read.
 ===============================
 
 This section is the design of the localized ordered-statistics (OSD)
-post-processor, which is not yet in the RTL of this release.
+post-processor. The column selector, the index writer, the row collector,
+the elimination array, the solver and the metric are in the RTL and are
+tested by unit testbenches. The sequencer lbp_osd and the changes to the
+other units of section 8.12 are not yet written, so lbp_top does not
+contain the post-processor and no top-level case runs it.
 
 A window whose legs found no satisfying solution is handed to a new unit,
 lbp_osd, after its last selection, when the post-processor is enabled and
@@ -1431,8 +1438,8 @@ Step  Name                Engine          Work
 2     MARK_NEAR pass      lbp_sched       Count the rows of U, set NEAR on their variables
 3     MARK_FAR pass       lbp_sched       At radius 2, set FAR on the variables of rows
                                           that hold a NEAR variable
-4     Histogram sweeps    lbp_vpu (KEY)   High and low histograms of the key value, giving
-                                          the threshold T and the quota Q
+4     Histogram sweeps    lbp_vpu (KEY)   Coarse, middle and fine histograms of the key
+                                          value, giving the threshold T and the quota Q
 5     Count sweep         lbp_vpu (KEY)   Number of kept keys of every sweep step
 6     Pick                lbp_vpu (KEY)   One read a kept key, inserted into the sorter
 7     Index writes        lbp_vpu         LOCAL and INDEX of every local column, by ID
@@ -1501,9 +1508,9 @@ INDEX   8:3    Index write port                  Its local column j, 0 .. 63
 (none)  12:9   Never                             Stay 0
 ======  =====  ================================  ==========================================
 
-The positions are named in ``lbp_defs.vh`` as ``LBP_D_NEAR``,
+The positions are to be named in ``lbp_defs.vh`` as ``LBP_D_NEAR``,
 ``LBP_D_FAR``, ``LBP_D_LOCAL``, ``LBP_D_INDEX_LSB`` and
-``LBP_D_INDEX_W``.
+``LBP_D_INDEX_W`` with the change to lbp_vpu.
 
 A mark is a set-bit write, D = D | (1 << NEAR) or D = D | (1 << FAR). The
 index write sets LOCAL and replaces INDEX, and leaves NEAR, FAR and bits
@@ -1602,8 +1609,9 @@ to the row collector of section 8.6.
 chk_unsat is cleared and counted by ITER, EVAL, MARK_NEAR and SCAN passes.
 A MARK_FAR pass neither clears nor counts it, because its bits are marks.
 
-SCAN has a hold cause of its own. The row collector registers
-``osd_hold_hz`` at PC for the segment that will be at HZ in the next cycle,
+SCAN has a hold cause of its own. The row collector registers its hold
+term (``col_hold_hz``, which lbp_osd drives out as ``osd_hold_hz``) at PC
+for the segment that will be at HZ in the next cycle,
 in the way the posterior unit registers ``vpu_hazard_hz``, and the
 scheduler stalls HZ on it in a SCAN pass. ``sch_stall`` is high for either
 cause, and the watchdog counts either as a hold. ``sch_hold_cycle``, which
@@ -2216,11 +2224,12 @@ Selection                         ``osd_sel_req`` is a selection with ``leg_sel_
                                   does not count it in ``sel_found``. SOLUTIONS still counts
                                   satisfying legs
 Reset and start                   Every mark and index lives in D, which the next INIT clears.
-                                  The sequencer, the collector's pointers and counts, the array's
-                                  valid and occupied bits, the inconsistent flag and the column
-                                  selector's counters are reset state. All but the sequencer are
-                                  also cleared at every start of lbp_osd (section 8.7). Data
-                                  registers are used only under a valid bit
+                                  The sequencer, the valid bits of the collector's row registers
+                                  and its count of waiting rows, the array's valid and occupied
+                                  bits, the inconsistent flag and the column selector's counters
+                                  are reset state. All but the sequencer are also cleared at every
+                                  start of lbp_osd (sections 8.5 to 8.7). Data registers are used
+                                  only under a valid bit
 Fatal error                       ``osd_abort`` and the error record of section 4, with OSD code 0
 Record order                      The report follows the hand-back. The OUTPUT pass, the release
                                   and the next INIT follow as in section 4
@@ -2416,104 +2425,125 @@ lbp_top         lbp_osd instance and its nets
 8.13 Assertions
 ---------------
 
-The concurrent assertions that the bound checkers of lbp_osd and of the
-changed units carry are listed in the following table. The checkers of the
-collector, the array, the solver and the metric also assert that their
-valid, hold and done bits are never unknown, and that a row at E0 and a
-streamed candidate carry no unknown bit.
+The concurrent assertions of the post-processor are listed in the
+following table. The checker column names the block whose bound checker
+carries the assertion. The checkers of the collector, the array, the
+solver and the metric are bound in the osd_core unit testbench, and those
+of the selector and the index writer in the osd_select unit testbench
+(Lynton-BPD Verification Plan, section 1.1). A row marked planned belongs
+to a block that is not yet in the RTL, the sequencer lbp_osd or a change to
+another unit, and its assertion will be written with that block.
 
-=============================  ========================================================================
-Assertion                      Property
-=============================  ========================================================================
-a_osd_basis_lead               The basis row of an occupied stage j has column j set and no column
-                               below j
-a_osd_basis_stable             An occupied stage's basis row does not change until the next start
-a_osd_rows_balance             Rows into stage 0 = rows taken by stages + rows out of stage 63 + rows
-                               in stages 1 to 63, counted from the start
-a_osd_elim_start_clear         The start leaves no occupied stage, no row in a stage and no flag
-a_osd_elim_flag_cause          The flag rises only when a row with r = 1 leaves stage 63
-a_osd_elim_flag_sticky         The flag stays set until the next start
-a_osd_elim_busy                ``elim_busy`` is high exactly when a row is in stages 1 to 63
-a_osd_collect_no_drop          Each offered row is pushed into an empty row register or one being
-                               read, and each push reaches E0 once, in push order within its lane
-a_osd_collect_start_clear      The start empties the row registers, C2 and E0, and clears the count
-                               of waiting rows and the hold term
-a_osd_collect_one_pop          At most one row a cycle leaves the row registers
-a_osd_collect_pops_any         A row leaves in every cycle in which a row register holds one
-a_osd_collect_batch            A group end pushes only when every row register is empty or being read
-a_osd_collect_e0_follows       E0 is valid exactly in the cycle after a row leaves a row register
-a_osd_collect_count            The count of waiting rows equals the number of row registers that hold
-                               a row
-a_osd_collect_empty            ``col_empty`` only with no row at C1, C2, in a row register or at E0
-a_osd_drain_balance            At the drain end, rows pushed into the row registers = rows taken by
-                               stages + rows out of stage 63
-a_osd_start_clear              In the cycle after a start, every row register, E0 and every stage are
-                               empty and the inconsistent flag is clear
-a_osd_hold_bound               A collector hold lasts at most LANES - 1 cycles
-a_osd_solve_solution           Every candidate solves every basis row
-a_osd_solve_base               OSD-0 has every free bit 0
-a_osd_solve_free_bit           An order-1 candidate has exactly one free bit set
-a_osd_solve_ascending          The free bits of the order-1 candidates rise with the index
-a_osd_solve_first              The candidate stream starts at index 0
-a_osd_solve_next               The stream gives one candidate a cycle, the index rising by one
-a_osd_solve_last               The last candidate is the one whose index is the free count
-a_osd_solve_end                No candidate follows the last
-a_osd_solve_order              The free count does not exceed OSD_CS_ORDER
-a_osd_solve_pivots_stable      The pivots do not change while the solver runs
-a_osd_metric_choice            ``met_done`` gives the least dw, the first candidate with it and its x
-a_osd_metric_done_time         ``met_done`` comes four cycles after the last candidate
-a_osd_metric_done_pulse        ``met_done`` lasts one cycle
-a_osd_metric_inputs_stable     The priors and best bits do not change while a candidate is in M1 to M4
-a_osd_field_only               A mark write changes only its mark bit, and an index write only LOCAL
-                               and INDEX, of the named entry, and no other entry's D
-a_osd_mark_no_count            COUNT, OPEN, TAG, SNAP and P do not move in MARK or SCAN
-a_osd_outcome_rank             The outcome is solved exactly when the selection of step 14 raises
-                               ``sel_flip``
-a_osd_solved_count             An evaluation count of 0 gives the outcome solved. On a table whose
-                               rows name each variable once, solved implies a count of 0
-a_osd_unsat_match              The MARK_NEAR count equals ``sel_best_unsat``
-a_osd_keep_count               The sorter takes min(64, marked) keys, in ascending sweep index, and
-                               no key while it is full
-a_osd_sorted                   Sorter entries stay in ascending (V, sweep index) order
-a_osd_select_known             No unknown busy, done, request or insert bit, and a known step and
-                               count where they are used
-a_osd_select_start_idle        ``csel_start`` comes only while ``csel_busy`` is low
-a_osd_select_start_busy        ``csel_busy`` rises in the cycle after ``csel_start``
-a_osd_select_done_pulse        ``csel_done`` lasts one cycle, with ``csel_busy`` low
-a_osd_select_done_follows      ``csel_busy`` falls only with ``csel_done``
-a_osd_select_radius_stable     The radius setting does not change while the selector is busy
-a_osd_select_sweep_busy        KEY requests come only while the selector is busy
-a_osd_select_sweep_order       The high, low and count sweeps each request their steps in order
-                               from step 0
-a_osd_select_sweep_whole       At ``csel_done`` each of those sweeps has requested STEPS steps and
-                               the pick \|L\| reads
-a_osd_pick_ascending           Pick reads name steps in ascending order
-a_osd_pick_hit                 Every pick read finds a key to take
-a_osd_select_quota_range       Q is 1 to 64 when not every marked key is kept
-a_osd_select_cycles            ``csel_done`` comes within 3 x STEPS + \|L\| + 28 cycles of
-                               ``csel_start``
-a_osd_index_known              No unknown busy, done or write bit, and each write carries a known ID
-                               and column
-a_osd_index_start_idle         ``idx_start`` comes only while the index writer is idle
-a_osd_index_done_pulse         ``idx_done`` lasts one cycle
-a_osd_index_inputs_stable      ``csel_count`` and ``csel_index`` do not change from ``idx_start``
-                               to ``idx_done``
-a_osd_index_in_run             Index writes come only between ``idx_start`` and ``idx_done``
-a_osd_index_order              Write k names column k, and k is below \|L\|
-a_osd_index_back_to_back       The writes of a run come in consecutive cycles
-a_osd_index_id                 Each write names the physical ID of its column's sweep index
-a_osd_index_done_count         ``idx_done`` follows exactly \|L\| writes, two cycles after the last
-a_osd_index_done_time          ``idx_done`` comes no later than two cycles after the last write
-a_osd_one_engine               No pass, sweep step and index write of the post-processor overlap
-a_osd_apply_dump               No APPLY step while ``cmt_dump_busy`` is high
-a_osd_no_solution_count        A selection with ``leg_sel_osd`` leaves ``sel_found`` unchanged
-=============================  ========================================================================
+===========================  ========================  ==================================================================
+Assertion                    Checker                   Property
+===========================  ========================  ==================================================================
+a_osd_collect_known          Collector                 No unknown hold, E0 valid, empty, push, pop or group end bit
+a_osd_collect_e0_known       Collector                 A row at E0 carries no unknown bit
+a_osd_collect_no_drop        Collector                 Each offered row is pushed into an empty row register or one being
+                                                       read, and each push reaches E0 once, in push order within its lane
+a_osd_collect_start_clear    Collector                 The start empties the row registers, C2 and E0, and clears the
+                                                       count of waiting rows and the hold term
+a_osd_collect_one_pop        Collector                 At most one row a cycle leaves the row registers
+a_osd_collect_pops_any       Collector                 A row leaves in every cycle in which a row register holds one
+a_osd_collect_batch          Collector                 A group end pushes only when every row register is empty or being
+                                                       read
+a_osd_collect_e0_follows     Collector                 E0 is valid exactly in the cycle after a row leaves a row register
+a_osd_collect_count          Collector                 The count of waiting rows equals the number of row registers that
+                                                       hold a row
+a_osd_collect_empty          Collector                 ``col_empty`` only with no row at C1, C2, in a row register or at
+                                                       E0
+a_osd_hold_bound             Collector                 A collector hold lasts at most LANES - 1 consecutive cycles
+a_osd_elim_known             Array                     No unknown E0 valid, stage valid, pivot, flag or busy bit
+a_osd_elim_start_clear       Array                     The start leaves no occupied stage, no row in stages 1 to 63 and
+                                                       no flag
+a_osd_basis_lead             Array                     The basis row of an occupied stage j has column j set and no
+                                                       column below j
+a_osd_basis_stable           Array                     An occupied stage stays occupied, with its basis row unchanged,
+                                                       until the next start
+a_osd_rows_balance           Array                     Rows at E0 = occupied stages + rows out of stage 63 + rows in
+                                                       stages 1 to 63, counted from the start
+a_osd_elim_flag_cause        Array                     The flag rises only when a row with r = 1 leaves stage 63
+a_osd_elim_flag_sticky       Array                     The flag stays set until the next start
+a_osd_elim_busy              Array                     ``elim_busy`` is high exactly when a row is in stages 1 to 63
+a_osd_solve_known            Solver                    No unknown start, busy, candidate valid or last bit
+a_osd_solve_x_known          Solver                    A streamed candidate carries a known index and x
+a_osd_solve_solution         Solver                    Every candidate solves every basis row
+a_osd_solve_base             Solver                    OSD-0 has every free bit 0
+a_osd_solve_free_bit         Solver                    An order-1 candidate has exactly one free bit set
+a_osd_solve_ascending        Solver                    The free bits of the order-1 candidates rise with the index
+a_osd_solve_first            Solver                    The candidate stream starts at index 0
+a_osd_solve_next             Solver                    The stream gives one candidate a cycle, the index rising by one
+a_osd_solve_last             Solver                    The last candidate is the one whose index is the free count
+a_osd_solve_end              Solver                    No candidate follows the last
+a_osd_solve_order            Solver                    The free count does not exceed OSD_CS_ORDER (``sol_order``)
+a_osd_solve_pivots_stable    Solver                    The pivots do not change while the solver runs
+a_osd_metric_known           Metric                    ``met_done`` is never unknown, and the choice, dw and d it gives
+                                                       are known
+a_osd_metric_choice          Metric                    ``met_done`` gives the least dw, the first candidate with it, and
+                                                       a d of that dw
+a_osd_metric_done_time       Metric                    ``met_done`` comes four cycles after the last candidate
+a_osd_metric_done_pulse      Metric                    ``met_done`` lasts one cycle
+a_osd_metric_inputs_stable   Metric                    The priors and best bits do not change in the cycle after a
+                                                       candidate
+a_osd_select_known           Selector                  No unknown busy, done, request or insert bit, and a known step and
+                                                       count where they are used
+a_osd_select_start_idle      Selector                  ``csel_start`` comes only while ``csel_busy`` is low
+a_osd_select_start_busy      Selector                  ``csel_busy`` rises in the cycle after ``csel_start``
+a_osd_select_done_pulse      Selector                  ``csel_done`` lasts one cycle, with ``csel_busy`` low
+a_osd_select_done_follows    Selector                  ``csel_busy`` falls only with ``csel_done``
+a_osd_select_radius_stable   Selector                  The radius setting does not change while the selector is busy
+a_osd_select_sweep_busy      Selector                  KEY requests come only while the selector is busy
+a_osd_select_sweep_order     Selector                  The coarse, middle, fine and count sweeps each request their steps
+                                                       in order from step 0
+a_osd_select_sweep_whole     Selector                  At ``csel_done`` each of those four sweeps has requested STEPS
+                                                       steps, and the pick \|L\| reads
+a_osd_pick_ascending         Selector                  Pick reads name steps in non-decreasing order
+a_osd_pick_hit               Selector                  Every pick read finds a key to take
+a_osd_select_quota_range     Selector                  Q is 1 to 64 when not every marked key is kept
+a_osd_keep_count             Selector                  The sorter takes min(64, marked) keys, marked as counted in the
+                                                       coarse sweep, in ascending sweep index, and no key while it is
+                                                       full
+a_osd_sorted                 Selector                  Sorter entries stay in ascending (V, sweep index) order
+a_osd_select_cycles          Selector                  ``csel_done`` comes within 4 x STEPS + \|L\| + 25 cycles of
+                                                       ``csel_start``
+a_osd_index_known            Index writer              No unknown busy, done or write bit, and each write carries a known
+                                                       ID and column
+a_osd_index_start_idle       Index writer              ``idx_start`` comes only while the index writer is idle
+a_osd_index_done_pulse       Index writer              ``idx_done`` lasts one cycle
+a_osd_index_inputs_stable    Index writer              ``csel_count`` and ``csel_index`` do not change from ``idx_start``
+                                                       to ``idx_done``
+a_osd_index_in_run           Index writer              Index writes come only between ``idx_start`` and ``idx_done``
+a_osd_index_order            Index writer              Write k names column k, and k is below \|L\|
+a_osd_index_back_to_back     Index writer              The writes of a run come in consecutive cycles
+a_osd_index_id               Index writer              Each write names the physical ID of its column's sweep index
+a_osd_index_done_count       Index writer              ``idx_done`` follows exactly \|L\| writes, two cycles after the
+                                                       last
+a_osd_index_done_time        Index writer              ``idx_done`` is raised two cycles after the last write
+a_osd_drain_balance          Planned, lbp_osd          At the drain end, rows pushed into the row registers = rows taken
+                                                       by stages + rows out of stage 63
+a_osd_start_clear            Planned, lbp_osd          In the cycle after a start, every row register, E0 and every stage
+                                                       are empty and the inconsistent flag is clear
+a_osd_unsat_match            Planned, lbp_osd          The MARK_NEAR count equals ``sel_best_unsat``
+a_osd_one_engine             Planned, lbp_osd          No pass, sweep step and index write of the post-processor overlap
+a_osd_apply_dump             Planned, lbp_osd          No APPLY step while ``cmt_dump_busy`` is high
+a_osd_outcome_rank           Planned, lbp_osd          The outcome is solved exactly when the selection of step 14 raises
+                                                       ``sel_flip``
+a_osd_solved_count           Planned, lbp_osd          An evaluation count of 0 gives the outcome solved. On a table
+                                                       whose rows name each variable once, solved implies a count of 0
+a_osd_field_only             Planned, lbp_vpu          A mark write changes only its mark bit, and an index write only
+                                                       LOCAL and INDEX, of the named entry, and no other entry's D
+a_osd_mark_no_count          Planned, lbp_vpu          COUNT, OPEN, TAG, SNAP and P do not move in MARK or SCAN
+a_osd_no_solution_count      Planned, lbp_sol_select   A selection with ``leg_sel_osd`` leaves ``sel_found`` unchanged
+===========================  ========================  ==================================================================
 
 8.14 Cases Worked Through
 -------------------------
 
 The cases listed in the following table were worked through the design
-above.
+above. The unit testbenches also run the cases of the selector and the
+collector as directed windows and systems (Lynton-BPD Verification Plan,
+section 1.1). The others need the sequencer or the changed units and are
+not yet run.
 
 ===============================================  =======================================================
 Case                                             Outcome
@@ -2539,14 +2569,20 @@ Chain c0 .. c3 of section 8.2                    v2 takes two NEAR writes and st
 Last leg's LEG_END made with the mix             Cannot happen. The post-processor runs only after
                                                  all LEGS legs, and the last has no mix, so P is
                                                  its posterior
-Total marked count below 64                      All marked variables are local, and the low
-                                                 histogram sweep is not run
-100 marked keys, 50 in each of two high bins     No bin reaches 64, but the prefix does in the
-                                                 second bin, so the low sweep runs there and the
-                                                 sorter takes 64 keys
+Total marked count below 64                      All marked variables are local. The middle and
+                                                 fine sweeps still run, their results are ignored,
+                                                 and the count sweep counts every marked key as
+                                                 below T
+100 marked keys, 50 in each of two coarse bins   No coarse bin reaches 64, but the prefix does in
+                                                 the second, so the middle and fine sweeps find T
+                                                 within that bin and the sorter takes 64 keys
 Last row of the SCAN in the last row group       C2 pushes it in the cycle in which the last
-                                                 segment retires. It counts at C2 and in its row register,
-                                                 so the drain waits for it
+                                                 segment retires. It counts at C2 and in its row
+                                                 register, so the drain waits for it
+A row group closes LANES rows while rows wait    The hold keeps the next group end at HZ until at
+                                                 most 4 rows wait, so every push finds its row
+                                                 register empty or being read, and the hold lasts
+                                                 at most LANES - 1 cycles
 Rows left in the collector by an abort in SCAN   Cleared at the next start, so no stale row enters
                                                  the next window's system
 A row of U with no local variable                Offered as an all-zero row with r = 1, flagged
