@@ -326,40 +326,53 @@ gives the reason for no change.
 ====  ==============================================  =========  ==============================================  ==============================================
 11    Chain c0{v1}, c1{v1,v2}, c2{v2,v3}, c3{v3}      Critical   A mark is a set-bit write (D OR mark), and the  Planned top-level cases osd_chain_marks and
       with the error {v1,v2,v3}, from which BP                   index write replaces only its own field.        osd_chain_marks:layered, a case with a
-      leaves {v1,v3}, so U is {c1,c2}. A mark added              Neither goes through the write-back adder.      variable in 12 marked rows, and an assertion
-      through the write-back adder gives v2 two                                                                  that a mark or index write changes no other
-      marks, which carry into the next bit, so v2                                                                bit of the entry. None is written yet
-      leaves L and the correction is never found.
-      With radius 2 and column weight 12 the marks
+      leaves {v1,v3}, so U is {c1,c2}. A mark added              Neither goes through the write-back adder.      variable in 12 marked rows, and the planned
+      through the write-back adder gives v2 two                                                                  assertion a_osd_field_only (Microarchitecture,
+      marks, which carry into the next bit, so v2                                                                section 8.13). None is written yet, because
+      leaves L and the correction is never found.                                                                the mark and index writes belong to the change
+      With radius 2 and column weight 12 the marks                                                               to lbp_vpu, which is not yet in the RTL
       carry into the local flag and the index.
-12    Radius 2 marks about 1,000 variables, and 64    Critical   Radius-1 variables rank ahead of radius-2       Planned top-level cases osd_cheap_radius2
-      of them are cheaper than every variable of the             ones. An unsatisfied row with no local          (more than 64 cheap radius-2 variables) and
-      unsatisfied rows. L then misses U, every local             variable enters the elimination as an all-zero  osd_uncovered_row (more than 64 radius-1
-      row has r = 0, d = 0 passes as a solution, and             row with r = 1, so the system is inconsistent   variables, an unsatisfied row without a local
-      the outcome is false. With L covering one of               (Interface Specification, sections 4.8 and      variable, outcome inconsistent), and an
-      two unsatisfied rows, the window is reported               4.9).                                           assertion that the outcome solved implies an
-      solved with UNSAT above 0.                                                                                 evaluation count of 0. None is written yet
+12    Radius 2 marks about 1,000 variables, and 64    Critical   Radius-1 variables rank ahead of radius-2       Unit test osd_select (radius 1 above 64 with
+      of them are cheaper than every variable of the             ones. An unsatisfied row with no local          radius 2), whose local columns are matched
+      unsatisfied rows. L then misses U, every local             variable enters the elimination as an all-zero  against a plain sort of the keys, and unit
+      row has r = 0, d = 0 passes as a solution, and             row with r = 1, so the system is inconsistent   test osd_core (zero row with r = 1), whose
+      the outcome is false. With L covering one of               (Interface Specification, sections 4.8 and      array must report the system inconsistent.
+      two unsatisfied rows, the window is reported               4.9). The selector's key puts the class ahead   Planned top-level cases osd_cheap_radius2 and
+      solved with UNSAT above 0.                                 of the flip cost, and the collector offers      osd_uncovered_row (more than 64 radius-1
+                                                                 such a row (Microarchitecture, sections 8.5     variables, an unsatisfied row without a local
+                                                                 and 8.6).                                       variable, outcome inconsistent) and the
+                                                                                                                 planned assertion a_osd_solved_count. These
+                                                                                                                 are not written yet, because the sequencer is
+                                                                                                                 not in the RTL
 13    Two legs. The best is leg 0 (3 unsatisfied,     Critical   The weight of the post-processed candidate is   Planned top-level cases osd_weight_one_leg and
       weight 150), and the other candidate store                 summed over the bits written, never over the    osd_weight_two_legs, where the store's earlier
       holds leg 1 (7 unsatisfied, weight 400). The               store's earlier contents (Interface             contents differ from the post-processed
       post-processed candidate weighs 162, but a sum             Specification, section 4.10).                   candidate, WEIGHT matched against the model.
-      read before the write gives 400, so WEIGHT is                                                              Not written yet
-      wrong and a tie on the count can be ranked
-      wrongly.
+      read before the write gives 400, so WEIGHT is                                                              Not written yet, because the APPLY sweep and
+      wrong and a tie on the count can be ranked                                                                 the change to lbp_sol_select are not in the
+      wrongly.                                                                                                   RTL
 14    A window that runs one 16-iteration leg and is  Serious    No change to the target, which is defined for   make perf: the 16-iteration latency with the
       then post-processed takes about 2,300 + 2,000              one 16-iteration leg and measured as before.    post-processor disabled and enabled on
       cycles, over the 2,400-cycle latency target.               The post-processor has its own bound of 2,048   converging windows (same figure), and the
                                                                  added cycles, reported beside the target, and   added cycles on a worst-case window at large
-                                                                 is disabled at reset (Interface Specification,  size. Not measured, because the post-processor
-                                                                 sections 8.1 and 9). With about 100 cycles of   is not yet in the RTL
-                                                                 margin and no second engine, post-processing
-                                                                 cannot overlap the next window.
-15    Keys arrive 64 a cycle in sweep order, which    Serious    Equal keys are ordered by sweep index, not by   make synth of lbp_osd in both builds at 450
-      is not ID order. A running top-64 of (key, ID)             ID, in the model and the RTL (Interface         MHz with its cells reported, the added-cycle
-      needs a 64-key sorter and a merge loop, about              Specification, section 4.8). Two histogram      measurement of finding 14, and a planned
-      100K cells and a new critical path, and a                  sweeps find the V_MAX-th smallest key, one      top-level case osd_equal_keys with many equal
-      radix select on 24-bit keys needs five sweeps,             collection sweep keeps the V_MAX smallest, and  keys (saturated posteriors). None is run or
-      which passes the 2,048-cycle bound.                        the kept keys are ranked as they arrive.        written yet
+                                                                 is disabled at reset (Interface Specification,  size. Not measured, because the sequencer and
+                                                                 sections 8.1 and 9). With 5 cycles of margin    the wiring into lbp_top are not yet in the RTL
+                                                                 in the budget of the Microarchitecture,
+                                                                 section 8.10, and no second engine,
+                                                                 post-processing cannot overlap the next
+                                                                 window.
+15    Keys arrive 64 a cycle in sweep order, which    Serious    Equal keys are ordered by sweep index, not by   Unit test osd_select, which matches the local
+      is not ID order. A running top-64 of (key, ID)             ID, in the model and the RTL (Interface         columns against a plain sort of all marked
+      needs a 64-key sorter and a merge loop, about              Specification, section 4.8). Three histogram    keys on every window, with equal keys (tie at
+      100K cells and a new critical path, and a                  sweeps of 32 bins (coarse V[12:8], middle       the 64th key, all keys equal, saturated
+      radix select on 24-bit keys needs five sweeps,             V[7:3], fine V[2:0]) find the threshold T of    extremes), and assertions a_osd_sorted,
+      which passes the 2,048-cycle bound.                        the V_MAX-th key and the quota Q, a count       a_osd_keep_count and a_osd_select_cycles. make
+                                                                 sweep counts the kept keys of each step, and    synth of lbp_osd_select alone in the large
+                                                                 the pick reads them one a cycle into a          build: 43,345 cells and +316 ps at 450 MHz
+                                                                 64-entry sorter (Microarchitecture, section     (commit 76feaf6). make synth of lbp_osd in
+                                                                 8.5).                                           both builds, the added-cycle measurement of
+                                                                                                                 finding 14 and the top-level case
+                                                                                                                 osd_equal_keys are planned
 ====  ==============================================  =========  ==============================================  ==============================================
 
 9. OUT Pop Review
@@ -438,43 +451,51 @@ the text except finding 1, which gives the reason for no change.
 ====  ==============================================  =========  ==============================================  ==============================================
 1     Four rows of U of weight 24 with disjoint       Serious    None. The column order of the Interface         make accuracy with and without the
       supports give 96 radius-1 variables, and the               Specification, section 4.8 (radius-1 variables  post-processor measures the effect on the
-      72 of three of them are cheaper than every                 first, then flip cost), is kept as specified.   failure counts. Not run, because the model has
-      variable of the fourth. The 64 local columns               An uncovered row of U makes the system          no post-processor yet. The planned case
-      miss the fourth row, which enters as an                    inconsistent by design (section 4.9), so no     osd_uncovered_row (finding 12 above) checks
-      all-zero row with r = 1, so the window is                  false solved is reported. This is a known       the inconsistent outcome
-      inconsistent and a correction that flips one               limit. Code 2 says that the local system has
+      72 of three of them are cheaper than every                 first, then flip cost), is kept as specified.   failure counts. The models run the
+      variable of the fourth. The 64 local columns               An uncovered row of U makes the system          post-processor, but that run has not been made
+      miss the fourth row, which enters as an                    inconsistent by design (section 4.9), so no     (Verification Plan, section 5). The planned
+      all-zero row with r = 1, so the window is                  false solved is reported. This is a known       case osd_uncovered_row (finding 12 above)
+      inconsistent and a correction that flips one               limit. Code 2 says that the local system has    checks the inconsistent outcome
       of its variables is never tried. This can                  no solution, not that the window has none. A
       happen whenever more than 64 radius-1                      host can bound the limit with OSD_MAX_UNSAT,
       variables exist, for example with three rows               because every row of U is covered when
       of U of weight 24, and radius 2 then has no                OSD_MAX_UNSAT times the largest row weight is
       effect.                                                    at most 64.
-2     A recount of the row collector (one-hot decode  Serious    The limit of 100,000 cells is for lbp_osd. The  Planned make synth of lbp_osd in the large
-      of 256 slots, FIFO read selects, the arbiter's             cells that the feature adds to lbp_vpu and      build, whose cell count replaces the estimate.
-      row select and a load mux on each of 8,320                 lbp_sol_select are reported separately by make  Not run, because lbp_osd is not yet in the RTL
-      FIFO flip-flops) and of the elimination array              synth. If lbp_osd synthesizes over the limit,
-      gives 3,000 to 11,000 cells above the estimate             the collector decodes after the arbiter, with
-      of section 8.11, so lbp_osd can reach about                one shared decoder feeding E0 in place of one
-      96,000 to 104,000 cells. The plan also left                for each slot. Section 8.11 says so.
-      out about 44,000 cells in lbp_vpu and 1,024
-      flip-flops in lbp_sol_select.
-3     SCAN segments retire at C2, in the cycle in     Serious    Rows at C1, C2 and E0 count as not empty for    Planned assertions a_osd_drain_balance (at the
-      which C2 pushes the last group's rows. With                the drain end. The row FIFOs, the stages'       drain end, rows pushed equal rows taken as
-      every earlier row eliminated, the pass has                 valid and occupied bits, the inconsistent flag  basis rows plus rows out of stage 63) and
-      ended, the FIFOs read empty and no stage holds             and the histogram counters are cleared at       a_osd_start_clear, and a planned unit test of
-      a row, so the drain ends and the last row is               every start of lbp_osd as well as at reset      lbp_osd whose last row is in the last group.
-      never eliminated. It stays in its FIFO, which              (sections 8.7 and 8.9).                         None is written yet
-      only a reset clears, and enters the next
-      post-processed window's system. An abort in
-      SCAN leaves rows behind in the same way.
-4     100 marked keys, 50 in each of two high bins.   Minor      The test is the total marked count, the prefix  No test. The fix is to the text only. The
-      No bin reaches 64, so under the rule of                    over all 128 bins of the high sweep, below 64.  planned assertion a_osd_keep_count (section
-      section 8.5 all 100 are kept and the 64-entry              S3 and S4 already use the prefix, so the fix    8.13) fails on the case
-      sorter takes 100 inserts.                                  is to the text of sections 8.5 and 8.14.
+2     A recount of the row collector (one-hot decode  Serious    The limit of 100,000 cells is for lbp_osd. The  make synth of each submodule alone in the
+      of 256 slots, FIFO read selects, the arbiter's             cells that the feature adds to lbp_vpu and      large build: 60,374 cells for the collector,
+      row select and a load mux on each of 8,320                 lbp_sol_select are reported separately by make  array, solver and metric (commit 74c2b3c),
+      FIFO flip-flops) and of the elimination array              synth. The collector was built with one row     43,345 for the selector (commit 76feaf6) and
+      gives 3,000 to 11,000 cells above the estimate             register a lane in place of the FIFOs and a     1,369 for the index writer (commit 593fa1f).
+      of section 8.11, so lbp_osd can reach about                predecoded row word. It decodes in front of     With the sequencer's estimate of 1,800 cells,
+      96,000 to 104,000 cells. The plan also left                the row registers, because a decode behind the  lbp_osd comes to about 106,900 cells, over the
+      out about 44,000 cells in lbp_vpu and 1,024                arbiter would cost about 770 SCAN cycles        limit by about 7 %, so the finding stays open.
+      flip-flops in lbp_sol_select.                              (Microarchitecture, sections 8.6 and 8.11).     make synth of lbp_osd itself is planned,
+                                                                                                                 because the sequencer is not yet in the RTL
+3     SCAN segments retire at C2, in the cycle in     Serious    Rows at C1, C2, in a row register and at E0     Unit test osd_core, which drains every system
+      which C2 pushes the last group's rows. With                count as not empty for the drain end. The       through the collector, sends the last row
+      every earlier row eliminated, the pass has                 valid bits of the row registers, the count of   alone in the last group after the collector
+      ended, the FIFOs read empty and no stage holds             waiting rows, the stages' valid and occupied    has gone idle, fails a drain end before every
+      a row, so the drain ends and the last row is               bits, the inconsistent flag and the histogram   offered row has reached E0, and starts systems
+      never eliminated. It stays in its FIFO, which              counters are cleared at every start of their    over rows left queued and a used array (last
+      only a reset clears, and enters the next                   block as well as at reset (sections 8.5 to 8.7  row after an idle collector, start with rows
+      post-processed window's system. An abort in                and 8.9).                                       queued, start with a used array). Assertions
+      SCAN leaves rows behind in the same way.                                                                   a_osd_collect_empty,
+                                                                                                                 a_osd_collect_start_clear,
+                                                                                                                 a_osd_elim_start_clear and a_osd_rows_balance.
+                                                                                                                 The assertions a_osd_drain_balance and
+                                                                                                                 a_osd_start_clear of lbp_osd are planned with
+                                                                                                                 the sequencer
+4     100 marked keys, 50 in each of two high bins.   Minor      The test is the total marked count, the prefix  Unit test osd_select (100 keys in two high
+      No bin reaches 64, so under the rule of                    over all 32 bins of the coarse sweep, below     bins, where a high bin is a coarse bin), which
+      section 8.5 all 100 are kept and the 64-entry              64. The selector uses the prefix in every       must also reach 64 or more marked keys with
+      sorter takes 100 inserts.                                  sweep, and sections 8.5 and 8.14 say so.        every coarse bin below 64, and assertion
+                                                                                                                 a_osd_keep_count, which fails if the sorter
+                                                                                                                 takes more than 64 keys
 5     One 16-iteration leg without a satisfying       Minor      The target is for one 16-iteration leg and is   make perf, the added cycles of a worst-case
       solution, post-processed at maximum size,                  measured as before. The cycles that the         window at large size beside the latency
-      takes the leg's latency plus up to 1,982                   post-processor adds have their own bound of     target. Not measured, because the
-      cycles, and the text did not say how the                   2,048 (Interface Specification, section 9),     post-processor is not yet in the RTL
-      2,400-cycle latency target of the requirements             reported beside the target. Section 8.10 says
+      takes the leg's latency plus up to 1,982                   post-processor adds have their own bound of     target. Not measured, because the sequencer
+      cycles, and the text did not say how the                   2,048 (Interface Specification, section 9),     and the wiring into lbp_top are not yet in the
+      2,400-cycle latency target of the requirements             reported beside the target. Section 8.10 says   RTL
       applies to such a window.                                  so.
 ====  ==============================================  =========  ==============================================  ==============================================
 
@@ -482,16 +503,24 @@ The design survived a mark write and an index write to one entry, MARK
 passes that read the marks of the other kind, APPLY against the previous
 window's dump under backpressure with one leg, a swap request during the
 post-processor, and the next window's INIT after the report. The
-collector's hold term was worked with FIFOs of 4 rows and groups of 1 to 4
-addresses. An idle collector never holds, and a hold lasts at most LANES +
-4 cycles, within the watchdog limit of 128. The selection was worked with
-more than 64 marked keys, 1,000 equal saturated keys, ties at the 64th key
-across steps, exactly 64 keys and fewer than 64 (with the test of finding
-4), and it keeps exactly the first 64 in key order without overflowing the
-sorter. Rank-deficient and inconsistent systems, order 16 with no free
-column, one row and 768 rows, a reset in every step and an abort in a pass
-also passed, and OSD-0 and order 1 were checked by hand on small systems.
-The cycle table sums to 1,982, and the worst mix of groups of one address
-at 24,576 edges adds at most 32 cycles, within the bound of 2,048. The 450
-MHz paths of section 8.11 each fit in one period by structure. The area
-counts other than those of finding 2 agree with the table of section 8.11.
+collector's hold term was worked with the FIFOs of 4 rows of that plan and
+groups of 1 to 4 addresses, which gave a hold of at most LANES + 4 cycles.
+The built collector has one row register a lane, and its hold lasts at most
+LANES - 1 cycles (Microarchitecture, section 8.6), within the watchdog
+limit of 128. An idle collector never holds in either form. The osd_core
+unit test reaches holds with rows waiting (collector hold, hold of four
+cycles), and the assertion a_osd_hold_bound checks the bound. The selection
+was worked with more than 64 marked keys, 1,000 equal saturated keys, ties
+at the 64th key across steps, exactly 64 keys and fewer than 64 (with the
+test of finding 4), and it keeps exactly the first 64 in key order without
+overflowing the sorter. Rank-deficient and inconsistent systems, order 16
+with no free column, one row and 768 rows, a reset in every step and an
+abort in a pass also passed, and OSD-0 and order 1 were checked by hand on
+small systems. The cycle table summed to 1,982, and the worst mix of groups
+of one address at 24,576 edges added at most 32 cycles, within the bound of
+2,048. With the built selector the table sums to 2,043 (Microarchitecture,
+section 8.10), which leaves 5 cycles. The worst mix has not been worked
+again for the built blocks, so the bound is open for such tables until make
+perf measures them. The 450 MHz paths of section 8.11 each fit in one
+period by structure. The area counts other than those of finding 2
+agreed with the estimate that section 8.11 then held.
