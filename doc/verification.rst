@@ -73,8 +73,11 @@ The units that are hardest to reach from the ports have testbenches of
 their own in ``dv/unit``, which bind the checkers of their units.
 ``make test`` runs each of them with ``dv/scripts/run_unit.sh`` on every seed
 name of its ``seeds.txt`` (``baseline`` alone when it has none) and on
-every file-list variant named in its ``variants.txt``, 35 runs in all.
-They are listed in the following table.
+every file-list variant named in its ``variants.txt``, 44 runs in all.
+A unit that has a ``generate.sh`` in its folder gets it run by
+``run_unit.sh`` after the build and before each seed's run, with the build
+folder and the seed name, and a generator that fails fails the run. The
+tests are listed in the following table.
 
 ================  ============================================================  =====
 Test              Units                                                         Seeds
@@ -93,6 +96,10 @@ host              lbp_host with lbp_host_axil, lbp_host_status and              
 ingest            lbp_ingest and lbp_ingest_window                              4
 loader            lbp_loader and lbp_ctx_store, behavioural and on the macro    3
                   models (variant ``macros``)
+osd_core          lbp_osd_collect, lbp_osd_eliminate, lbp_osd_solve and         3
+                  lbp_osd_metric
+osd_select        lbp_osd_select and lbp_osd_index, in the small build and at   3
+                  the large build's sizes (variant ``large``)
 regmap            The register header ``sw/include/lbp_regs.h`` against the     1
                   register map of lbp_host
 ================  ============================================================  =====
@@ -113,6 +120,47 @@ and the seeds 0 to 255, whose first draws cover every draw value 0 .. 255.
 It compares the strength of every lane after the first draw with
 G_MIN + floor(u x span / 256) from its own LFSR model, 197,376 cases in
 all, and fails if a draw value was not reached.
+
+The osd_core test runs the collector, the elimination array, the solver
+and the metric of the post-processor in the small build, with the seeds
+``baseline``, ``larch`` and ``spruce``. Its ``generate.sh`` writes the
+vector file of the run: the 16 directed systems of
+``dv/unit/osd_core/directed.py``, then 150 random systems from
+``dv/model/osd_vectors.py`` seeded by the seed name (``LBP_OSD_VECTORS``
+sets the count), each with the results of the GF(2) reference of section
+4.1. Every system runs twice, once with its rows driven straight into E0
+and once through the collector from an emulated SCAN pass with rows in
+random lanes and row groups of random length, and every tenth system is
+also started over rows left in the collector and a used array. The test
+compares the pivots and the inconsistent flag with the reference, and on a
+consistent system the OSD-0 solution, the number of candidates, the chosen
+candidate with its d and dw, and the cycle of ``met_done``, 2m + 72 after
+``sol_start``. It fails when the drain ends before every offered row has
+reached E0, and when one of its 20 coverage goals is not reached. The goals
+include holds of the collector, a zero row with r = 1, 768 rows, ties
+between candidates of equal dw, order 0 and fewer free columns than the
+order. The checkers of the four blocks are bound (Microarchitecture,
+section 8.13).
+
+The osd_select test runs the column selector and the index writer with the
+seeds ``baseline``, ``hazel`` and ``rowan``, in the small build and in the
+``large`` variant. It answers each KEY request one cycle later, as the
+posterior unit does, and compares the outcome of every window with a plain
+insertion sort of all marked keys: the count of local columns, the sweep
+index, best bit and prior of every column, and the column and physical ID
+of every index write. It runs 12 directed windows, among them none, one,
+exactly 64 and 65 marked keys, a tie at the 64th key, all keys equal, 100
+keys in two coarse bins, 64 keys kept in one step and saturated extremes,
+and then random windows of random density and radius, 48 in the small
+build and 12 in the large. It fails when the selector takes more than
+4 x STEPS + \|L\| + 25 cycles, when the index writes take more than
+\|L\| + 2 cycles, and when one of its 10 coverage goals is not reached.
+The checkers of both blocks are bound.
+
+Both post-processor tests were added after the coverage run of section
+10.2, so their runs, the post-processor's RTL and the seven cover points of
+the selector's and the index writer's checkers are not in the figures of
+section 10.
 
 A variant runs the seeds of its test. The engine control test at the
 large build's sizes (``dv/unit/engine_ctrl/files_large.f``) is run by
@@ -978,9 +1026,9 @@ its unsatisfied checks.
 
 ``PYTHONPATH=. python3 -m dv.model.osd_vectors FILE --count N --seed NAME``
 writes N random local systems with their reference results to FILE, for
-the lbp_osd unit testbench. The record format is given in the docstring of
-``write_vectors``. Vector files are generated when needed and are not
-committed.
+the osd_core unit testbench. The record format is given in the docstring of
+``write_vectors``. Vector files are written into the build folder before
+each run (section 1.1) and are not committed.
 
 5. Accuracy
 ===========
