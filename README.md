@@ -281,7 +281,12 @@ violation or negative slack.
 The runs that have reached sign-off are listed in the following table.
 Slack is the worst over all paths at each corner, with extracted
 parasitics. The commit column gives the commit whose RTL the run was made
-on. The RTL of each of these units is the same in the release.
+on. The RTL of lbp_sched and lbp_cnp_array has changed since their runs:
+lbp_sched gained the early OUT valid and lost its HZ and WB address
+registers, and lbp_cnp_array pops its two queues from registered copies of
+that valid. Their rows stand for the RTL of their commits, and neither has
+been laid out again. The RTL of every other row is that of the current
+commit.
 
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -292,11 +297,12 @@ on. The RTL of each of these units is the same in the release.
 | small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
 | small lbp_vpu_rx_slot | before 8f7d15c | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
 | small lbp_vpu_wx_bank | before 8f7d15c | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
-| small lbp_vpu_out_queue | before 8f7d15c | 7,277 | 1,046 | 8 | 6,478 | 42.6% | 596.2 / 55.6 | 1099.4 / 14.8 | 0 | 7,447 of 7,447 |
+| small lbp_vpu_out_queue, one plane | edc4eab | 1,276 | 150 | 1 | 1,693 | 21.9% | 997.5 / 32.6 | 1248.7 / 3.4 | 0 | 1,011 of 1,011 |
 | reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
 | small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
 | small lbp_ingest | 8f7d15c | 21,737 | 3,205 | 1 | 7,488 | 42.0% | 519.9 / 17.0 | 814.5 / 8.4 | 0 | 20,951 of 20,951 |
+
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
@@ -310,11 +316,13 @@ clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
 4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
 attempt after its detailed router had been killed for memory, and the
 detailed router then took 104 minutes on two cores at most 7.3 GB. The
-OUT queue is laid out at the width of the queue inside lbp_vpu (512 bits,
-8 register-file tiles), which `syn/config.mk` passes as its top
-parameters. The OUT queue took 82 minutes and the reduced plane 50
-minutes, each on one core, at most 3.3 GB, and lbp_synd_check 67 minutes
-on two cores. Where a unit's inputs load its registers directly, its port
+OUT queue is laid out at the width of one plane's queue inside lbp_vpu
+(64 bits, one register-file tile), which `syn/config.mk` passes as its
+top parameters, with its core sized for 20% because at 40% the tile did
+not fit it (MPL-0006). It took 6 minutes on one core. Before the OUT
+queue was split by plane, the whole queue (512 bits, 8 tiles) had been
+signed off in 82 minutes. The reduced plane took 50 minutes on one core at
+most 3.3 GB, and lbp_synd_check 67 minutes on two cores. Where a unit's inputs load its registers directly, its port
 delays are timed from the clock pin of one of its own flip-flops
 (`LBP_PORT_REFERENCE` in `syn/config.mk`, with its reason), because timed
 from the clock port these paths needed more hold buffers than the flow may
@@ -328,7 +336,7 @@ attempts and where the last one stopped.
 |---|---|---|
 | small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when it was stopped. Both attempts were synthesized before the leg controller lost its clamps. Its detailed router needs about 13 GB, and no attempt was made on the release RTL |
 | small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. |
-| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. |
+| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. Again on the same RTL (commit c9b730f), on four cores: killed for memory in the detailed router at 15.8 GB beside other runs, then resumed from global routing on two cores; its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. |
 | small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
 
 ## Gate-level simulation
