@@ -334,7 +334,7 @@ attempts and where the last one stopped.
 
 | Run | Cells (synthesis) | Attempts and where each stopped |
 |---|---|---|
-| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when it was stopped. Both attempts were synthesized before the leg controller lost its clamps. Its detailed router needs about 13 GB, and no attempt was made on the release RTL |
+| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when it was stopped. Both attempts were synthesized before the leg controller lost its clamps. Its detailed router needs about 13 GB, and no attempt was made on the release RTL. Since then its strength lanes have been shared, and it synthesizes to 25,036 cells (`make synth SYNTH_RUNS=small:lbp_leg_ctrl`, commit c566c3d), but it has not been laid out again |
 | small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. |
 | small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. Again on the same RTL (commit c9b730f), on four cores: killed for memory in the detailed router at 15.8 GB beside other runs, then resumed from global routing on two cores; its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. |
 | small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
