@@ -678,8 +678,10 @@ cases in 54 minutes with two cases at a time. Seed
 ``long_small_flooding_038`` failed in generation, because it drew a missing
 TUSER directly behind another framing fault. The generator was then fixed
 as described above, and regress_small_flooding_tuser_after_discard keeps
-that seed, whose 27 records matched in RTL. The 200 seeds have not been
-run again with the fixed generator.
+that seed, whose 27 records matched in RTL. With the fixed generator, one
+run of ``make regress-long`` on commit 955809e, with four cases at a time
+beside a CI run and two syntheses, ran 5,012 windows and passed 200 of 200
+cases in 24 minutes.
 
 3.7 Interrupted Loads and Swaps Against the Table Sections
 ----------------------------------------------------------
@@ -2616,6 +2618,27 @@ synthesis and gate-level runs. It gave lint and elab 224 s, ``make test``
 ``make formal`` 190 s (42 tasks passed) and ``make mutants`` 178 s (27
 killed, M28 proved equivalent by eqy, M18 and M31 waived). Because of the
 load, its times are not comparable with those of the table.
+
+The same command on a clean clone of commit 955809e passed in 28.2 minutes
+with 5,734 s of CPU time, on eight cores shared with two syntheses and
+``make regress-long``. It gave lint and elab 188 s, ``make test`` 1,148 s
+(150 tests passed and none failed), ``make coverage`` 3 s, ``make formal``
+263 s (every task passed) and ``make mutants`` 88 s (26 killed, one proved
+equivalent by eqy, two waived, none surviving, of the 29 rows). The whole
+run was not repeated on two cores. The tests added since commit 584c50c
+were timed alone on two cores (``taskset``) on the same RTL, as listed in
+the following table.
+
+===================================================  ==========  ==========
+Test (two cores)                                     Wall        CPU
+===================================================  ==========  ==========
+osd_core, seed baseline, with its build and vectors  88 s        88 s
+osd_select, seed baseline, with its build            34 s        34 s
+lbp_lfsr_lanes_gamma_after_load (``make formal``)    197 s       197 s
+===================================================  ==========  ==========
+
+``make test`` runs each of the two unit tests with three seeds on one
+build, and osd_select also at the large build.
 
 12. Open Items
 ==============
