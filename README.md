@@ -187,7 +187,6 @@ passed) and the documents.
 | `make formal` | 9ca045a | Passed: 42 tasks of 22 task files, every one PASS (3 minutes) |
 | `make mutants` | 9ca045a | Passed: 30 rows, 27 killed, 1 proved equivalent by eqy, 2 waived with their reasons, none surviving (3 minutes) |
 | `make perf` | 8f7d15c | Passed, every code in one run, figures below (78 minutes) |
-| `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
@@ -195,8 +194,29 @@ passed) and the documents.
 | `make pnr` | several, see Layout | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (see Layout) |
 | `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
-The times are wall times on a shared machine of 8 cores. The figures
-below are the requirements' targets and what was measured against them.
+The times are wall times on a shared machine of 8 cores.
+
+Since release 1.0 the OUT pop of the engine has moved onto registered
+copies of an early OUT valid, with one OUT queue per plane, lbp_vpu and
+lbp_sched have lost their unused ports and registers, the memory-strength
+lanes share their LFSRs, the compiler places circulant codes evenly, and
+the post-processor's specification, models and first blocks have been
+added. The runs made on that RTL are listed in the following table.
+
+| Make target | Commit | Result |
+|---|---|---|
+| `bash .ci/run` (`make lint elab test coverage formal mutants`) | 955809e | Passed in 28.2 minutes beside two syntheses and a regression: 150 tests passed, 0 failed, coverage passed, every formal task passed, mutants 26 killed, 1 proved equivalent, 2 waived, none surviving (Verification Plan, section 11) |
+| `make regress-long` | 955809e | Passed: 200 of 200 cases over 5,012 windows (24 minutes) |
+| `make synth SYNTH_RUNS=large:lbp_vpu` | 955809e | Met: 2,489,640 cells, 166,058 flip-flops, 32 macros, 288,547 um2, worst setup slack 206.3 ps (see Synthesis) |
+| `make synth SYNTH_RUNS="small:lbp_leg_ctrl large:lbp_leg_ctrl"` | c566c3d | Met 450 MHz with 619.4 ps (small) and 596.7 ps (large): 25,036 cells small and 24,910 large, down from 46,325 and 47,064 on commit c9b730f (Lynton-BPD Microarchitecture, section 6.3) |
+| `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
+| `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue signed off (see Layout, 6 minutes) |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished: stopped in the detailed router (see Layout) |
+
+`make perf` with the other codes, `make accuracy`, `make accuracy-rtl`,
+the default `make synth` runs and `make gls` were not run again on this
+RTL. The figures below are the requirements' targets and what was
+measured against them.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -368,12 +388,6 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT
   queue's bypass flip-flops (see Synthesis). The whole large build has not
   been timed on the release RTL.
-- The long regression of the release (`make regress-long`, 200 seeds)
-  passed 199 cases. One seed failed in generation because the generator
-  drew a job whose every first beat fell inside the discard of the framing
-  fault before it. The generator is fixed and the seed is kept as
-  regress_small_flooding_tuser_after_discard, which passes, but the 200
-  seeds have not been run again.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
@@ -404,9 +418,10 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   Microarchitecture, section 4.1, one cycle short. It is kept as a guard.
 - `bash .ci/run` took 28.2 minutes on eight idle cores and 84.1 minutes
   confined to two cores, on commit 584c50c (Verification Plan, section 11).
-  The release run on commit 9ca045a passed in 82 minutes on eight cores
-  shared with layout, synthesis and gate-level runs. The two-core time is
-  far over the half-hour aim.
+  On commit 955809e it passed in 28.2 minutes on eight shared cores, and
+  the tests added since (two unit tests and a 197-second proof) were timed
+  alone on two cores, but the whole run was not repeated on two cores.
+  The two-core time is far over the half-hour aim.
   Most of it is `make test`, whose large-build and short performance runs
   take the most time.
 - No legal table can raise the watchdog error, so no top-level case covers
