@@ -524,3 +524,55 @@ again for the built blocks, so the bound is open for such tables until make
 perf measures them. The 450 MHz paths of section 8.11 each fit in one
 period by structure. The area counts other than those of finding 2
 agreed with the estimate that section 8.11 then held.
+
+11. Strength Lanes Review
+=========================
+
+The memory-strength lanes of the leg controller were changed to share two
+LFSRs and to scale each draw by Booth rows of the span, and the wait of the
+preparation state was first argued unreachable and removed. The change was
+reviewed against the requirements and the changed sections 4.1 and 4.2 of
+the Microarchitecture. The findings are listed in the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     Window seed 0x0000_0100 makes lane 1 the zero   Serious    The RTL carries the plain XOR value down the    Engine control unit case lfsr, jobs with
+      lane. As written, the text let the replaced                chain and applies the replacement to the zero   window seeds 0x0, 0x100, 0x2A00, 0x2D00 and
+      draw of the zero lane enter the XOR chain from             lane's own draw only, so the RTL was right and  0x3F00, every lane checked against the
+      which lane 3 and every later odd lane are                  the text was corrected (Microarchitecture,      bench's own per-lane LFSR and multiply
+      built, so 31 lanes would differ from the                   section 4.2).
+      specified sequences. About one random seed in
+      2^26 reaches it.
+2     The argument that the preparation state always  Serious    The wait of the preparation state is kept as a  Cover point c_prep_wait, waived as never
+      finds the scheduler idle left out the commit               guard. It has never been taken, and its cover   hit. The proof p_prep_quiet holds for the
+      unit's OUTPUT pass and the host's gap of four              point c_prep_wait counts 0 in every test, so    leg controller alone under its assumption on
+      cycles before a job start, which the proof's               its branch is excluded from coverage with that  the commit unit
+      table did not hold.                                        reason (Microarchitecture, section 4.1).
+3     With LBP_SWEEP_LAT of 4, the text's own bounds  Serious    Same as finding 2. The guard stays, and         As finding 2, and the assertion
+      give a gap of 5 cycles between the last step               section 4.1 gives the latency and the           a_sweep_start_quiet in every simulation
+      and the next init sweep, where the drain needs             shortfall.
+      6, and the text did not give the latency.
+4     The sign of a zero Booth digit was not          Minor      One flag drives both the row inversion and the  Engine control unit case lanes_scale: every
+      defined. If the row inversion and the bias                 bias, as the RTL does, and the text says so.    span from 0 to 256 with three values of
+      were driven by different readings of the sign,                                                             G_MIN and every draw, all 64 lanes against
+      span 14 with draw 0 and G_MIN -128 would give                                                              G_MIN + floor(draw x span / 256). Bounded
+      127 instead of -128.                                                                                       proof lbp_lfsr_lanes_gamma_after_load of one
+                                                                                                                 lane
+5     The cell count of the text left out the         Minor      The count was corrected. The synthesis figure   make synth SYNTH_RUNS=small:lbp_leg_ctrl,
+      replacement of the zero lane, which any lane               of section 6.3 includes it.                     commit c566c3d
+      can be.
+6     The first draw after a seed load gives every    Minor      No change. The specified seeding gives the      Engine control unit case lfsr, which
+      lane but the zero lane the same value, so the              same draws, so the lanes before the change      compares every draw with the specified
+      first mixing step of a window uses one                     behaved the same. Listed as a known issue of    sequence
+      strength for every variable.                               the specification.
+7     The span scaling truncates, while the           Minor      No change. The scaling maps a draw onto the     No test
+      requirements make every rounding point round               range, and rounding it would give G_MAX + 1
+      half away from zero.                                       for span 2 and draw 255.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The lane sequences matched the earlier lanes value by value once the chain
+carried the plain XOR value, for 64 lanes and 12 draws of 20 random and
+five chosen seeds. The Booth digits of spans 0, 1, 255 and 256, a seed load
+beside a draw, back-to-back legs and windows and a reset in mid-sweep also
+passed.
