@@ -2252,7 +2252,8 @@ of lines at a time.
 The line counters of the testbench and unit testbench files are turned off
 by ``dv/coverage/testbench.vlt``, and the bound checkers keep theirs
 because they hold the cover points. The figures of sections 10.2 and 10.4
-come from the ``make coverage`` of the eight-core CI run of section 11.
+come from the ``make coverage`` of the release CI run on commit 9ca045a
+(section 11).
 
 
 10.2 Results
@@ -2306,8 +2307,11 @@ window's preparation before both are idle. The wait is a guard
 (Microarchitecture, section 4.1), so its line (``rtl/core/lbp_leg_ctrl.v``,
 line 312) is now excluded, and the waived cover point c_prep_wait of the
 engine control testbench fails ``make coverage`` if the guard ever acts.
-The table above was measured before the exclusion, and ``make coverage``
-has not been run since.
+The table above was measured before the exclusion. The ``make coverage`` of
+the CI run on commit 955809e (section 11) came after it and passed, but its
+line and branch figures are not recorded here. The exclusion of the lanes'
+``top_bit`` function came after that run, and ``make coverage`` has not been
+run since.
 
 10.3 Exclusions
 ---------------
@@ -2321,8 +2325,9 @@ Group                              Lines                                        
 Constant functions                 ``tile_width``, ``tile_depth``,                 Evaluated at elaboration only, to set
                                    ``tile_footprint``, ``tile_cost`` and           parameters, so no simulation runs them
                                    ``best_tile_kind`` of both RAM wrappers,
-                                   ``member_words`` of ``lbp_ctx_store`` and
-                                   ``position_id`` of ``lbp_vpu_sweep``
+                                   ``member_words`` of ``lbp_ctx_store``,
+                                   ``position_id`` of ``lbp_vpu_sweep`` and
+                                   ``top_bit`` of ``lbp_lfsr_lanes``
 Counter saturation                 ``sat_add`` of ``lbp_host_stats``               A 32-bit statistics counter saturates only
                                                                                    after 2^32 counts
 Guards never used                  The init sweep wait of ``lbp_leg_ctrl``'s       Kept because the argument that the sweeper
@@ -2333,9 +2338,12 @@ Guards never used                  The init sweep wait of ``lbp_leg_ctrl``'s    
 10.4 Cover Points
 -----------------
 
-The 62 cover points are written as cover properties in twelve bound
-checkers, most in a group titled "Cover points" and some beside the
-assertions they support. Points of ``lbp_top_checker`` look across units
+The 62 cover points of the engine are written as cover properties in
+twelve bound checkers, most in a group titled "Cover points" and some
+beside the assertions they support. The checkers of the post-processor's
+column selector and index writer add seven more, which count in the
+osd_select unit runs only (section 1.1), and the engine control testbench
+holds the waived point c_prep_wait (section 10.3). Points of ``lbp_top_checker`` look across units
 and count in top-level runs only, while every other point counts in the
 unit runs as well. Their counts are listed in the following table, from
 the same ``make coverage`` as section 10.2.
@@ -2407,7 +2415,7 @@ lbp_commit_checker.c_out_wait_fair             A result beat taken after a fair 
 lbp_edge_mem_checker.c_padding_read            An ITER segment with no valid slot that read the message store               708
 =============================================  ===========================================================================  ============
 
-Every point was reached in that run, and no point is waived. The points
+Every point was reached in that run, in which no point was waived. The points
 c_err_watchdog, c_out_queue_max and c_route_queue_max are reached by the
 runs named below (the three host unit runs, and the two queue_depth runs
 with the five emem_vpu unit runs).
@@ -2416,7 +2424,10 @@ The OUT queue of ``lbp_vpu`` and the route queue of ``lbp_edge_mem`` are 64
 segments deep, but a table within the row-group limit of the Interface
 Specification, section 5.4, fills them to at most 34 and 36 segments
 (Lynton-BPD Microarchitecture, section 2.5). Their points therefore count
-the bound, which is the reachable maximum, and not the depth. The case
+the bound, which is the reachable maximum, and not the depth. The OUT queue
+is built as one queue per plane, and ``lbp_vpu_checker`` counts the
+segments of the whole queue and asserts that every plane queue holds the
+same count (a_planes_in_step). The case
 queue_depth reaches both bounds in flooding order and in its layered
 variant, with two row groups of 32 addresses that issue back to back. In
 the coverage files that ``make test`` writes for the two runs, the OUT
@@ -2475,8 +2486,11 @@ which picks the lines with shuf and one fault for each line from a fixed
 list of operators. The seed names and unit shares of the draws were not
 recorded, so the table cannot be drawn again from them. Rows whose lines
 moved were re-pointed by hand. A later draw only adds rows, and a row
-leaves the table only when it does not build or its line is gone. The table holds 30 rows, and
-in the RTL of commit 8f7d15c every row's line holds exactly its old text.
+leaves the table only when it does not build or its line is gone. The
+table held 30 rows on commit 8f7d15c, and row M11 has left it since,
+because its line, the reset of the scheduler's WB address register, was
+removed with that register. The table now holds 29 rows, and in the RTL
+of commit d0daae3 every row's line holds exactly its old text.
 
 Each mutant is applied to a copy of ``rtl/`` and ``dv/`` under
 ``build/mutants/<id>``, and its unit test is built and run on the baseline
