@@ -35,7 +35,10 @@ Commit unit           lbp_commit       Fold pass, observable sweep, record, dump
 ====================  ===============  ==========================================================
 
 The localized OSD post-processor of section 8 adds one more unit,
-lbp_osd, which is not yet in the RTL of this release.
+lbp_osd. Its column selector, index writer, row collector, elimination
+array, solver and metric are written as modules of their own
+(``lbp_osd_select`` to ``lbp_osd_metric``, section 8.12), but its sequencer
+is not, and ``lbp_top`` does not instantiate any of them yet.
 
 The submodules of the units are listed in the following table. Units not
 listed have none besides the RAM wrappers.
