@@ -86,7 +86,7 @@ on the development machine.
 | SymbiYosys with Yices and Bitwuzla | 0.68, 2.7.0 and 0.8.2 | `make formal` |
 | eqy (Yosys equivalence checker) | a head build (3bee46b), no release number | `make mutants` |
 | GNU make, git, flock, ccache and GNU time (`/usr/bin/time`) | make 4.4.1, ccache 4.11.2 | every target and `.ci/run` |
-| Python 3 with NumPy, SciPy and galois | 3.11, 2.4.6, 1.17.1 and 0.4.12 | the model, the case generator and `make perf` |
+| Python 3 with NumPy, SciPy and galois | 3.11, 2.4.6, 1.17.1 and 0.4.12 | the model, the case generator, the vectors of the osd_core unit test and `make perf` |
 | OpenROAD flow scripts with the ASAP7 platform, in `$FLOW_HOME` | 26Q2 | `make synth`, `make pnr`, `make gls` |
 | Icarus Verilog | 13.0 | `make gls` |
 
@@ -105,7 +105,8 @@ The make targets are listed below. Every target writes under `build/`,
 and `make clean` removes it.
 
 ```
-make lint          # Verilator -Wall and slang on both builds
+make lint          # Verible format check, then Verilator -Wall and slang on both builds
+                   # and on each post-processor block (rtl/core/lbp_osd_*.v) alone
 make elab          # Yosys elaboration checks on both builds
 make test          # unit, model and top-level tests, both orders, both builds
 make test-unit     # the unit testbenches of dv/unit only
@@ -140,7 +141,9 @@ takes several minutes, with as many compile jobs as `LBP_BUILD_JOBS` gives
 about four times faster (Verification Plan, section 10.1), and a later
 `make test` then builds it again. One
 unit test is run with `bash dv/scripts/run_unit.sh NAME`, where NAME is a
-folder of `dv/unit`.
+folder of `dv/unit`. When that folder holds a `generate.sh` (osd_core), the
+script runs it after the build and before the testbench, to write the
+test's inputs into the build folder.
 
 The following variables limit the load that the targets put on a shared
 machine.
@@ -263,14 +266,18 @@ shared machine), except the whole large row.
 | Large | lbp_vpu, the largest unit | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
 | Large | whole (`SYNTH_RUNS=large:lbp_top`), earlier RTL | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
 
-Every path of the small build meets 450 MHz before placement, and so does
-every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
+In that run every path of the small build meets 450 MHz before placement,
+and so does every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
 on the path from its input port `sch_valid_out` through the OUT queue's
 read enable to the queue's bypass flip-flops (2,049 failing endpoints,
 the 2,048 bypass data bits and the bypass hit flag). In a unit run every port carries the SDC's 667 ps input
 and output budget. In the whole design `sch_valid_out` is a flip-flop
 output of lbp_sched. A whole large-build run on commit 8f7d15c, which would time this path in context, was started but had not finished when these figures were written. The whole large row of the table is from an earlier run on the RTL before the last change of the posterior banks, so it does not stand for the release, and the miss stands. Per-unit figures and the slack of
 every pipeline stage are in the Lynton-BPD Microarchitecture, section 6.
+Since that run the OUT pop of lbp_vpu has moved onto registered plane
+copies of an early OUT valid, so the unit no longer has the
+`sch_valid_out` port, and its large unit run on the new RTL meets 450 MHz
+(Measured results, and the Lynton-BPD Microarchitecture, section 6.4).
 
 ## Layout
 
@@ -384,10 +391,16 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store have
   not reached it after two or more attempts each, and the Layout section
   gives where each stopped.
-- The large build misses 450 MHz in the lbp_vpu unit run of `make synth`
-  by 204.7 ps, on the path from the input port `sch_valid_out` to the OUT
-  queue's bypass flip-flops (see Synthesis). The whole large build has not
-  been timed on the release RTL.
+- In the release run of `make synth` on commit 8f7d15c the large build
+  missed 450 MHz in the lbp_vpu unit run by 204.7 ps, on the path from the
+  input port `sch_valid_out` to the OUT queue's bypass flip-flops (see
+  Synthesis). lbp_vpu no longer has that port, because its OUT pop now
+  comes from registered plane copies of the early OUT valid, and its large
+  unit run on that RTL meets 450 MHz with 206.3 ps (Measured results). No
+  synthesis run of lbp_edge_mem or lbp_cnp_array, which take copies of the
+  same valid, is recorded on that RTL, nor of any other large unit but
+  lbp_leg_ctrl, and the whole large build has not been timed on the
+  release RTL or since.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
@@ -408,8 +421,8 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   controller proofs and asserted in simulation, but not proved
   (Verification Plan, section 8.3).
 - Code coverage excludes three groups, listed in `dv/coverage/exclusions.txt`:
-  the constant functions of the RAM wrappers, the context store and the
-  sweep, which run at elaboration only, the saturation of the 32-bit
+  the constant functions of the RAM wrappers, the context store, the
+  sweep and the memory-strength lanes, which run at elaboration only, the saturation of the 32-bit
   statistics counters, and the leg controller's wait in its preparation
   state. That wait holds an init sweep while the sweeper or the scheduler
   is busy. No test has reached it (its cover point `c_prep_wait` counts 0),
@@ -440,7 +453,8 @@ builds, at most 7.9 GB (Verification Plan, section 9).
 - The memory-strength lanes share two LFSRs and form the span product
   from Booth rows (Lynton-BPD Microarchitecture, section 4.2). Their
   arithmetic is checked exhaustively in simulation (the engine control
-  case lanes_scale) and by a bounded proof of one lane, but the sharing of
+  case lanes_scale) and by a bounded check of one lane
+  (lbp_lfsr_lanes_gamma_after_load), but the sharing of
   the LFSR sequences between lanes has no proof, because every induction
   tried ran out of time.
 - By the seeding of the Interface Specification, section 4.6, the first
