@@ -300,7 +300,7 @@ module lbp_leg_ctrl (
       // Init sweep, or a window with a framing error taken at once. The
       // wait for an idle sweeper and scheduler is kept as a guard, because
       // the argument that both are always idle here is not closed for the
-      // whole design. The checker's c_prep_wait shows it is never used.
+      // whole design. No test has taken it.
       ST_PREP: begin
         if (!host_swap_req) begin
           if (ing_win_ready && ing_win_error) begin
