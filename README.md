@@ -210,7 +210,8 @@ added. The runs made on that RTL are listed in the following table.
 |---|---|---|
 | `bash .ci/run` (`make lint elab test coverage formal mutants`) | 955809e | Passed in 28.2 minutes beside two syntheses and a regression: 150 tests passed, 0 failed, coverage passed, every formal task passed, mutants 26 killed, 1 proved equivalent, 2 waived, none surviving (Verification Plan, section 11) |
 | `make regress-long` | 955809e | Passed: 200 of 200 cases over 5,012 windows (24 minutes) |
-| `make synth SYNTH_RUNS=large:lbp_vpu` | 955809e | Met: 2,489,640 cells, 166,058 flip-flops, 32 macros, 288,547 um2, worst setup slack 206.3 ps (see Synthesis) |
+| `make synth SYNTH_RUNS=large:lbp_top` | 955809e | Met: the whole large build, 3,009,636 cells, 222,174 flip-flops, 615 macros, 539,860 um2, worst setup slack 176.2 ps (see Synthesis, about 60 minutes) |
+| `make synth SYNTH_RUNS=large:lbp_vpu` | 955809e | Met: 2,489,640 cells, 166,058 flip-flops, 32 macros, 288,547 um2, worst setup slack 206.3 ps (see Synthesis, about 35 minutes) |
 | `make synth SYNTH_RUNS="small:lbp_leg_ctrl large:lbp_leg_ctrl"` | c566c3d | Met 450 MHz with 619.4 ps (small) and 596.7 ps (large): 25,036 cells small and 24,910 large, down from 46,325 and 47,064 on commit c9b730f (Lynton-BPD Microarchitecture, section 6.3) |
 | `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue signed off (see Layout, 6 minutes) |
@@ -226,7 +227,7 @@ measured against them.
 | Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each), 96 and 96 on the two-block code of large_phenom_qc compiled without hints (`qcnohint`, commit ed17a6c): met | `make perf` |
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c): met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders | `make accuracy` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole) and -204.7 ps (large build, unit by unit, in the lbp_vpu unit run on a path from an input port): missed in the large build | `make synth` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e): met. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis) | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -257,14 +258,15 @@ times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. The figures below come from the release run of
 `make synth` on commit 8f7d15c (2 hours 23 minutes with `SYNTH_JOBS=1` on a
-shared machine), except the whole large row.
+shared machine), except the last two rows.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|---|
 | Small | whole | 804,239 | 68,946 | 238 | 148,213 | 224.4 ps |
 | Large | sum of the 12 unit runs | 3,036,018 | 223,918 | 615 | 542,291 | -204.7 ps |
 | Large | lbp_vpu, the largest unit | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
-| Large | whole (`SYNTH_RUNS=large:lbp_top`), earlier RTL | 3,030,799 | 223,909 | 615 | 542,207 | 179.0 ps |
+| Large | whole (`SYNTH_RUNS=large:lbp_top`), commit 955809e | 3,009,636 | 222,174 | 615 | 539,860 | 176.2 ps |
+| Large | lbp_vpu (`SYNTH_RUNS=large:lbp_vpu`), commit 955809e | 2,489,640 | 166,058 | 32 | 288,547 | 206.3 ps |
 
 In that run every path of the small build meets 450 MHz before placement,
 and so does every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
@@ -272,12 +274,18 @@ on the path from its input port `sch_valid_out` through the OUT queue's
 read enable to the queue's bypass flip-flops (2,049 failing endpoints,
 the 2,048 bypass data bits and the bypass hit flag). In a unit run every port carries the SDC's 667 ps input
 and output budget. In the whole design `sch_valid_out` is a flip-flop
-output of lbp_sched. A whole large-build run on commit 8f7d15c, which would time this path in context, was started but had not finished when these figures were written. The whole large row of the table is from an earlier run on the RTL before the last change of the posterior banks, so it does not stand for the release, and the miss stands. Per-unit figures and the slack of
-every pipeline stage are in the Lynton-BPD Microarchitecture, section 6.
-Since that run the OUT pop of lbp_vpu has moved onto registered plane
-copies of an early OUT valid, so the unit no longer has the
-`sch_valid_out` port, and its large unit run on the new RTL meets 450 MHz
-(Measured results, and the Lynton-BPD Microarchitecture, section 6.4).
+output of lbp_sched. A whole large-build run on commit 8f7d15c, which
+would have timed this path in context, did not finish.
+
+Since that run the OUT pop of lbp_vpu, lbp_edge_mem and lbp_cnp_array has
+moved onto registered plane and lane copies of an early OUT valid, so no
+unit has the `sch_valid_out` port any more. On that RTL (commit 955809e,
+the last two rows) the whole large build meets 450 MHz before placement
+with 176.2 ps, on a path from the sweep step register of lbp_vpu to the
+SW2 register of lbp_sol_select, and the lbp_vpu unit run with 206.3 ps.
+The OUT queue paths have 1,208.4 ps in the whole build. Per-unit figures
+and the slack of every pipeline stage are in the Lynton-BPD
+Microarchitecture, section 6.
 
 ## Layout
 
@@ -391,16 +399,6 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store have
   not reached it after two or more attempts each, and the Layout section
   gives where each stopped.
-- In the release run of `make synth` on commit 8f7d15c the large build
-  missed 450 MHz in the lbp_vpu unit run by 204.7 ps, on the path from the
-  input port `sch_valid_out` to the OUT queue's bypass flip-flops (see
-  Synthesis). lbp_vpu no longer has that port, because its OUT pop now
-  comes from registered plane copies of the early OUT valid, and its large
-  unit run on that RTL meets 450 MHz with 206.3 ps (Measured results). No
-  synthesis run of lbp_edge_mem or lbp_cnp_array, which take copies of the
-  same valid, is recorded on that RTL, nor of any other large unit but
-  lbp_leg_ctrl, and the whole large build has not been timed on the
-  release RTL or since.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
