@@ -1091,15 +1091,43 @@ out of the 6,614 endpoints of the OUT queue. Every other large unit
 meets 450 MHz, and the next worst is lbp_edge_mem at 387.2 ps, on its
 route queue pointers.
 
-In the whole design ``sch_valid_out`` is a register output of lbp_sched,
-not a port with a 667 ps budget. No whole large-build run has been timed
-on this RTL, so the path has not been measured in context, and the miss
-stands until it is. The last whole large build
-(``make synth SYNTH_RUNS=large:lbp_top``, recorded in commit 5b70bb5, on
-earlier RTL) had 3,030,799 cells, 223,909 flip-flops, 615 macros and
-542,207 um2, and a worst setup slack of 179.0 ps, in lbp_sol_select on a
-path from the sweep step register of lbp_vpu. Those figures predate the
-later RTL changes and do not time the RTL of this section.
+The OUT pop has since moved onto registered copies of
+``sch_valid_out_early`` (section 6.4), and no unit has the
+``sch_valid_out`` port any more. On that RTL (commit 955809e) the large
+build meets 450 MHz. The unit run ``make synth SYNTH_RUNS=large:lbp_vpu``
+has 2,489,640 cells, 166,058 flip-flops, 32 macros and 288,547 um2, and a
+worst setup slack of 206.3 ps, into a posterior entry from the sweep's
+step register. The whole large build,
+``make synth SYNTH_RUNS=large:lbp_top``, has 3,009,636 cells, 222,174
+flip-flops, 615 macros and 539,860 um2, and a worst setup slack of
+176.2 ps, on a path from the sweep step register of lbp_vpu to the SW2
+register ``part_sw2_q`` of lbp_sol_select. The per-unit slack of the
+whole run is listed in the following table. Slack is the worst setup
+slack of the paths that end in the unit.
+
+==============  =========  ===========  ======  ===========  ==========
+Unit            Cells      Flip-flops   Macros  Area (um2)   Slack (ps)
+==============  =========  ===========  ======  ===========  ==========
+lbp_host        8,911      1,772        0       1,326        830.3
+lbp_loader      5,623      1,513        0       982          812.3
+lbp_ctx_store   55,763     11,927       457     160,719      1,347.2
+lbp_ingest      33,612     4,749        1       4,839        977.1
+lbp_sched       6,300      957          0       835          1,269.3
+lbp_edge_mem    148,122    23,775       104     47,449       347.5
+lbp_vpu         2,476,457  166,058      32      286,890      202.1
+lbp_cnp_array   84,115     6,754        21      15,081       858.2
+lbp_synd_check  148,368    2,612        0       16,164       1,059.6
+lbp_leg_ctrl    24,357     720          0       3,077        811.5
+lbp_sol_select  3,834      180          0       494          176.2
+lbp_commit      14,169     1,155        0       2,004        1,285.2
+lbp_top itself  5          2            0       1            1,209.2
+Whole           3,009,636  222,174      615     539,860      176.2
+==============  =========  ===========  ======  ===========  ==========
+
+In the whole run the OUT queue paths have 1,208.4 ps, OUT (R' - R)
+754.0 ps and the posterior entries 202.1 ps. The earlier whole large build
+(recorded in commit 5b70bb5, with 179.0 ps) predates the changes of the
+posterior banks and of the OUT pop, and no longer stands for the RTL.
 
 The worst setup slack of the pipeline structures is listed in the
 following table. The large column comes from the unit runs of lbp_vpu,
