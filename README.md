@@ -316,18 +316,16 @@ violation or negative slack.
 The runs that have reached sign-off are listed in the following table.
 Slack is the worst over all paths at each corner, with extracted
 parasitics. The commit column gives the commit whose RTL the run was made
-on. The RTL of lbp_sched and lbp_cnp_array has changed since their runs:
-lbp_sched gained the early OUT valid and lost its HZ and WB address
-registers, and lbp_cnp_array pops its two queues from registered copies of
-that valid. Their rows stand for the RTL of their commits, and neither has
-been laid out again. The RTL of every other row is that of the current
-commit.
+on. The RTL of lbp_cnp_array has changed since its run: it pops its two
+queues from registered copies of the early OUT valid. Its row stands for
+the RTL of its commit, and it has not been laid out again. The RTL of
+every other row is that of the current commit.
 
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | before 8f7d15c | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
 | small lbp_loader | before 8f7d15c | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
-| small lbp_sched | 8f7d15c | 7,089 | 975 | 0 | 2,114 | 42.4% | 308.7 / 59.6 | 640.3 / 28.2 | 0 | 6,660 of 6,660 |
+| small lbp_sched | d0daae3 | 7,021 | 957 | 0 | 2,087 | 42.4% | 357.4 / 49.6 | 660.2 / 26.5 | 0 | 6,596 of 6,596 |
 | small lbp_host | 8f7d15c | 11,846 | 1,772 | 0 | 3,317 | 45.9% | 390.0 / 60.3 | 647.8 / 26.0 | 0 | 11,260 of 11,260 |
 | small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
 | small lbp_vpu_rx_slot | before 8f7d15c | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
@@ -343,9 +341,9 @@ run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
 summary, and the figures were read from the same reports by
 `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3 cores and
-lbp_loader 75 minutes on one core. The runs on 8f7d15c took 74 minutes
-(lbp_sched) and 106 minutes (lbp_host) on one core each, beside other
-runs. lbp_ingest took 109 minutes on two cores with the port reference
+lbp_loader 75 minutes on one core. lbp_host took 106 minutes on one core
+on commit 8f7d15c beside other runs, and lbp_sched 20 minutes on one core
+on commit d0daae3 (74 minutes on 8f7d15c). lbp_ingest took 109 minutes on two cores with the port reference
 of commit 9ca045a, after a first run on 8f7d15c without it had stopped in
 clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
 4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
