@@ -2638,8 +2638,13 @@ with 5,734 s of CPU time, on eight cores shared with two syntheses and
 ``make regress-long``. It gave lint and elab 188 s, ``make test`` 1,148 s
 (150 tests passed and none failed), ``make coverage`` 3 s, ``make formal``
 263 s (every task passed) and ``make mutants`` 88 s (26 killed, one proved
-equivalent by eqy, two waived, none surviving, of the 29 rows). The whole
-run was not repeated on two cores. The tests added since commit 584c50c
+equivalent by eqy, two waived, none surviving, of the 29 rows). The same command
+on a clean clone of commit 038d200, which adds the three-sweep column
+selector and a coverage exclusion, passed in 19.6 minutes beside two
+layout runs, with lint and elab 105 s, ``make test`` 721 s (150 tests
+passed and none failed), ``make coverage`` 4 s, ``make formal`` 250 s and
+``make mutants`` 94 s with the same outcome. The whole run was not
+repeated on two cores. The tests added since commit 584c50c
 were timed alone on two cores (``taskset``) on the same RTL, as listed in
 the following table.
 

@@ -209,12 +209,14 @@ added. The runs made on that RTL are listed in the following table.
 | Make target | Commit | Result |
 |---|---|---|
 | `bash .ci/run` (`make lint elab test coverage formal mutants`) | 955809e | Passed in 28.2 minutes beside two syntheses and a regression: 150 tests passed, 0 failed, coverage passed, every formal task passed, mutants 26 killed, 1 proved equivalent, 2 waived, none surviving (Verification Plan, section 11) |
+| `bash .ci/run` | 038d200 | Passed in 19.6 minutes beside two layout runs, with the same counts. Later commits change documents only |
 | `make regress-long` | 955809e | Passed: 200 of 200 cases over 5,012 windows (24 minutes) |
 | `make synth SYNTH_RUNS=large:lbp_top` | 955809e | Met: the whole large build, 3,009,636 cells, 222,174 flip-flops, 615 macros, 539,860 um2, worst setup slack 176.2 ps (see Synthesis, about 60 minutes) |
 | `make synth SYNTH_RUNS=large:lbp_vpu` | 955809e | Met: 2,489,640 cells, 166,058 flip-flops, 32 macros, 288,547 um2, worst setup slack 206.3 ps (see Synthesis, about 35 minutes) |
 | `make synth SYNTH_RUNS="small:lbp_leg_ctrl large:lbp_leg_ctrl"` | c566c3d | Met 450 MHz with 619.4 ps (small) and 596.7 ps (large): 25,036 cells small and 24,910 large, down from 46,325 and 47,064 on commit c9b730f (Lynton-BPD Microarchitecture, section 6.3) |
 | `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue signed off (see Layout, 6 minutes) |
+| `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met: signed off again on the current scheduler (see Layout, 20 minutes) |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished: stopped in the detailed router (see Layout) |
 
 `make perf` with the other codes, `make accuracy`, `make accuracy-rtl`,
