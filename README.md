@@ -194,7 +194,7 @@ passed) and the documents.
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
 | `make synth` | 8f7d15c | Missed: every path of the small build meets 450 MHz (worst 224.4 ps), and every large unit but lbp_vpu, whose unit run misses by 204.7 ps on a path from an input port (see Synthesis) |
-| `make pnr` | several, see Layout | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (see Layout) |
+| `make pnr` | several, see Layout | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (see Layout; lbp_leg_ctrl has been signed off since) |
 | `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
 The times are wall times on a shared machine of 8 cores.
@@ -217,6 +217,8 @@ added. The runs made on that RTL are listed in the following table.
 | `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue signed off (see Layout, 6 minutes) |
 | `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met: signed off again on the current scheduler (see Layout, 20 minutes) |
+| `make pnr PNR_RUNS=small:lbp_leg_ctrl` | d0daae3 | Met: signed off with the shared strength lanes (see Layout, 51 minutes) |
+| `make pnr PNR_RUNS=small:lbp_commit` | d0daae3 | Not finished: stopped in the detailed router (see Layout) |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished: stopped in the detailed router (see Layout) |
 
 `make perf` with the other codes, `make accuracy`, `make accuracy-rtl`,
@@ -337,6 +339,7 @@ every other row is that of the current commit.
 | small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
 | small lbp_ingest | 8f7d15c | 21,737 | 3,205 | 1 | 7,488 | 42.0% | 519.9 / 17.0 | 814.5 / 8.4 | 0 | 20,951 of 20,951 |
+| small lbp_leg_ctrl | d0daae3 | 28,818 | 717 | 0 | 8,098 | 42.3% | 336.9 / 94.8 | 643.0 / 41.8 | 0 | 27,844 of 27,844 |
 
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
@@ -345,7 +348,11 @@ summary, and the figures were read from the same reports by
 `syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3 cores and
 lbp_loader 75 minutes on one core. lbp_host took 106 minutes on one core
 on commit 8f7d15c beside other runs, and lbp_sched 20 minutes on one core
-on commit d0daae3 (74 minutes on 8f7d15c). lbp_ingest took 109 minutes on two cores with the port reference
+on commit d0daae3 (74 minutes on 8f7d15c). lbp_leg_ctrl, with its shared
+strength lanes, took 51 minutes on two cores at most 8.2 GB on commit
+d0daae3, whose RTL differs from the current one in a comment only. Its
+earlier attempts, before the lanes were shared (46,629 cells), were killed
+for memory or stopped in the detailed router, which needed about 13 GB. lbp_ingest took 109 minutes on two cores with the port reference
 of commit 9ca045a, after a first run on 8f7d15c without it had stopped in
 clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
 4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
@@ -369,8 +376,7 @@ attempts and where the last one stopped.
 
 | Run | Cells (synthesis) | Attempts and where each stopped |
 |---|---|---|
-| small lbp_leg_ctrl | 46,629 | Killed for memory in the detailed router beside other layout runs. Alone among smaller runs: through clock-tree synthesis and global routing, and still in the detailed router (first optimization pass, 3,982 violations left, falling) when it was stopped. Both attempts were synthesized before the leg controller lost its clamps. Its detailed router needs about 13 GB, and no attempt was made on the release RTL. Since then its strength lanes have been shared, and it synthesizes to 25,036 cells (`make synth SYNTH_RUNS=small:lbp_leg_ctrl`, commit c566c3d), but it has not been laid out again |
-| small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. |
+| small lbp_commit | 14,217 | Pin placement (PPL-0024, 4,447 port bits on a 40% die). With a 10% core: clock-tree synthesis, hold repair from the ports (RSZ-0060, 1,191 endpoints, worst -169 ps). With the port reference as well: through clock-tree synthesis and global routing, then the detailed router (10 GB) was killed for memory beside another routing run. A fourth attempt on the same synthesis, started again from its global routing, was stopped by hand in global routing for time. A fifth attempt on commit d0daae3, on two cores: through clock-tree synthesis and global routing, then stopped by hand in the first pass of the detailed router (90%, 2,845 violations, 10.7 GB) at the end of the time available. |
 | small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. Again on the same RTL (commit c9b730f), on four cores: killed for memory in the detailed router at 15.8 GB beside other runs, then resumed from global routing on two cores; its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. |
 | small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Not attempted again |
 
@@ -395,10 +401,10 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for twelve runs only (see
-  Layout). lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store have
-  not reached it after two or more attempts each, and the Layout section
-  gives where each stopped.
+- Placement and routing have reached sign-off for thirteen runs only (see
+  Layout). lbp_commit, lbp_edge_mem and lbp_ctx_store have not reached it
+  after three or more attempts each, and the Layout section gives where
+  each stopped. lbp_ctx_store was not attempted again since release 1.0.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
