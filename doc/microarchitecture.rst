@@ -1402,6 +1402,89 @@ One adder per bank     5,827     716
 =====================  ========  ===========
 
 
+6.7 Unit Port Paths
+-------------------
+
+Every unit run gives each port 30% of the period for the unit on its far
+side (section 6.1). That budget bounds a path only where the path crosses
+one unit port between two registers. No unit that ``lbp_top``
+instantiates therefore has a path from an input port to an output port,
+with one exception: ``rst_n`` reaches the ready outputs of the block's
+AXI ports (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``m_axi_rready`` and ``s_syn_tready``) through one gate. In the whole design
+that input is the output of the reset synchronizer's flip-flop and the
+output is a port of the block, so such a path also has a register at each
+end and crosses no other unit. A term that one unit would form from
+another unit's output and pass on is instead formed in every unit that
+uses it, from the register outputs of the units that own its parts. Each
+such change keeps the value that every user sees in every cycle, so no
+cycle count, record or handshake of the block changes.
+
+The terms formed by their users are listed in the following table.
+
+===========================  =============================  ================================================
+Term                         Formed in                      From
+===========================  =============================  ================================================
+Stall of TF to HZ            lbp_sched, lbp_edge_mem,       ``sch_stall_iter``, ``sch_stall_scan`` (flip-flops
+                             lbp_vpu, lbp_synd_check,       of the scheduler), ``vpu_hazard_hz``,
+                             lbp_osd, lbp_ctx_store         ``osd_hold_hz``, by the module ``lbp_stall``
+Table read at TF             lbp_ctx_store, lbp_sched       ``sch_issue_free``, ``sch_issue_decide``,
+                                                            ``sch_issue_id``, ``chk_iter_fail``,
+                                                            ``chk_iter_id`` and the stall
+Pass request and mode        lbp_sched                      ``leg_pass_req``, ``leg_pass_mode``,
+                                                            ``leg_osd_active``, ``osd_pass_req``,
+                                                            ``osd_pass_mode``
+Sweep command                lbp_vpu, lbp_ctx_store,        ``leg_sweep_*_sw0``, ``leg_osd_active`` and
+                             lbp_sol_select                 ``osd_sweep_*_sw0``
+Selection request            lbp_sol_select                 ``leg_sel_req``, ``leg_sel_unsat``,
+                                                            ``leg_osd_active``, ``osd_sel_req``,
+                                                            ``osd_sel_unsat``
+Snapshot capture             lbp_vpu                        ``leg_capture_arm``, ``host_cfg_flooding``
+Swap request                 lbp_ctx_store, lbp_leg_ctrl,   ``host_swap_pending``, ``host_job_running``,
+                             lbp_ingest                     ``ctx_geom_match``
+Window take                  lbp_leg_ctrl, lbp_ingest       ``leg_take_ready``, ``leg_take_error``,
+                                                            ``ing_win_ready``, ``ing_win_error`` and the
+                                                            swap request
+Context busy for a swap      lbp_ctx_store                  ``cmt_ctx_busy``, ``leg_win_done``
+Result-stream stall count    lbp_host                       ``m_res_tvalid``, ``m_res_tready``
+===========================  =============================  ================================================
+
+``sch_stall_iter`` and ``sch_stall_scan`` are loaded from the next states
+of the pass and HZ registers, so in every cycle
+``sch_stall_iter = ~pass_flood_q & (mode == ITER) & valid_hz_q &
+~pass_abort_q`` and ``sch_stall_scan = (mode == SCAN) & valid_hz_q &
+~pass_abort_q``. ``lbp_stall`` forms ``(sch_stall_iter & (|vpu_hazard_hz))
+| (sch_stall_scan & osd_hold_hz)``, which is the stall of section 2.2. The
+scheduler's checker compares both flip-flops with their terms in every
+cycle. The issue terms are formed from scheduler registers only, so that
+``issue_go = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
+(chk_iter_id == sch_issue_id))) & ~stall``.
+
+Four other paths are removed by moving or dropping one stage of logic.
+``sch_ctl_dec`` carried the descriptor's group bits combinationally, but
+lbp_edge_mem and lbp_synd_check read only its mode, so the scheduler sends
+``sch_mode_dec`` from its DEC register instead. lbp_edge_mem gated its PC,
+HZ and RX enables, its conflict flag and its RX slot valids with the
+scheduler's valids. Each of those registers is loaded under the same
+stall and from the same valid as the scheduler's own, and both reset to
+zero, so the gates are dropped and the edge memory checker asserts that
+each register is zero while its valid is low. The RX slot-bank register
+moves from lbp_edge_mem to lbp_vpu, which loads it from
+``emem_slot_bank_hz``, and the read slot no longer masks its hard-decision
+bit with the slot valid, because lbp_synd_check, its only user, masks it.
+lbp_commit sends its observable sweep registers instead of their next
+state, and the context store, which registered that next state, reads from
+them directly with one-cycle copies of its active-context flags.
+lbp_ingest registers its input-stall flag, and lbp_host delays it by one
+stage less.
+
+What the rule does not cover is a path from a register of one unit
+through logic at its output port and then through logic at the input of
+the next unit. Each unit run checks only its own side of such a path
+against the 30% budget of the other side. Many unit outputs are formed
+from the unit's own registers through logic, and no run checks that the
+logic on the far side of them stays within its 30%.
+
 7. Code Table Path
 ==================
 
