@@ -104,7 +104,10 @@ other beat. TUSER is set on the first beat of every job and on no other
 beat. A job of N_w windows consumes (N_w - 1) x C + W rounds, where W and C
 come from the active context (section 5.2). Rounds for a job can be sent
 before the job is pushed. They wait in a 64-beat ring and TREADY stays high
-while the ring has room.
+while the ring has room. A beat leaves the ring once every window that uses
+it has been copied into one of two window buffers, and window w of the
+running job is copied as its beats arrive once window w - 2 has handed its
+record to the result stream.
 
 A framing error is raised when TLAST is missing on the last beat of a round
 or present on another beat, when TUSER is set on a beat other than the
@@ -275,6 +278,19 @@ posteriors at the end of the leg include them.
 A table with a single layer decodes the same posteriors as the flooding
 order. It differs only at the end of a converged leg, where flooding skips
 the update of the converged iteration.
+
+An iteration takes L_IT cycles plus its hold cycles, which STAT_HOLDS
+counts. The read of an address holds while a variable of a valid slot has
+a write pending from an earlier layer, the layers of the previous
+iteration included, and passes in the cycle after the last such write
+lands. Writes land in read order, at most one address a cycle. Address k
+(from 0) of a group lands 7 + k cycles after the read of the group's last
+address, or in the cycle after the write of the address read before it if
+that is later. A group of n addresses read without a hold therefore writes
+each address n + 6 cycles after reading it, and later while a longer
+group before it is still writing. A table at the large build's maximum
+size meets the target of 128 cycles an iteration only when its layers keep
+these holds within 128 - L_IT.
 
 4.4 Legs
 --------
@@ -647,18 +663,23 @@ record.
 6.3 Context swap
 ----------------
 
-A swap request (CTRL.SWAP) with a valid shadow context is honored at the
-next window boundary, after the current window's record has been produced
-and before the next window reads the context. When a job is running and
-the shadow's R_D, W or C differ from the active context's, the swap waits
-for the end of the job. After the swap the new context is active and the
-old one becomes the shadow, marked invalid. A swap request is rejected
-with a SWAP_REJECTED error while STATUS.SHADOW_VALID reads 0 (the shadow
-is invalid or a load is running), while a swap is already pending, and
-when a load is accepted in the same CTRL write. A swap completes with the
-SWAP_DONE interrupt, which is set in the cycle in which SWAP_PENDING
-clears. With no job running, SWAP_DONE is set two cycles after BVALID of
-the CTRL write rises.
+A swap request (CTRL.SWAP) with a valid shadow context lands at the first
+window boundary at which every window that has started has been
+committed, so it can land before a running job's first window. When a job
+is running and the shadow's R_D, W or C differ from the active context's,
+the swap waits for the end of the job. A window decodes on the context
+that is active when its first leg starts. That is once its syndrome is
+complete and, under result backpressure, can be before the previous record
+has left (section 8.6). After the swap the new context is active and the
+old one becomes the shadow, marked invalid.
+
+A swap request is rejected with a SWAP_REJECTED error while
+STATUS.SHADOW_VALID reads 0 (the shadow is invalid or a load is running),
+while a swap is already pending, and when a load is accepted in the same
+CTRL write. A swap completes with the SWAP_DONE interrupt, which is set in
+the cycle in which SWAP_PENDING clears. SHADOW_VALID and ACTIVE_VALID show
+the swap one cycle before SWAP_PENDING clears. With no job running,
+SWAP_DONE is set two cycles after BVALID of the CTRL write rises.
 
 7. Result record
 ================
@@ -742,14 +763,15 @@ On a bank conflict or watchdog error, the segments already issued finish, no lat
 segment is issued, and the record of the window being decoded is an error
 record. This holds for the pass over the commit section as well. A conflict
 found there replaces the record of the window being committed, although its
-legs ended normally, and its fold is not applied. On a framing error,
-windows whose syndrome was complete before the error are decoded and
-reported normally, and the window whose rounds were arriving gets the error
-record instead. An error record has ERROR, LAST and CODE set, JOB_ID and
-WINDOW filled in, and every other field zero, and it never has dump beats.
-The job ends, the matching ERR_STATUS bit is set, and JOB_DONE and
-JOB_ERROR are both raised. Remaining rounds of the job are discarded as in
-section 2.2. The next job starts from a clean state.
+legs ended normally, and its fold is not applied. The last window of a job
+issues no commit-section address, so a bank conflict there is not found.
+On a framing error, windows whose syndrome was complete before the error
+are decoded and reported normally, and the window whose rounds were
+arriving gets the error record instead. An error record has ERROR, LAST
+and CODE set, JOB_ID and WINDOW filled in, and every other field zero, and
+it never has dump beats. The job ends, the matching ERR_STATUS bit is set,
+and JOB_DONE and JOB_ERROR are both raised. Remaining rounds of the job are
+discarded as in section 2.2. The next job starts from a clean state.
 
 7.4 Post-processor outcome
 --------------------------
@@ -814,9 +836,9 @@ Offset    Name            Access  Fields
 0x058     JOB_SEED        RW      [31:0] LFSR seed
 0x05C     JOB_FLAGS       RW      [0] DUMP
 0x080     STAT_JOB        RO      [15:0] job ID of the last ended job
-0x084     STAT_WINDOWS    RO      Records emitted
-0x088     STAT_ITERS      RO      Iterations over all windows
-0x08C     STAT_LEGS       RO      Legs over all windows
+0x084     STAT_WINDOWS    RO      Records emitted, error records included
+0x088     STAT_ITERS      RO      Sum of the records' ITERATIONS
+0x08C     STAT_LEGS       RO      Sum of the records' LEGS
 0x090     STAT_SAT        RO      Converged windows
 0x094     STAT_FAIL       RO      Failed windows
 0x098     STAT_LATENCY    RO      Largest window latency in cycles
@@ -931,10 +953,12 @@ failed or not.
 8.6 Simultaneous requests
 -------------------------
 
-A CTRL request is judged on the values that STATUS shows in the cycle in
-which its write takes effect, together with the other requests of the
-same write. The outcomes where two requests meet are listed in the
-following table.
+A CTRL request is judged on the values that STATUS shows in the cycle
+before BVALID of its write rises, together with the other requests of the
+same write. A change that STATUS first shows in the cycle in which BVALID
+rises comes too late for it, except a job start, which pops the queue
+first. The outcomes where two requests meet are listed in the following
+table.
 
 =========================================  ==============================================
 Case                                       Outcome
@@ -944,19 +968,28 @@ PUSH and a job start in one cycle          The start pops first, so a full queue
 PUSH, LOAD and SWAP in one CTRL write      Handled in the order LOAD, SWAP, PUSH, so an
                                            accepted LOAD makes the SWAP rejected
 SWAP while a load runs                     The swap is rejected (the shadow is invalid)
-SWAP as a load passes                      The swap is accepted from the cycle in which
-                                           LOAD_DONE is set, and rejected before it
+SWAP as a load passes                      The swap is rejected when BVALID rises in or
+                                           before the cycle in which LOAD_DONE is set, and
+                                           accepted after it
 SWAP after a failed load                   The swap is rejected until a load passes
                                            (section 8.5)
 LOAD while a swap is pending               The load is rejected
-SWAP and a job start in one cycle          The job starts on the old context, and the
-                                           swap then waits as in section 6.3
+LOAD as a load ends or a swap completes    The load is rejected when BVALID rises in or
+                                           before the cycle in which LOAD_DONE, LOAD_ERROR
+                                           or SWAP_DONE is set
+SWAP and a job start in one cycle          The job starts, and its first window decodes
+                                           on the new context unless its first leg started
+                                           before the swap request took effect or the swap
+                                           waits for the end of the job (section 6.3)
 SWAP and PUSH with no active context       The push is rejected (BAD_DESCRIPTOR) and the
                                            swap proceeds, because the swap has not yet
                                            made the shadow active
 SWAP while a record waits under result     The swap can complete before the record
-backpressure                               leaves. The record belongs to the old context
-                                           and the next window decodes on the new one
+backpressure (same R_D, W and C)           leaves, and the record belongs to the old
+                                           context. The next window decodes on the new
+                                           context if its first leg has not started when
+                                           the request takes effect, and otherwise the
+                                           window after it. The ports do not show which
 SWAP while a window is post-processed      The post-processor reads the active context,
                                            so the swap waits for the window boundary
                                            after that window (section 6.3)
@@ -989,7 +1022,9 @@ Statistics count over the job and are copied into the STAT registers when
 a job ends (normally or with an error). A job ends in the cycle in which
 the last beat of its last record is accepted. The STAT registers,
 JOB_ACTIVE and JOB_DONE show the end five cycles later, all in the same
-cycle, and the next job can start in that cycle.
+cycle, and a queued job starts in that cycle unless a swap is pending
+(section 6.2), so JOB_ACTIVE reads 0 for that one cycle and shows the new
+job from the next.
 
 STAT_OUT_STALL counts the cycles in which a record of the job is offered
 and not accepted. STAT_IN_STALL counts the cycles with s_syn_tvalid high
@@ -1027,9 +1062,10 @@ clear, and with ENABLE clear every window takes the cycles of release 1.0.
 ==========================
 
 The host must keep the table consistent with section 5.4. A bank conflict
-is detected. CHECK values outside the window, or section markers that do
-not match the header lengths, are not detected and give undefined records,
-but never hang the block.
+is detected on an address that is issued (section 7.3). CHECK values
+outside the window, or section markers that do not match the header
+lengths, are not detected and give undefined records, but never hang the
+block.
 
 The loader does not check the row and column weights. A variable can carry
 at most 15 edges, because the interlock counts the pending reads of each

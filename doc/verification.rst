@@ -1512,8 +1512,9 @@ the next iteration, and its holds are the hold cycles in between.
 of n iterations, and ``Compiled.timing`` those of a run of three.
 
 Because write-back drains in read order at one segment a cycle, a group's
-writes are late by as many cycles as the longest group issued since the
-last hold is longer than it. The hold at the wrap of a one-layer iteration
+writes are late by as many cycles as an earlier group is longer than it,
+less the hold cycles since that group's last read, taking the earlier
+group that gives the most. The hold at the wrap of a one-layer iteration
 is therefore up to 6 cycles plus the longest group, less what the
 repacking of section 6.2 saves.
 
