@@ -282,17 +282,17 @@ the update of the converged iteration.
 An iteration takes L_IT cycles plus its hold cycles, which STAT_HOLDS
 counts, and up to six more when no row of it has failed by the time its
 last address is read, because the next iteration then waits until every
-row has been checked. The read of an address holds while a variable of a valid slot has
-a write pending from an earlier layer, the layers of the previous
-iteration included, and passes in the cycle after the last such write
-lands. Writes land in read order, at most one address a cycle. Address k
-(from 0) of a group lands 7 + k cycles after the read of the group's last
-address, or in the cycle after the write of the address read before it if
-that is later. A group of n addresses read without a hold therefore writes
-each address n + 6 cycles after reading it, and later while a longer
-group before it is still writing. A table at the large build's maximum
-size meets the target of 128 cycles an iteration only when its layers keep
-these holds and that wait within 128 - L_IT.
+row has been checked. The read of an address holds while a variable of a
+valid slot has a write pending from an earlier layer, the layers of the
+previous iteration included, and passes in the cycle after the last such
+write lands. Writes land in read order, at most one address a cycle.
+Address k (from 0) of a group lands 7 + k cycles after the read of the
+group's last address, or in the cycle after the write of the address read
+before it if that is later. A group of n addresses read without a hold
+therefore writes each address n + 6 cycles after reading it, and later
+while a longer group before it is still writing. A table at the large
+build's maximum size meets the target of 128 cycles an iteration only when
+its layers keep these holds and that wait within 128 - L_IT.
 
 4.4 Legs
 --------
