@@ -583,3 +583,51 @@ carried the plain XOR value, for 64 lanes and 12 draws of 20 random and
 five chosen seeds. The Booth digits of spans 0, 1, 255 and 256, a seed load
 beside a draw, back-to-back legs and windows and a reset in mid-sweep also
 passed.
+
+12. Unit Port Paths Review
+==========================
+
+The scheduler formed its stall from the hazard register of lbp_vpu and sent
+it to six units, so a path crossed three units while each unit run gave its
+ports the budget of a path that crosses one. The change of section 6.7 of
+the Microarchitecture, which forms every such term in the units that use
+it, was reviewed against the requirements and the whole Microarchitecture.
+The findings are listed in the following table.
+
+====  ==============================================  =========  ==============================================  ==============================================
+#     Failing case                                    Severity   Fix                                             Covered by
+====  ==============================================  =========  ==============================================  ==============================================
+1     The context store reads its observable group    Medium     lbp_commit sends one kept copy of its sweep     Commit checker (every copy equals the sweep
+      RAMs from one registered request per RAM, so               valid and step per group RAM                    registers). make synth of the large
+      that no register drives more than one RAM's                (LBP_OBS_GROUPS), and the store keeps one       lbp_ctx_store and lbp_commit
+      address pins. Read straight from the commit                copy of its active-context flags per group.
+      unit's sweep register, one register would
+      drive all 13 group RAMs of the large build.
+2     The stall and the table read are now formed     Medium     lbp_vpu forms the stall once per plane, where   make synth of the large lbp_vpu,
+      behind 667 ps inputs, two to six gate levels               the old port net loaded one gate per plane,     lbp_edge_mem and lbp_ctx_store, and the
+      ahead of the widest enable nets (every                     and the other units keep their per-copy         layout runs of the small units
+      posterior entry's COUNT and OPEN, the edge                 structure. The slack is measured again by
+      memory's read copies, the segment RAM                      synthesis before the change lands.
+      enables). No run timed this.
+3     ``sch_hold_cycle`` feeds the host's hold        None       No change. The scheduler registers the          Port-path check of make pnr and make synth
+      statistic and was taken for a path from                    interlock term before the port
+      ``vpu_hazard_hz`` to an output.                            (``hold_cycle_q``).
+4     The FIRST_IT zeroing of ``emem_r_rx`` was       None       No change. The edge memory takes FIRST_IT from  Port-path check of make pnr and make synth
+      taken for a path from ``sch_ctl_rx`` through               its own registers loaded at HZ, and no path
+      the edge memory to the posterior unit.                     runs from its inputs to ``emem_r_rx``.
+5     The hand-over assertions of the leg             Medium     They are rewritten on what the leg controller   Leg controller checker and proof, scheduler
+      controller (``a_osd_forward_pass``,                        still drives (its own request, sweep and        and selector checkers
+      ``a_osd_forward_sweep``, ``a_osd_forward_sel``)            selection outputs idle while
+      and the proved hand-over rows lose their                   ``leg_osd_active`` is high), and the merged
+      subject once the select moves to the users.                terms are checked where they are formed.
+6     lbp_rst_sync has a path from ``rst_n`` through  Low        Named as permitted beside the AXI ready         Microarchitecture, section 6.7
+      a flip-flop's clear pin to its output.                     outputs.
+====  ==============================================  =========  ==============================================  ==============================================
+
+The reviewer found no fault in the stall flip-flops at reset release, at a
+fatal stop, at a pass start and on back-to-back passes, in the issue terms,
+in dropping the edge memory's valid gates, in moving the RX slot-bank
+register, in the observable read values around a swap, in a window take
+beside a swap request, in the post-processor's hand-over and hand-back, or
+in the input-stall count. The review also listed the sections that the
+change makes untrue, and they were rewritten with it.
