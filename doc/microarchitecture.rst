@@ -1411,10 +1411,11 @@ one unit port between two registers. No unit that ``lbp_top``
 instantiates therefore has a path from an input port to an output port,
 with one exception: ``rst_n`` reaches the ready outputs of the block's
 AXI ports (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``m_axi_rready`` and ``s_syn_tready``) through one gate. In the whole design
-that input is the output of the reset synchronizer's flip-flop and the
-output is a port of the block, so such a path also has a register at each
-end and crosses no other unit. A term that one unit would form from
+``m_axi_rready`` and ``s_syn_tready``) through one gate, and lbp_rst_sync
+asserts its output from ``rst_n`` through the clear pins of its flip-flops.
+In the whole design that input is the output of the reset synchronizer's
+flip-flop and the ready is a port of the block, so such a path also has a
+register at each end and crosses no other unit. A term that one unit would form from
 another unit's output and pass on is instead formed in every unit that
 uses it, from the register outputs of the units that own its parts. Each
 such change keeps the value that every user sees in every cycle, so no
@@ -1456,7 +1457,9 @@ of the pass and HZ registers, so in every cycle
 ~pass_abort_q``. ``lbp_stall`` forms ``(sch_stall_iter & (|vpu_hazard_hz))
 | (sch_stall_scan & osd_hold_hz)``, which is the stall of section 2.2. The
 scheduler's checker compares both flip-flops with their terms in every
-cycle. The issue terms are formed from scheduler registers only, so that
+cycle. lbp_vpu forms the stall once per plane, where the old port net
+loaded one gate per plane (section 2.4), and the other units form it once
+for each group of registers that the old net loaded. The issue terms are formed from scheduler registers only, so that
 ``issue_go = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
 (chk_iter_id == sch_issue_id))) & ~stall``.
 
@@ -1473,8 +1476,10 @@ moves from lbp_edge_mem to lbp_vpu, which loads it from
 ``emem_slot_bank_hz``, and the read slot no longer masks its hard-decision
 bit with the slot valid, because lbp_synd_check, its only user, masks it.
 lbp_commit sends its observable sweep registers instead of their next
-state, and the context store, which registered that next state, reads from
-them directly with one-cycle copies of its active-context flags.
+state, one kept copy for each observable group RAM (``LBP_OBS_GROUPS``), and
+the context store, which registered that next state once per group, reads
+each group from its own copy, with one-cycle copies of its active-context
+flags, so that no register still drives more than one RAM's address pins.
 lbp_ingest registers its input-stall flag, and lbp_host delays it by one
 stage less.
 
