@@ -304,6 +304,10 @@ The port checker asserts that no port accepts or offers a transfer while
 transfer offered in the first cycle after reset is taken at most four
 cycles after the release (s_syn_tready, which an empty ring holds high) or
 seven cycles after it (AW, W and AR).
+It also follows the bursts open on the AXI4 read master. A beat that
+arrives with none open is a stray beat, which must come while no load runs
+and ends no burst. The checker reads whether a load runs from the loader's
+busy flag, the one internal net that it reads.
 
 2.2 Timing Statistics
 ---------------------
@@ -2104,7 +2108,8 @@ lbp_ctx_store            lbp_ctx_store, RAM wrappers with free read data
 lbp_edge_mem             lbp_edge_mem, at most 64 segments in flight, each leaving OUT
                          at least five cycles after HZ, one tracked segment of any
                          number below 255
-lbp_loader               lbp_loader, AXI memory model of in-order bursts
+lbp_loader               lbp_loader, AXI memory model of in-order bursts, and beats
+                         of no burst, with any RLAST, while no load runs
 lbp_host                 lbp_host with the job queue (4 entries)
 lbp_commit               lbp_commit with its record FIFO
 lbp_ingest_prove         lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS,
@@ -2180,7 +2185,8 @@ c_b_wait_fair, c_r_wait_fair and c_ar_wait_fair of lbp_host, and
 c_out_wait_fair of lbp_commit). The verdicts and times are those
 of the ``make formal`` of the eight-core CI run (section 11), in wall seconds
 of each task, three tasks at a time. Rows of one task share its time.
-Every row passed in that run.
+Every row passed in that run. The lbp_loader task has been run alone since
+its memory model takes stray beats, and passed in 1 second.
 
 =========================  ===============================================  =====  =====  =========  ================================
 Task                       Property                                         Mode   Depth  Time (s)   Checker assertion

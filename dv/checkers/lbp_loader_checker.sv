@@ -41,16 +41,18 @@ module lbp_loader_checker #(
 
   int outstanding;
   logic ar_fire;
-  logic r_last_fire;
+  logic burst_end;
 
-  assign ar_fire     = m_axi_arvalid && m_axi_arready;
-  assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  // A beat taken while no burst is outstanding is a stray beat, which the
+  // loader drops, so its RLAST ends no burst
+  assign ar_fire   = m_axi_arvalid && m_axi_arready;
+  assign burst_end = m_axi_rvalid && m_axi_rready && m_axi_rlast && outstanding != 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 0;
     end else begin
-      outstanding <= outstanding + int'(ar_fire) - int'(r_last_fire);
+      outstanding <= outstanding + int'(ar_fire) - int'(burst_end);
     end
   end
 
@@ -90,7 +92,7 @@ module lbp_loader_checker #(
   a_ar_busy : assert property (@(posedge clk) disable iff (!rst_n)
       $rose(m_axi_arvalid) |-> ldr_busy);
   a_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding <= OUTSTANDING_MAX && outstanding >= 0);
+      outstanding <= OUTSTANDING_MAX);
 
   // Address wait under a fair memory. The formal proof assumes ARREADY is
   // never low for more than FAIR_LIMIT cycles in a row, and the testbench
@@ -122,9 +124,10 @@ module lbp_loader_checker #(
   a_ar_bound : assert property (@(posedge clk) disable iff (!rst_n)
       ar_fair |-> ar_age <= ar_low && ar_age <= FAIR_LIMIT);
 
-  // Read data comes only for requested bursts, in order with ID 0
+  // Read data comes only for requested bursts, in order with ID 0, and
+  // stray beats only while no load runs
   a_r_requested : assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid |-> outstanding > 0);
+      m_axi_rvalid |-> outstanding > 0 || !ldr_busy);
   a_r_id : assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == 4'd0);
   a_r_resp_known : assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid |-> !$isunknown(m_axi_rresp));

@@ -9,6 +9,7 @@ module lbp_loader_formal (
     m_axi_rvalid,
     m_axi_rdata,
     m_axi_rresp,
+    stray_last,
     host_load_start,
     host_load_addr,
     host_load_words
@@ -25,6 +26,7 @@ module lbp_loader_formal (
   input logic m_axi_rvalid;
   input logic [63:0] m_axi_rdata;
   input logic [1:0] m_axi_rresp;
+  input logic stray_last;
   input logic host_load_start;
   input logic [31:0] host_load_addr;
   input logic [19:0] host_load_words;
@@ -121,19 +123,23 @@ module lbp_loader_formal (
   // Host starts a load only when the loader is idle
   always @(*) if (host_load_start) assume (!ldr_busy);
 
-  // Memory: bursts in order, LEN + 1 beats each, at most four outstanding
+  // Memory: bursts in order, LEN + 1 beats each, at most four outstanding.
+  // While no load runs it may also send stray beats with any RLAST, which
+  // belong to no burst.
   logic [2:0] outstanding = '0;
   logic [7:0] burst_len[4];
   logic [1:0] burst_head = '0;
   logic [7:0] beat = '0;
   logic       ar_fire;
   logic       r_fire;
+  logic       r_stray;
   logic       r_last;
 
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_fire  = m_axi_rvalid && m_axi_rready;
+  assign r_stray = outstanding == 0;
   assign r_last  = beat == burst_len[burst_head];
-  assign m_axi_rlast = r_last;
+  assign m_axi_rlast = r_stray ? stray_last : r_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,15 +148,15 @@ module lbp_loader_formal (
       beat        <= '0;
     end else begin
       if (ar_fire) burst_len[2'(burst_head + outstanding[1:0])] <= m_axi_arlen;
-      if (r_fire) begin
+      if (r_fire && !r_stray) begin
         beat <= r_last ? 8'd0 : beat + 8'd1;
         if (r_last) burst_head <= burst_head + 2'd1;
       end
-      outstanding <= outstanding + 3'(ar_fire) - 3'(r_fire && r_last);
+      outstanding <= outstanding + 3'(ar_fire) - 3'(r_fire && !r_stray && r_last);
     end
   end
 
-  always @(*) if (m_axi_rvalid) assume (outstanding != 0);
+  always @(*) if (m_axi_rvalid) assume (!r_stray || !ldr_busy);
 
   // Memory fairness: ARREADY is never low for more than FAIR_LIMIT cycles in a
   // row

@@ -44,7 +44,8 @@ module lbp_port_checker (
     input logic [ 1:0] m_axi_rresp,
     input logic        m_axi_rlast,
     input logic [ 3:0] m_axi_rid,
-    input logic        irq
+    input logic        irq,
+    input logic        load_busy
 );
 
   localparam int         MAX_BURSTS   = 4;
@@ -150,6 +151,7 @@ module lbp_port_checker (
   logic lite_r_accept;
   logic ar_accept;
   logic r_accept;
+  logic burst_end;
 
   assign aw_accept      = s_axil_awvalid && s_axil_awready;
   assign w_accept       = s_axil_wvalid && s_axil_wready;
@@ -165,6 +167,10 @@ module lbp_port_checker (
   int bursts_open;
   int beats_left[$];
 
+  // A beat taken while no burst is open is a stray beat, and its RLAST ends
+  // no burst
+  assign burst_end = r_accept && m_axi_rlast && bursts_open != 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_open      <= 0;
@@ -175,7 +181,7 @@ module lbp_port_checker (
       aw_open      <= aw_open + int'(aw_accept) - int'(b_accept);
       w_open       <= w_open + int'(w_accept) - int'(b_accept);
       lite_ar_open <= lite_ar_open + int'(lite_ar_accept) - int'(lite_r_accept);
-      bursts_open  <= bursts_open + int'(ar_accept) - int'(r_accept && m_axi_rlast);
+      bursts_open  <= bursts_open + int'(ar_accept) - int'(burst_end);
     end
   end
 
@@ -278,7 +284,7 @@ module lbp_port_checker (
   else $error("AXI4 burst at %08h of %0d beats crosses a 4 KB boundary", m_axi_araddr,
               int'(m_axi_arlen) + 1);
   a_ar_outstanding : assert property (@(posedge clk) disable iff (!rst_n)
-      ar_accept |-> bursts_open - int'(r_accept && m_axi_rlast) < MAX_BURSTS)
+      ar_accept |-> bursts_open - int'(burst_end) < MAX_BURSTS)
   else $error("AXI4 read master has more than %0d bursts outstanding", MAX_BURSTS);
 
   // --------------------------------------------------------------------------
@@ -288,9 +294,11 @@ module lbp_port_checker (
       m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
           $stable({m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_rid}))
   else $error("AXI4 R changed before RREADY");
+  // The ports do not show whether a load runs, so load_busy is the loader's
+  // busy flag, the one internal net that this checker reads
   a_r_after_request : assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid |-> bursts_open > 0)
-  else $error("AXI4 RVALID without an outstanding burst");
+      m_axi_rvalid |-> bursts_open > 0 || !load_busy)
+  else $error("AXI4 RVALID without an outstanding burst while a load runs");
   a_r_id : assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid |-> m_axi_rid == 4'd0)
   else $error("AXI4 RID %0d, must be 0", m_axi_rid);

@@ -181,7 +181,8 @@ module tb_top;
       .m_axi_rresp   (m_axi_rresp),
       .m_axi_rlast   (m_axi_rlast),
       .m_axi_rid     (m_axi_rid),
-      .irq           (irq)
+      .irq           (irq),
+      .load_busy     (ldr_busy)
   );
 
   // --------------------------------------------------------------------------
