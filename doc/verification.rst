@@ -282,7 +282,10 @@ timed_write A D W R sink|mem                       Write started W cycles after 
 mem F A / memerr A                                 Place an image, mark a word to return SLVERR
 mem_hold N / release_mem                           Hold the N-th memory beat from now, offer it at the next
                                                    edge once released
-wait_mem_beats N                                   Wait for N more memory beats
+mem_stray N                                        Offer a read burst of N beats that no AR requested, one
+                                                   beat a cycle ahead of any requested beat, with RRESP
+                                                   OKAY and RLAST on its last beat
+wait_mem_beats N                                   Wait for N more memory beats, stray beats included
 stream F / wait_stream / wait_accepted N           Queue syndrome beats, wait until all or N more are taken
 pending N                                          Fail unless N syndrome beats wait in the source
 expect F [E] / wait_records N                      Queue expected records with their window ends E, wait
@@ -641,6 +644,11 @@ reset_in_load_burst          Reset after 300 beats of a load
 reset_in_decode              Reset 150 cycles after the last beat of a decoding job
 reset_in_result_stall        Reset while a record waits on a held sink
 reset_in_syndrome_beats      Reset after 5 beats of a job, with 40 % source stalls
+stray_read_bursts            Read bursts of 1, 8 and 3 beats that no AR requested (RID 0,
+                             RRESP OKAY), offered from four cycles after the release of
+                             reset while no load runs. Every beat must be taken, the host
+                             registers must show no error, and a load and a 3-window job
+                             after four idle cycles must decode against the model
 swap_at_window_boundary      Five swaps in one 8-window job, each written as the held
                              record of a window is released 0, 1, 2, 3 or 5 cycles later,
                              and the other table reloaded while the job decodes

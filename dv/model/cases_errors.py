@@ -634,6 +634,37 @@ def family_reset_point(case, definition):
 
 
 # ============================================================================
+# Read beats that no load requested
+# ============================================================================
+
+
+def family_stray_bursts(case, definition):
+    """Read bursts that no AR requested, taken while no load runs, then a load and a job."""
+    setup = Setup(case, definition)
+    host = HostState()
+    bursts = definition["bursts"]
+    require(bursts and all(1 <= beats <= 256 for beats in bursts), "a stray burst has 1 to 256 beats")
+    case.comment("stray read bursts from the memory after reset, while no load runs")
+    case.line("idle %d" % definition.get("release_idle", 4))
+    for beats in bursts:
+        case.line("mem_stray %d" % beats)
+    case.line("wait_mem_beats %d" % sum(bursts))
+    case.line("idle %d" % definition.get("idle", 4))
+    check_host(case, host, 0)
+
+    case.comment("a load and a job against the model")
+    context = load(case, host, "main", setup.compiled.words)
+    jobs, beat_lists = jobs_of(case, setup, context, 1, definition["windows"], dump=True)
+    outcomes = case.run_jobs(jobs, beat_lists, setup.window, setup.compiled)
+    require(any(record.weight for record in outcomes[0].records), "the job carries no error")
+    case.settings(setup.settings)
+    case.push(jobs[0])
+    case.expect("job", outcomes[0].records, case.beats_sent)
+    case.stream("job", beat_lists[0])
+    end_of_jobs(case, host, outcomes)
+
+
+# ============================================================================
 # Swaps at window boundaries, loads while decoding
 # ============================================================================
 
@@ -762,6 +793,7 @@ FAMILIES = {
     "w1c_irq": family_w1c_irq,
     "w1c_error": family_w1c_error,
     "reset_point": family_reset_point,
+    "stray_bursts": family_stray_bursts,
     "swap_boundary": family_swap_boundary,
     "framing_one_beat": family_framing_one_beat,
 }

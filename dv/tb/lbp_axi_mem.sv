@@ -51,11 +51,16 @@ module lbp_axi_mem (
   logic [63:0] burst_start[$];
   int          beat_index = 0;
 
+  int          stray_beats[$];
+  int          stray_index = 0;
+  bit          offer_stray = 1'b0;
+
   longint      hold_at = -1;
   bit          hold_released = 1'b0;
   longint      bursts_served = 0;
   longint      beats_served = 0;
   longint      unplaced_reads = 0;
+  longint      stray_bursts_served = 0;
   int          bursts_dropped = 0;
 
   function automatic void place(input logic [31:0] address, input logic [63:0] data);
@@ -76,6 +81,13 @@ module lbp_axi_mem (
 
   function automatic bit on_hold();
     return hold_at >= 0 && beats_served >= hold_at;
+  endfunction
+
+  // A burst that no AR requested, offered one beat a cycle ahead of any
+  // requested beat, with RRESP OKAY and RLAST on its last beat
+  function automatic void stray_burst(input int beats);
+    if (beats < 1 || beats > 256) fail($sformatf("memory: stray burst of %0d beats", beats));
+    stray_beats.push_back(beats);
   endfunction
 
   function automatic void mark_error(input logic [31:0] address);
@@ -110,6 +122,9 @@ module lbp_axi_mem (
         burst_beats.delete();
         burst_start.delete();
         beat_index = 0;
+        stray_beats.delete();
+        stray_index = 0;
+        offer_stray = 1'b0;
         hold_at = -1;
         hold_released = 1'b0;
         arready <= 1'b0;
@@ -126,20 +141,37 @@ module lbp_axi_mem (
         // Beat accepted
         if (rvalid && rready) begin
           beats_served++;
-          beat_index++;
-          if (beat_index == burst_beats[0]) begin
-            void'(burst_address.pop_front());
-            void'(burst_beats.pop_front());
-            void'(burst_start.pop_front());
-            beat_index = 0;
-            bursts_served++;
+          if (offer_stray) begin
+            stray_index++;
+            if (stray_index == stray_beats[0]) begin
+              void'(stray_beats.pop_front());
+              stray_index = 0;
+              stray_bursts_served++;
+              $display("[%0d] memory: stray burst taken", cycle);
+            end
+          end else begin
+            beat_index++;
+            if (beat_index == burst_beats[0]) begin
+              void'(burst_address.pop_front());
+              void'(burst_beats.pop_front());
+              void'(burst_start.pop_front());
+              beat_index = 0;
+              bursts_served++;
+            end
           end
         end
 
-        // Next beat, in burst order, after the burst latency and a random gap
+        // Next beat: a stray beat without a gap, or else in burst order,
+        // after the burst latency and a random gap
         holding = rvalid && !rready;
         if (!holding) begin
-          if (burst_beats.size() != 0 && cycle >= burst_start[0] && !on_hold() &&
+          offer_stray = stray_beats.size() != 0;
+          if (offer_stray) begin
+            rdata  <= {$urandom, $urandom};
+            rresp  <= RESP_OKAY;
+            rlast  <= stray_index == stray_beats[0] - 1;
+            rvalid <= 1'b1;
+          end else if (burst_beats.size() != 0 && cycle >= burst_start[0] && !on_hold() &&
               (hold_released || $urandom_range(99) >= GAP_PERCENT)) begin
             hold_released = 1'b0;
             address = 32'(burst_address[0] + 8 * longint'(beat_index));

@@ -760,6 +760,11 @@ module tb_top;
       if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
       else u_mem.hold_at_beat(u_mem.beats_served + count);
 
+    end else if (command == "mem_stray") begin
+      ok = arguments_ok(words, 1) && parse_decimal(words[1], count) && count >= 1 && count <= 256;
+      if (!ok) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
+      else u_mem.stray_burst(int'(count));
+
     end else if (command == "release_mem") begin
       if (!arguments_ok(words, 0)) fail($sformatf("script: cannot parse '%s'", trim_end(line)));
       else u_mem.release_hold();
@@ -845,7 +850,8 @@ module tb_top;
              cycle, u_scoreboard.records_received, u_scoreboard.expected_pending());
     $display("  %0d syndrome beats accepted, %0d queued, %0d register writes, %0d reads,",
              u_source.accepted, u_source.pending(), u_axil.writes, u_axil.reads);
-    $display("  %0d memory bursts and %0d beats served", u_mem.bursts_served, u_mem.beats_served);
+    $display("  %0d memory bursts, %0d stray bursts and %0d beats served", u_mem.bursts_served,
+             u_mem.stray_bursts_served, u_mem.beats_served);
   end
 
 endmodule
