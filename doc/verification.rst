@@ -282,7 +282,10 @@ timed_write A D W R sink|mem                       Write started W cycles after 
 mem F A / memerr A                                 Place an image, mark a word to return SLVERR
 mem_hold N / release_mem                           Hold the N-th memory beat from now, offer it at the next
                                                    edge once released
-wait_mem_beats N                                   Wait for N more memory beats
+mem_stray N                                        Offer a read burst of N beats that no AR requested, one
+                                                   beat a cycle ahead of any requested beat, with RRESP
+                                                   OKAY and RLAST on its last beat
+wait_mem_beats N                                   Wait for N more memory beats, stray beats included
 stream F / wait_stream / wait_accepted N           Queue syndrome beats, wait until all or N more are taken
 pending N                                          Fail unless N syndrome beats wait in the source
 expect F [E] / wait_records N                      Queue expected records with their window ends E, wait
@@ -304,6 +307,10 @@ The port checker asserts that no port accepts or offers a transfer while
 transfer offered in the first cycle after reset is taken at most four
 cycles after the release (s_syn_tready, which an empty ring holds high) or
 seven cycles after it (AW, W and AR).
+It also follows the bursts open on the AXI4 read master. A beat that
+arrives with none open is a stray beat, which must come while no load runs
+and ends no burst. The checker reads whether a load runs from the loader's
+busy flag, the one internal net that it reads.
 
 2.2 Timing Statistics
 ---------------------
@@ -637,6 +644,11 @@ reset_in_load_burst          Reset after 300 beats of a load
 reset_in_decode              Reset 150 cycles after the last beat of a decoding job
 reset_in_result_stall        Reset while a record waits on a held sink
 reset_in_syndrome_beats      Reset after 5 beats of a job, with 40 % source stalls
+stray_read_bursts            Read bursts of 1, 8 and 3 beats that no AR requested (RID 0,
+                             RRESP OKAY), offered from four cycles after the release of
+                             reset while no load runs. Every beat must be taken, the host
+                             registers must show no error, and a load and a 3-window job
+                             after four idle cycles must decode against the model
 swap_at_window_boundary      Five swaps in one 8-window job, each written as the held
                              record of a window is released 0, 1, 2, 3 or 5 cycles later,
                              and the other table reloaded while the job decodes
@@ -2105,7 +2117,8 @@ lbp_ctx_store            lbp_ctx_store, RAM wrappers with free read data
 lbp_edge_mem             lbp_edge_mem, at most 64 segments in flight, each leaving OUT
                          at least five cycles after HZ, one tracked segment of any
                          number below 255
-lbp_loader               lbp_loader, AXI memory model of in-order bursts
+lbp_loader               lbp_loader, AXI memory model of in-order bursts, and beats
+                         of no burst, with any RLAST, while no load runs
 lbp_host                 lbp_host with the job queue (4 entries)
 lbp_commit               lbp_commit with its record FIFO
 lbp_ingest_prove         lbp_ingest, tables with 1 <= C <= W and W x R_D <= CHECKS,
@@ -2181,7 +2194,8 @@ c_b_wait_fair, c_r_wait_fair and c_ar_wait_fair of lbp_host, and
 c_out_wait_fair of lbp_commit). The verdicts and times are those
 of the ``make formal`` of the eight-core CI run (section 11), in wall seconds
 of each task, three tasks at a time. Rows of one task share its time.
-Every row passed in that run.
+Every row passed in that run. The lbp_loader task has been run alone since
+its memory model takes stray beats, and passed in 1 second.
 
 =========================  ===============================================  =====  =====  =========  ================================
 Task                       Property                                         Mode   Depth  Time (s)   Checker assertion
