@@ -95,7 +95,7 @@ on the development machine.
 | SymbiYosys with Yices and Bitwuzla | 0.68, 2.7.0 and 0.8.2 | `make formal` |
 | eqy (Yosys equivalence checker) | a head build (3bee46b), no release number | `make mutants` |
 | GNU make, git, flock, ccache and GNU time (`/usr/bin/time`) | make 4.4.1, ccache 4.11.2 | every target and `.ci/run` |
-| Python 3 with NumPy, SciPy and galois | 3.11, 2.4.6, 1.17.1 and 0.4.12 | the model, the case generator, the vectors of the osd_core unit test and `make perf` |
+| Python 3 with NumPy, SciPy and galois | 3.11, 2.4.6, 1.17.1 and 0.4.13 | the model, the case generator, the vectors of the osd_core unit test and `make perf` |
 | OpenROAD flow scripts with the ASAP7 platform, in `$FLOW_HOME` | 26Q2 | `make synth`, `make pnr`, `make gls` |
 | Icarus Verilog | 13.0 | `make gls` |
 
