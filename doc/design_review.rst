@@ -603,11 +603,11 @@ The findings are listed in the following table.
       address pins. Read straight from the commit                copy of its active-context flags per group.
       unit's sweep register, one register would
       drive all 13 group RAMs of the large build.
-2     The stall and the table read are now formed     Medium     lbp_vpu forms the stall once per plane, where   make synth of the large lbp_vpu,
-      behind 667 ps inputs, two to six gate levels               the old port net loaded one gate per plane,     lbp_edge_mem and lbp_ctx_store, and the
-      ahead of the widest enable nets (every                     and the other units keep their per-copy         layout runs of the small units
-      posterior entry's COUNT and OPEN, the edge                 structure. The slack is measured again by
-      memory's read copies, the segment RAM                      synthesis before the change lands.
+2     The stall and the table read are now formed     Medium     No change of structure. Each unit forms the     make synth of the large lbp_vpu,
+      behind 667 ps inputs, two to six gate levels               stall once, and its net loads the gates that    lbp_edge_mem and lbp_ctx_store, and the
+      ahead of the widest enable nets (every                     the old port net loaded. The slack of these     layout runs of the small units
+      posterior entry's COUNT and OPEN, the edge                 units is measured again by synthesis.
+      memory's read copies, the segment RAM
       enables). No run timed this.
 3     ``sch_hold_cycle`` feeds the host's hold        None       No change. The scheduler registers the          Port-path check of make pnr and make synth
       statistic and was taken for a path from                    interlock term before the port

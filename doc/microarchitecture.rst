@@ -1457,9 +1457,8 @@ of the pass and HZ registers, so in every cycle
 ~pass_abort_q``. ``lbp_stall`` forms ``(sch_stall_iter & (|vpu_hazard_hz))
 | (sch_stall_scan & osd_hold_hz)``, which is the stall of section 2.2. The
 scheduler's checker compares both flip-flops with their terms in every
-cycle. lbp_vpu forms the stall once per plane, where the old port net
-loaded one gate per plane (section 2.4), and the other units form it once
-for each group of registers that the old net loaded. The issue terms are formed from scheduler registers only, so that
+cycle. Each unit forms the stall once, and its net loads the gates that
+the old port net loaded. The issue terms are formed from scheduler registers only, so that
 ``issue_go = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
 (chk_iter_id == sch_issue_id))) & ~stall``.
 
