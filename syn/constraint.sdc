@@ -5,16 +5,25 @@
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
-# 450 MHz, in ps as the ASAP7 libraries are
+# 450 MHz, in ps as the ASAP7 libraries are. A unit with no register has
+# no clk port, and its port delays refer to a virtual clock of the same
+# period instead.
 set clk_period 2222
-create_clock -name core_clock -period $clk_period [get_ports clk]
+set clk_port [get_ports -quiet clk]
+if {[llength $clk_port] > 0} {
+  create_clock -name core_clock -period $clk_period $clk_port
+} else {
+  create_clock -name core_clock -period $clk_period
+}
 
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-# Every input comes from a register of the neighbouring block and every
-# output goes to one. The maximum delays leave that block 30% of the period
-# and the minimum delays one clock-to-Q and a short wire.
+# The maximum delays leave the unit on the far side of each port 30% of
+# the period, and the minimum delays one clock-to-Q and a short wire. No
+# unit of lbp_top has a path from an input port to an output port, except
+# from rst_n to a ready output of the block's own ports, so every path
+# between units crosses one port (syn/port_paths.tcl checks this).
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 40
 
@@ -28,8 +37,10 @@ set unit_run [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "
 # delay, as they do in the whole design. Before it the clock is ideal and
 # nothing changes.
 set port_reference {}
-if {$unit_run && [info exists ::env(LBP_PORT_REFERENCE)] && $::env(LBP_PORT_REFERENCE)} {
-  set port_reference [list -reference_pin [lindex [all_registers -clock_pins -edge_triggered] 0]]
+set clock_pins [all_registers -clock_pins -edge_triggered]
+if {$unit_run && [llength $clock_pins] > 0 &&
+    [info exists ::env(LBP_PORT_REFERENCE)] && $::env(LBP_PORT_REFERENCE)} {
+  set port_reference [list -reference_pin [lindex $clock_pins 0]]
 }
 
 set_input_delay  -clock core_clock -max $io_max_delay {*}$port_reference $data_inputs

@@ -41,6 +41,39 @@ fi
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
+# Each run is synthesized first, and syn/port_paths.tcl then reads its
+# constraints into OpenSTA and, for a unit of lbp_top, lists every path from
+# an input port to an output port. A run whose constraints do not read or
+# that has a path not permitted is not laid out.
+port_paths() {
+  local build=$1 top=$2 work=$3 base=$4
+  local flow_args=(-C "$FLOW_HOME" --no-print-directory
+                   DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
+                   LBP_REPO="$repo" LBP_BUILD="$build" LBP_TOP="$top" LBP_FLOW=pnr)
+  local name value mode=submodule
+  local -A flow_var
+  for name in LIB_FILES LBP_UNITS LBP_TIME_RESETS LBP_PORT_REFERENCE; do
+    value=$(make -s "${flow_args[@]}" "print-$name" | sed -n "s/^$name: //p")
+    if [[ -z "$value" ]]; then
+      echo "run_pnr: $name is not set for $build $top"
+      return 1
+    fi
+    flow_var[$name]=$value
+  done
+  for name in ${flow_var[LBP_UNITS]}; do
+    if [[ "lbp_$name" == "$top" ]]; then
+      mode=unit
+    fi
+  done
+  mkdir -p "$work/reports/$base"
+  DESIGN_NAME="$top" LBP_TIME_RESETS="${flow_var[LBP_TIME_RESETS]}" \
+    LBP_PORT_REFERENCE="${flow_var[LBP_PORT_REFERENCE]}" \
+    LBP_RESULTS_DIR="$work/results/$base" LBP_REPORTS_DIR="$work/reports/$base" \
+    LBP_TOP="$top" LBP_NETLIST=1_2_yosys.v LBP_SDC_FILE="$repo/syn/constraint.sdc" \
+    LBP_LIB_FILES="${flow_var[LIB_FILES]}" LBP_PORT_PATHS="$mode" \
+    sta -no_init -no_splash -exit "$repo/syn/port_paths.tcl"
+}
+
 mkdir -p "$repo/build/pnr"
 failed=0
 report_args=()
@@ -50,16 +83,27 @@ for run in "${runs[@]}"; do
   work="$repo/build/pnr/$build"
   base="asap7/lbp_${build}_${top}/base"
   log="$repo/build/pnr/${build}_${top}.log"
+  flow=(make -C "$FLOW_HOME" --no-print-directory
+        DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
+        LBP_REPO="$repo" LBP_BUILD="$build" LBP_TOP="$top" LBP_FLOW=pnr
+        NUM_CORES="${PNR_CORES:-3}")
+  report_args+=("$build:$top:$work/reports/$base:$work/logs/$base")
 
   echo "pnr $build $top ($(date -u +%H:%M))"
-  if ! make -C "$FLOW_HOME" --no-print-directory \
-      DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" \
-      LBP_REPO="$repo" LBP_BUILD="$build" LBP_TOP="$top" LBP_FLOW=pnr \
-      NUM_CORES="${PNR_CORES:-3}" finish > "$log" 2>&1; then
+  if ! "${flow[@]}" synth > "$log" 2>&1; then
+    echo "run_pnr: synthesis of $build $top failed, see $log" >&2
+    failed=1
+    continue
+  fi
+  if ! port_paths "$build" "$top" "$work" "$base" >> "$log" 2>&1; then
+    echo "run_pnr: port paths of $build $top failed, see $log" >&2
+    failed=1
+    continue
+  fi
+  if ! "${flow[@]}" finish >> "$log" 2>&1; then
     echo "run_pnr: layout of $build $top failed, see $log" >&2
     failed=1
   fi
-  report_args+=("$build:$top:$work/reports/$base:$work/logs/$base")
 done
 
 # ----------------------------------------------------------------------------

@@ -88,9 +88,21 @@ run_one() {
     echo "run_synth: timing of $build $top failed, see $log.sta.log" >&2
     return 1
   fi
+
+  # A unit of lbp_top has no path from an input port to an output port
+  # (syn/port_paths.tcl)
+  if [[ " $(echo $units) " == *" $top "* ]]; then
+    if ! LBP_RESULTS_DIR="$results" LBP_REPORTS_DIR="$reports" LBP_TOP="$top" \
+        LBP_NETLIST=1_2_yosys.v LBP_LIB_FILES="$lib_files" LBP_PORT_PATHS=unit \
+        LBP_SDC_FILE="$repo/syn/constraint.sdc" \
+        sta -no_init -no_splash -exit syn/port_paths.tcl > "$log.ports.log" 2>&1; then
+      echo "run_synth: port paths of $build $top failed, see $log.ports.log" >&2
+      return 1
+    fi
+  fi
 }
 export -f run_one
-export repo
+export repo units
 
 mkdir -p "$repo/build/syn"
 if ! printf '%s\n' "${runs[@]}" | xargs -P "${SYNTH_JOBS:-1}" -I{} bash -c 'run_one {}'; then

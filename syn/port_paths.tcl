@@ -1,0 +1,82 @@
+# ============================================================================
+# port_paths.tcl : paths from input ports to output ports of a unit
+# ============================================================================
+
+set results $::env(LBP_RESULTS_DIR)
+set reports $::env(LBP_REPORTS_DIR)
+set top     $::env(LBP_TOP)
+set netlist $::env(LBP_NETLIST)
+set sdc     $::env(LBP_SDC_FILE)
+
+# LBP_PORT_PATHS is "unit" for a module that lbp_top instantiates, whose
+# input-to-output paths are listed and must be permitted, and "submodule"
+# for a part of lbp_vpu laid out alone, whose ports are budgets only
+set mode $::env(LBP_PORT_PATHS)
+
+# The AXI ready outputs of the block may take the synchronized reset
+set block_readys {s_axil_awready s_axil_wready s_axil_arready m_axi_rready s_syn_tready}
+
+# ----------------------------------------------------------------------------
+# Design and constraints
+# ----------------------------------------------------------------------------
+foreach lib $::env(LBP_LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $results/$netlist
+link_design $top
+if {[catch {read_sdc $sdc} message]} {
+  puts "port_paths: $top: the SDC did not read: $message"
+  exit 1
+}
+if {[llength [all_clocks]] != 1} {
+  puts "port_paths: $top: expected one clock, found [llength [all_clocks]]"
+  exit 1
+}
+
+file delete -force $reports/port_paths_failed.txt
+set report [open $reports/port_paths.txt w]
+puts $report "unit $top, constraints read, clock [get_full_name [all_clocks]]"
+if {$mode eq "submodule"} {
+  puts $report "paths from inputs to outputs not checked: a submodule of lbp_vpu"
+  close $report
+  puts "port_paths: $top: constraints read, submodule not checked"
+  exit 0
+}
+
+# ----------------------------------------------------------------------------
+# Input to output paths
+# ----------------------------------------------------------------------------
+# Every input, the clock excepted, is searched to every output. A path from
+# rst_n to a ready of the block's ports is permitted, any other fails.
+set inputs [all_inputs -no_clocks]
+set found 0
+set failed 0
+foreach port [get_ports [all_outputs]] {
+  set name [get_full_name $port]
+  set paths [find_timing_paths -from $inputs -to $port -path_delay max \
+                 -group_path_count 1000 -endpoint_path_count 1000]
+  set starts {}
+  foreach path $paths {
+    set start [get_full_name [get_property $path startpoint]]
+    if {[lsearch -exact $starts $start] < 0} {
+      lappend starts $start
+    }
+  }
+  foreach start [lsort $starts] {
+    incr found
+    set base [regsub {\[.*$} $name {}]
+    if {$start eq "rst_n" && [lsearch -exact $block_readys $base] >= 0} {
+      puts $report "permitted $start -> $name"
+    } else {
+      incr failed
+      puts $report "failed    $start -> $name"
+      report_checks -from [get_ports $start] -to $port -path_delay max \
+          -digits 1 >> $reports/port_paths_failed.txt
+    }
+  }
+}
+puts $report "paths $found, failed $failed"
+close $report
+
+puts "port_paths: $top: $found input-to-output paths, $failed not permitted"
+exit [expr {$failed > 0}]
