@@ -32,8 +32,9 @@ lint:
 	@set -e; for b in $(BUILDS); do for m in $(UNPLACED); do \
 	  echo "lint verilator slang $$b $$m"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt +incdir+rtl/include \
-	    +incdir+rtl/include/$$b rtl/core/lbp_osd*.v --top-module $$m; \
-	  slang -q --error-limit 50 -Irtl/include -Irtl/include/$$b rtl/core/lbp_osd*.v --top $$m; \
+	    +incdir+rtl/include/$$b rtl/core/lbp_osd*.v rtl/core/lbp_stall.v --top-module $$m; \
+	  slang -q --error-limit 50 -Irtl/include -Irtl/include/$$b rtl/core/lbp_osd*.v rtl/core/lbp_stall.v \
+	    --top $$m; \
 	done; done
 
 # ----------------------------------------------------------------------------

@@ -22,6 +22,7 @@ rtl/core/lbp_lfsr_lanes.v
 rtl/core/lbp_loader.v
 rtl/core/lbp_sched.v
 rtl/core/lbp_sol_select.v
+rtl/core/lbp_stall.v
 rtl/core/lbp_synd_check.v
 rtl/core/lbp_vpu.v
 rtl/core/lbp_vpu_bank.v

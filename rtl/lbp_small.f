@@ -29,6 +29,7 @@ rtl/core/lbp_osd_select.v
 rtl/core/lbp_osd_solve.v
 rtl/core/lbp_sched.v
 rtl/core/lbp_sol_select.v
+rtl/core/lbp_stall.v
 rtl/core/lbp_synd_check.v
 rtl/core/lbp_vpu.v
 rtl/core/lbp_vpu_bank.v

@@ -91,7 +91,8 @@ module lbp_top (
   wire                                      host_load_start;
   wire [                              31:0] host_load_addr;
   wire [                              19:0] host_load_words;
-  wire                                      host_swap_req;
+  wire                                      host_swap_pending;
+  wire                                      host_job_running;
 
   // --------------------------------------------------------------------------
   // Loader and context store
@@ -154,12 +155,15 @@ module lbp_top (
   // --------------------------------------------------------------------------
   // Scheduler pipeline control
   // --------------------------------------------------------------------------
-  wire                                      sch_ctx_rd_tf;
+  wire                                      sch_issue_free;
+  wire                                      sch_issue_decide;
+  wire [                 LBP_ITER_ID_W-1:0] sch_issue_id;
   wire [                LBP_SEG_ADDR_W-1:0] sch_addr_tf;
-  wire                                      sch_stall;
+  wire                                      sch_stall_iter;
+  wire                                      sch_stall_scan;
   wire                                      sch_pass_start;
   wire                                      sch_valid_dec;
-  wire [                     LBP_CTL_W-1:0] sch_ctl_dec;
+  wire [                LBP_CTL_MODE_W-1:0] sch_mode_dec;
   wire                                      sch_valid_pc;
   wire [                     LBP_CTL_W-1:0] sch_ctl_pc;
   wire                                      sch_valid_hz;
@@ -195,7 +199,7 @@ module lbp_top (
   wire [                        PBANKS-1:0] emem_bank_rd_en_hz;
   wire [            PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
   wire [                LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  wire [     LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
+  wire [     LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   wire [                        MSGS_W-1:0] emem_r_rx;
   wire [                        PBANKS-1:0] emem_bank_wr_en_wx;
   wire [             PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -218,13 +222,14 @@ module lbp_top (
   wire                                      chk_iter_fail;
   wire [                 LBP_ITER_ID_W-1:0] chk_iter_id;
 
-  wire                                      leg_win_take;
+  wire                                      leg_take_ready;
+  wire                                      leg_take_error;
   wire                                      leg_ctx_busy;
   wire                                      leg_pass_req;
   wire [                LBP_CTL_MODE_W-1:0] leg_pass_mode;
   wire                                      leg_pass_first_iter;
   wire [                     LBP_CAP_W-1:0] leg_pass_cap;
-  wire                                      leg_capture_snap;
+  wire                                      leg_capture_arm;
   wire                                      leg_sweep_valid_sw0;
   wire [                LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   wire [                   LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
@@ -250,8 +255,8 @@ module lbp_top (
 
   wire                                      cmt_pass_req;
   wire                                      cmt_ctx_busy;
-  wire                                      cmt_obs_rd;
-  wire [                   LBP_SWEEP_W-1:0] cmt_obs_step;
+  wire [                LBP_OBS_GROUPS-1:0] cmt_obs_rd;
+  wire [    LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step;
   wire                                      cmt_best_rd;
   wire                                      cmt_best_rd_dump;
   wire [                               5:0] cmt_best_rd_index;
@@ -266,7 +271,6 @@ module lbp_top (
   wire                                      cmt_job_done;
   wire                                      cmt_job_error;
   wire [                LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  wire                                      cmt_out_stall;
 
   // --------------------------------------------------------------------------
   // Post-processor
@@ -276,7 +280,7 @@ module lbp_top (
   wire [               LBP_OSD_ORDER_W-1:0] host_cfg_osd_order;
   wire [           LBP_DEC_OSD_UNSAT_W-1:0] host_cfg_osd_max_unsat;
   wire                                      leg_osd_start;
-  wire                                      leg_sel_osd;
+  wire                                      leg_osd_active;
   wire [                LBP_OSD_CODE_W-1:0] leg_win_osd;
   wire [                LBP_OSD_CODE_W-1:0] cmt_win_osd;
   wire                                      osd_done;
@@ -345,14 +349,14 @@ module lbp_top (
       .host_load_start       (host_load_start),
       .host_load_addr        (host_load_addr),
       .host_load_words       (host_load_words),
-      .host_swap_req         (host_swap_req),
+      .host_swap_pending     (host_swap_pending),
+      .host_job_running      (host_job_running),
       .ldr_busy              (ldr_busy),
       .ldr_done              (ldr_done),
       .ldr_error             (ldr_error),
       .ldr_error_kind        (ldr_error_kind),
       .ctx_shadow_valid      (ctx_shadow_valid),
       .ctx_active_valid      (ctx_active_valid),
-      .ctx_geom_match        (ctx_geom_match),
       .ctx_swap_done         (ctx_swap_done),
       .ing_win_complete      (ing_win_complete),
       .ing_win_age           (ing_win_age),
@@ -368,7 +372,8 @@ module lbp_top (
       .cmt_job_done          (cmt_job_done),
       .cmt_job_error         (cmt_job_error),
       .cmt_job_err_code      (cmt_job_err_code),
-      .cmt_out_stall         (cmt_out_stall)
+      .m_res_tvalid          (m_res_tvalid),
+      .m_res_tready          (m_res_tready)
   );
 
   // ==========================================================================
@@ -446,8 +451,10 @@ module lbp_top (
       .ldr_obs_step       (ldr_obs_step),
       .ldr_obs_pos        (ldr_obs_pos),
       .ldr_obs_data       (ldr_obs_data),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .leg_ctx_busy       (leg_ctx_busy),
+      .leg_win_done       (leg_win_done),
       .cmt_ctx_busy       (cmt_ctx_busy),
       .ctx_swap_done      (ctx_swap_done),
       .ctx_shadow_valid   (ctx_shadow_valid),
@@ -458,12 +465,23 @@ module lbp_top (
       .ctx_c              (ctx_c),
       .ctx_l_it           (ctx_l_it),
       .ctx_l_cm           (ctx_l_cm),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
+      .chk_iter_fail      (chk_iter_fail),
+      .chk_iter_id        (chk_iter_id),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
+      .vpu_hazard_hz      (vpu_hazard_hz),
+      .osd_hold_hz        (osd_hold_hz),
       .sch_addr_tf        (sch_addr_tf),
       .ctx_seg_dec        (ctx_seg_dec),
       .ctx_desc_dec       (ctx_desc_dec),
+      .leg_osd_active     (leg_osd_active),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+      .osd_sweep_step_sw0 (osd_sweep_step_sw0),
       .ctx_prior_sw1      (ctx_prior_sw1),
       .cmt_obs_rd         (cmt_obs_rd),
       .cmt_obs_step       (cmt_obs_step),
@@ -475,33 +493,37 @@ module lbp_top (
   // Syndrome ingest and window builder
   // ==========================================================================
   lbp_ingest u_ingest (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .s_syn_tvalid    (s_syn_tvalid),
-      .s_syn_tready    (s_syn_tready),
-      .s_syn_tdata     (s_syn_tdata),
-      .s_syn_tuser     (s_syn_tuser),
-      .s_syn_tlast     (s_syn_tlast),
-      .host_job_start  (host_job_start),
-      .host_job_windows(host_job_windows),
-      .ctx_r_d         (ctx_r_d),
-      .ctx_w           (ctx_w),
-      .ctx_c           (ctx_c),
-      .leg_win_take    (leg_win_take),
-      .cmt_win_release (cmt_win_release),
-      .cmt_fold_apply  (cmt_fold_apply),
-      .chk_fold        (chk_fold),
-      .cmt_job_done    (cmt_job_done),
-      .cmt_job_error   (cmt_job_error),
-      .ing_win_ready   (ing_win_ready),
-      .ing_win_index   (ing_win_index),
-      .ing_win_last    (ing_win_last),
-      .ing_win_error   (ing_win_error),
-      .ing_syndrome    (ing_syndrome),
-      .ing_win_complete(ing_win_complete),
-      .ing_win_age     (ing_win_age),
-      .ing_in_stall    (ing_in_stall),
-      .ing_backlog     (ing_backlog)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .s_syn_tvalid     (s_syn_tvalid),
+      .s_syn_tready     (s_syn_tready),
+      .s_syn_tdata      (s_syn_tdata),
+      .s_syn_tuser      (s_syn_tuser),
+      .s_syn_tlast      (s_syn_tlast),
+      .host_job_start   (host_job_start),
+      .host_job_windows (host_job_windows),
+      .ctx_r_d          (ctx_r_d),
+      .ctx_w            (ctx_w),
+      .ctx_c            (ctx_c),
+      .leg_take_ready   (leg_take_ready),
+      .leg_take_error   (leg_take_error),
+      .host_swap_pending(host_swap_pending),
+      .host_job_running (host_job_running),
+      .ctx_geom_match   (ctx_geom_match),
+      .cmt_win_release  (cmt_win_release),
+      .cmt_fold_apply   (cmt_fold_apply),
+      .chk_fold         (chk_fold),
+      .cmt_job_done     (cmt_job_done),
+      .cmt_job_error    (cmt_job_error),
+      .ing_win_ready    (ing_win_ready),
+      .ing_win_index    (ing_win_index),
+      .ing_win_last     (ing_win_last),
+      .ing_win_error    (ing_win_error),
+      .ing_syndrome     (ing_syndrome),
+      .ing_win_complete (ing_win_complete),
+      .ing_win_age      (ing_win_age),
+      .ing_in_stall     (ing_in_stall),
+      .ing_backlog      (ing_backlog)
   );
 
   // ==========================================================================
@@ -517,6 +539,9 @@ module lbp_top (
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
       .leg_pass_cap       (leg_pass_cap),
+      .leg_osd_active     (leg_osd_active),
+      .osd_pass_req       (osd_pass_req),
+      .osd_pass_mode      (osd_pass_mode),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
@@ -524,12 +549,15 @@ module lbp_top (
       .osd_hold_hz        (osd_hold_hz),
       .chk_iter_fail      (chk_iter_fail),
       .chk_iter_id        (chk_iter_id),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
       .sch_addr_tf        (sch_addr_tf),
-      .sch_stall          (sch_stall),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_mode_dec       (sch_mode_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -566,14 +594,16 @@ module lbp_top (
   lbp_edge_mem u_edge_mem (
       .clk                  (clk),
       .rst_n                (core_rst_n),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (sch_stall_iter),
+      .sch_stall_scan       (sch_stall_scan),
+      .vpu_hazard_hz        (vpu_hazard_hz),
+      .osd_hold_hz          (osd_hold_hz),
       .sch_valid_dec        (sch_valid_dec),
-      .sch_ctl_dec          (sch_ctl_dec),
+      .sch_mode_dec         (sch_mode_dec),
       .sch_valid_pc         (sch_valid_pc),
       .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
       .sch_addr_wx          (sch_addr_wx),
@@ -586,7 +616,7 @@ module lbp_top (
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
@@ -600,7 +630,9 @@ module lbp_top (
       .clk                  (clk),
       .rst_n                (core_rst_n),
       .host_cfg_flooding    (host_cfg_flooding),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (sch_stall_iter),
+      .sch_stall_scan       (sch_stall_scan),
+      .osd_hold_hz          (osd_hold_hz),
       .sch_valid_pc         (sch_valid_pc),
       .sch_ctl_pc           (sch_ctl_pc),
       .sch_valid_hz         (sch_valid_hz),
@@ -614,7 +646,7 @@ module lbp_top (
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
@@ -628,9 +660,13 @@ module lbp_top (
       .leg_sweep_op_sw0     (leg_sweep_op_sw0),
       .leg_sweep_step_sw0   (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0    (leg_sweep_mix_sw0),
+      .leg_osd_active       (leg_osd_active),
+      .osd_sweep_valid_sw0  (osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0     (osd_sweep_op_sw0),
+      .osd_sweep_step_sw0   (osd_sweep_step_sw0),
       .ctx_prior_sw1        (ctx_prior_sw1),
       .leg_gamma_sw1        (leg_gamma_sw1),
-      .leg_capture_snap     (leg_capture_snap),
+      .leg_capture_arm      (leg_capture_arm),
       .vpu_cand_sw1         (vpu_cand_sw1),
       .vpu_key_sw1          (vpu_key_sw1),
       .osd_apply_d          (osd_apply_d),
@@ -676,10 +712,13 @@ module lbp_top (
   lbp_synd_check u_synd_check (
       .clk               (clk),
       .rst_n             (core_rst_n),
-      .sch_stall         (sch_stall),
+      .sch_stall_iter    (sch_stall_iter),
+      .sch_stall_scan    (sch_stall_scan),
+      .vpu_hazard_hz     (vpu_hazard_hz),
+      .osd_hold_hz       (osd_hold_hz),
       .sch_pass_start    (sch_pass_start),
       .sch_valid_dec     (sch_valid_dec),
-      .sch_ctl_dec       (sch_ctl_dec),
+      .sch_mode_dec      (sch_mode_dec),
       .sch_valid_rx      (sch_valid_rx),
       .sch_ctl_rx        (sch_ctl_rx),
       .ctx_seg_dec       (ctx_seg_dec),
@@ -709,12 +748,15 @@ module lbp_top (
       .host_cfg_gamma_max (host_cfg_gamma_max),
       .host_cfg_caps      (host_cfg_caps),
       .host_cfg_osd_enable(host_cfg_osd_enable),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
+      .ctx_geom_match     (ctx_geom_match),
       .ing_win_ready      (ing_win_ready),
       .ing_win_index      (ing_win_index),
       .ing_win_last       (ing_win_last),
       .ing_win_error      (ing_win_error),
-      .leg_win_take       (leg_win_take),
+      .leg_take_ready     (leg_take_ready),
+      .leg_take_error     (leg_take_error),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
@@ -733,7 +775,7 @@ module lbp_top (
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
-      .leg_capture_snap   (leg_capture_snap),
+      .leg_capture_arm    (leg_capture_arm),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
@@ -751,18 +793,10 @@ module lbp_top (
       .leg_win_iters      (leg_win_iters),
       .leg_win_osd        (leg_win_osd),
       .leg_osd_start      (leg_osd_start),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
       .osd_done           (osd_done),
       .osd_abort          (osd_abort),
-      .osd_code           (osd_code),
-      .osd_pass_req       (osd_pass_req),
-      .osd_pass_mode      (osd_pass_mode),
-      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
-      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
-      .osd_sweep_step_sw0 (osd_sweep_step_sw0),
-      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
-      .osd_sel_req        (osd_sel_req),
-      .osd_sel_unsat      (osd_sel_unsat)
+      .osd_code           (osd_code)
   );
 
   // ==========================================================================
@@ -780,7 +814,12 @@ module lbp_top (
       .vpu_apply_sw3      (vpu_apply_sw3),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
+      .osd_sel_req        (osd_sel_req),
+      .osd_sel_unsat      (osd_sel_unsat),
+      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
+      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
       .sel_done           (sel_done),
       .sel_flip           (sel_flip),
       .sel_found          (sel_found),
@@ -837,8 +876,7 @@ module lbp_top (
       .cmt_win_osd      (cmt_win_osd),
       .cmt_job_done     (cmt_job_done),
       .cmt_job_error    (cmt_job_error),
-      .cmt_job_err_code (cmt_job_err_code),
-      .cmt_out_stall    (cmt_out_stall)
+      .cmt_job_err_code (cmt_job_err_code)
   );
 
   // A SCAN pass loads {LOCAL, INDEX} into the low bits of each CN1 message
@@ -870,7 +908,9 @@ module lbp_top (
       .sch_pass_abort        (sch_pass_abort),
       .chk_unsat             (chk_unsat),
       .chk_row_flag          (chk_row_flag),
-      .sch_stall             (sch_stall),
+      .sch_stall_iter        (sch_stall_iter),
+      .sch_stall_scan        (sch_stall_scan),
+      .vpu_hazard_hz         (vpu_hazard_hz),
       .sch_valid_pc          (sch_valid_pc),
       .sch_ctl_pc            (sch_ctl_pc),
       .sch_valid_hz          (sch_valid_hz),

@@ -9,7 +9,7 @@ set build $::env(BUILD)
 if {[info exists ::env(UNPLACED_TOP)]} {
   set top $::env(UNPLACED_TOP)
   yosys read_slang -I rtl/include -I rtl/include/${build} \
-      {*}[lsort [glob rtl/core/lbp_osd*.v]] --top $top
+      {*}[lsort [glob rtl/core/lbp_osd*.v]] rtl/core/lbp_stall.v --top $top
 } else {
   set top lbp_top
   yosys read_slang -f rtl/lbp_${build}.f --top lbp_top

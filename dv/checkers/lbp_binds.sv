@@ -68,6 +68,8 @@ bind lbp_fifo lbp_fifo_checker #(
 
 bind lbp_commit lbp_commit_checker #(
     .STEPS  (LBP_SWEEP_STEPS),
+    .STEP_W (LBP_SWEEP_W),
+    .GROUPS (LBP_OBS_GROUPS),
     .LEG_W  (LBP_LEG_W),
     .UNSAT_W(LBP_UNSAT_W)
 ) u_checker (
@@ -80,7 +82,11 @@ bind lbp_commit lbp_commit_checker #(
     .cmt_front_valid (cmt_front_valid_q),
     .cmt_pass_req    (cmt_pass_req),
     .cmt_ctx_busy    (cmt_ctx_busy),
-    .cmt_obs_rd      (cmt_obs_rd),
+    .cmt_obs_rd      (cmt_sweep_on_q),
+    .cmt_obs_rd_copies(cmt_obs_rd),
+    .cmt_obs_step_copies(cmt_obs_step),
+    .cmt_sweep_on    (cmt_sweep_on_q),
+    .cmt_sweep_step  (cmt_sweep_step_q),
     .cmt_best_rd     (cmt_best_rd),
     .cmt_best_rd_dump(cmt_best_rd_dump),
     .cmt_win_release (cmt_win_release),
@@ -94,7 +100,6 @@ bind lbp_commit lbp_commit_checker #(
     .m_res_tlast     (m_res_tlast),
     .cmt_win_done    (cmt_win_done),
     .cmt_job_done    (cmt_job_done),
-    .cmt_out_stall   (cmt_out_stall),
     .leg_win_osd     (leg_win_osd),
     .cmt_win_osd     (cmt_win_osd)
   );
@@ -169,7 +174,11 @@ bind lbp_edge_mem lbp_edge_mem_checker u_checker (
     .lane_valid_out    (lane_valid_out),
     .lane_valid_wx     (lane_valid_wx),
     .plane_valid_wx    (plane_valid_wx),
-    .sch_stopped       (lbp_top.u_sched.pass_abort_q)
+    .sch_stopped       (lbp_top.u_sched.pass_abort_q),
+    .sch_valid_rx      (lbp_top.sch_valid_rx),
+    .conflict_pc_q     (conflict_pc_q),
+    .bank_en_pc_q      (bank_en_pc_q),
+    .slot_valid_rx_q   (slot_valid_rx_q)
   );
 
 bind lbp_vpu_out_queue lbp_vpu_out_queue_checker #(
@@ -241,8 +250,8 @@ bind lbp_vpu lbp_vpu_checker u_checker (
     .plane_valid_wx     (plane_valid_wx),
     .vpu_q8_cn1         (vpu_q8_cn1),
     .vpu_hazard_hz      (vpu_hazard_hz),
-    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-    .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+    .sweep_valid_sw0    (sweep_valid_sw0),
+    .sweep_op_sw0       (sweep_op_sw0),
     .post_all           (post_all),
     .bank_wb_en         (bank_wb_en),
     .bank_hz_set_pending(bank_hz_set_pending),
@@ -264,9 +273,9 @@ bind lbp_vpu lbp_vpu_checker u_checker (
     .sch_ctl_rx         (sch_ctl_rx),
     .plane_mark_out     (plane_mark_out),
     .emem_slot_valid_rx (emem_slot_valid_rx),
-    .emem_slot_bank_rx  (emem_slot_bank_rx),
+    .slot_bank_rx_q     (slot_bank_rx_q),
     .post_rx_q          (post_rx_q),
-    .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+    .sweep_step_sw0     (sweep_step_sw0),
     .field_all          (field_all),
     .best_all           (best_all),
     .cand_all           (cand_all),
@@ -294,14 +303,21 @@ bind lbp_sched lbp_sched_checker #(
     .leg_pass_req  (leg_pass_req),
     .leg_pass_mode (leg_pass_mode),
     .leg_pass_cap  (leg_pass_cap),
+    .leg_osd_active(leg_osd_active),
+    .osd_pass_req  (osd_pass_req),
+    .osd_pass_mode (osd_pass_mode),
     .cmt_pass_req  (cmt_pass_req),
     .emem_conflict (emem_conflict),
     .vpu_hazard_hz (vpu_hazard_hz),
     .osd_hold_hz   (osd_hold_hz),
     .chk_iter_fail (chk_iter_fail),
     .chk_iter_id   (chk_iter_id),
-    .sch_ctx_rd_tf (sch_ctx_rd_tf),
+    .sch_issue_free(sch_issue_free),
+    .sch_issue_decide(sch_issue_decide),
+    .sch_issue_id  (sch_issue_id),
     .sch_addr_tf   (sch_addr_tf),
+    .sch_stall_iter(sch_stall_iter),
+    .sch_stall_scan(sch_stall_scan),
     .sch_stall     (sch_stall),
     .sch_hold_cycle(sch_hold_cycle),
     .sch_pass_start(sch_pass_start),
@@ -331,7 +347,11 @@ bind lbp_sched lbp_sched_checker #(
     .sch_run_converged(sch_run_converged),
     .sch_aborting  (pass_abort_q | fatal_now),
     .hold_count_q  (hold_count_q),
-    .flight_full   (flight_full)
+    .flight_full   (flight_full),
+    .issue_go      (issue_go),
+    .pass_flood_q  (pass_flood_q),
+    .pass_mode_q   (pass_mode_q),
+    .pass_abort_q  (pass_abort_q)
   );
 
 bind lbp_synd_check lbp_synd_check_checker #(
@@ -350,7 +370,7 @@ bind lbp_synd_check lbp_synd_check_checker #(
     .sch_stall         (sch_stall),
     .sch_pass_start    (sch_pass_start),
     .sch_valid_dec     (sch_valid_dec),
-    .sch_ctl_dec       (sch_ctl_dec),
+    .sch_mode_dec      (sch_mode_dec),
     .sch_valid_rx      (sch_valid_rx),
     .sch_ctl_rx        (sch_ctl_rx),
     .ctx_seg_dec       (ctx_seg_dec),
@@ -389,7 +409,10 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .host_cfg_gamma_min (host_cfg_gamma_min),
     .host_cfg_gamma_max (host_cfg_gamma_max),
     .ing_win_ready      (ing_win_ready),
+    .ing_win_error      (ing_win_error),
     .leg_win_take       (leg_win_take),
+    .leg_take_ready     (leg_take_ready),
+    .leg_take_error     (leg_take_error),
     .leg_ctx_busy       (leg_ctx_busy),
     .leg_pass_req       (leg_pass_req),
     .leg_pass_mode      (leg_pass_mode),
@@ -405,7 +428,7 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
     .leg_sweep_last_sw0 (leg_sweep_last_sw0),
     .leg_gamma_sw1      (leg_gamma_sw1),
-    .leg_capture_snap   (leg_capture_snap),
+    .leg_capture_arm    (leg_capture_arm),
     .leg_win_start      (leg_win_start),
     .leg_sel_req        (leg_sel_req),
     .leg_sel_unsat      (leg_sel_unsat),
@@ -419,20 +442,11 @@ bind lbp_leg_ctrl lbp_leg_ctrl_checker #(
     .host_cfg_osd_enable(host_cfg_osd_enable),
     .leg_pass_first_iter(leg_pass_first_iter),
     .leg_osd_start      (leg_osd_start),
-    .leg_sel_osd        (leg_sel_osd),
     .leg_win_osd        (leg_win_osd),
     .osd_active         (osd_active_q),
     .osd_done           (osd_done),
     .osd_abort          (osd_abort),
-    .osd_code           (osd_code),
-    .osd_pass_req       (osd_pass_req),
-    .osd_pass_mode      (osd_pass_mode),
-    .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
-    .osd_sweep_op_sw0   (osd_sweep_op_sw0),
-    .osd_sweep_step_sw0 (osd_sweep_step_sw0),
-    .osd_sweep_last_sw0 (osd_sweep_last_sw0),
-    .osd_sel_req        (osd_sel_req),
-    .osd_sel_unsat      (osd_sel_unsat)
+    .osd_code           (osd_code)
   );
 
 bind lbp_sol_select lbp_sol_select_checker #(
@@ -457,7 +471,12 @@ bind lbp_sol_select lbp_sol_select_checker #(
     .vpu_apply_sw3      (vpu_apply_sw3),
     .leg_sel_req        (leg_sel_req),
     .leg_sel_unsat      (leg_sel_unsat),
-    .leg_sel_osd        (leg_sel_osd),
+    .leg_osd_active     (leg_osd_active),
+    .osd_sel_req        (osd_sel_req),
+    .osd_sel_unsat      (osd_sel_unsat),
+    .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+    .osd_sweep_op_sw0   (osd_sweep_op_sw0),
+    .osd_sweep_last_sw0 (osd_sweep_last_sw0),
     .sel_done           (sel_done),
     .sel_flip           (sel_flip),
     .sel_found          (sel_found),
@@ -504,12 +523,12 @@ bind lbp_host lbp_host_checker #(
     .host_cfg_gamma_min (host_cfg_gamma_min),
     .host_cfg_gamma_max (host_cfg_gamma_max),
     .host_load_start    (host_load_start),
-    .host_swap_req      (host_swap_req),
+    .host_swap_pending  (host_swap_pending),
+    .host_job_running   (host_job_running),
     .ldr_busy           (ldr_busy),
     .ldr_done           (ldr_done),
     .ldr_error          (ldr_error),
     .ctx_active_valid   (ctx_active_valid),
-    .ctx_geom_match     (ctx_geom_match),
     .ctx_swap_done      (ctx_swap_done),
     .cmt_job_done       (cmt_job_done),
     .stat_latch         (job_end2_q),
@@ -605,12 +624,13 @@ bind lbp_ctx_store lbp_ctx_store_checker u_checker (
     .host_swap_req      (host_swap_req),
     .leg_ctx_busy       (leg_ctx_busy),
     .cmt_ctx_busy       (cmt_ctx_busy),
+    .leg_win_done       (leg_win_done),
     .ctx_swap_done      (ctx_swap_done),
     .ctx_shadow_valid   (ctx_shadow_valid),
     .ctx_active_valid   (ctx_active_valid),
     .sch_ctx_rd_tf      (sch_ctx_rd_tf),
-    .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-    .cmt_obs_rd         (cmt_obs_rd)
+    .sweep_valid_sw0    (sweep_valid_sw0),
+    .cmt_obs_rd         (|cmt_obs_rd)
   );
 
 bind lbp_top lbp_top_checker #(
@@ -636,7 +656,7 @@ bind lbp_top lbp_top_checker #(
     .leg_win_error      (leg_win_error),
     .leg_win_legs       (leg_win_legs),
     .host_cfg_legs      (host_cfg_legs),
-    .sch_stall          (sch_stall)
+    .sch_stall          (u_sched.sch_stall)
   );
 
 bind lbp_osd lbp_osd_checker #(

@@ -4,6 +4,8 @@
 
 module lbp_commit_checker #(
     parameter int STEPS   = 16,
+    parameter int STEP_W  = 4,
+    parameter int GROUPS  = 13,
     parameter int LEG_W   = 5,
     parameter int UNSAT_W = 11
 ) (
@@ -17,6 +19,10 @@ module lbp_commit_checker #(
     input logic               cmt_pass_req,
     input logic               cmt_ctx_busy,
     input logic               cmt_obs_rd,
+    input logic [ GROUPS-1:0] cmt_obs_rd_copies,
+    input logic [GROUPS*STEP_W-1:0] cmt_obs_step_copies,
+    input logic               cmt_sweep_on,
+    input logic [ STEP_W-1:0] cmt_sweep_step,
     input logic               cmt_best_rd,
     input logic               cmt_best_rd_dump,
     input logic               cmt_win_release,
@@ -30,7 +36,6 @@ module lbp_commit_checker #(
     input logic               m_res_tlast,
     input logic               cmt_win_done,
     input logic               cmt_job_done,
-    input logic               cmt_out_stall,
     input logic [        2:0] leg_win_osd,
     input logic [        2:0] cmt_win_osd
 );
@@ -95,8 +100,7 @@ module lbp_commit_checker #(
         cmt_fold_apply,
         cmt_dump_busy,
         cmt_win_done,
-        cmt_job_done,
-        cmt_out_stall
+        cmt_job_done
       }
   ));
   a_known_data :
@@ -114,9 +118,6 @@ module lbp_commit_checker #(
   ) && $stable(
       m_res_tlast
   ));
-  a_stall_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_out_stall == (m_res_tvalid && !m_res_tready));
 
   // Beat wait under a fair sink. The formal proof assumes TREADY is never
   // low for more than FAIR_LIMIT cycles in a row, and the testbench sink may
@@ -179,15 +180,19 @@ module lbp_commit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_pass_req |=> !cmt_pass_req);
   a_pass_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_pass_req |-> cmt_ctx_busy);
-  // An observable request leads its read by one cycle, and the best-bit
-  // read of the step is made in the cycle of that read
+  // The best-bit read of a step is made in the cycle of its observable
+  // read, and the masks return in the cycle after
   a_obs_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |-> cmt_ctx_busy);
-  a_obs_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_obs_rd |=> cmt_ctx_busy && cmt_best_rd && !cmt_best_rd_dump);
+      cmt_obs_rd |-> cmt_ctx_busy && cmt_best_rd && !cmt_best_rd_dump);
   a_obs_data_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |=> ##1 cmt_ctx_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |=> cmt_ctx_busy);
+
+  // Every observable group RAM takes the sweep registers' value from its
+  // own copy
+  a_obs_copies : assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_obs_rd_copies == {GROUPS{cmt_sweep_on}} &&
+      cmt_obs_step_copies == {GROUPS{cmt_sweep_step}});
 
   // Release and completion order
   a_fold_with_release :

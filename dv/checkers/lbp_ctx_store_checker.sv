@@ -15,18 +15,20 @@ module lbp_ctx_store_checker (
     input logic host_swap_req,
     input logic leg_ctx_busy,
     input logic cmt_ctx_busy,
+    input logic leg_win_done,
     input logic ctx_swap_done,
     input logic ctx_shadow_valid,
     input logic ctx_active_valid,
     input logic sch_ctx_rd_tf,
-    input logic leg_sweep_valid_sw0,
+    input logic sweep_valid_sw0,
     input logic cmt_obs_rd
 );
 
   logic swap_now;
   logic loader_writes;
 
-  assign swap_now = host_swap_req && !leg_ctx_busy && !cmt_ctx_busy && ctx_shadow_valid;
+  assign swap_now = host_swap_req && !leg_ctx_busy && !cmt_ctx_busy && !leg_win_done &&
+      ctx_shadow_valid;
   assign loader_writes = ldr_shadow_inval || ldr_shadow_set || ldr_geom_wr || ldr_desc_wr ||
       ldr_seg_wr || ldr_prior_wr || ldr_obs_wr;
 
@@ -48,7 +50,7 @@ module lbp_ctx_store_checker (
       !ctx_swap_done && !ctx_shadow_valid && !ctx_active_valid);
 
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({ctx_swap_done, ctx_shadow_valid, ctx_active_valid}));
+      !$isunknown({ctx_swap_done, ctx_shadow_valid, ctx_active_valid, sch_ctx_rd_tf}));
 
   // --------------------------------------------------------------------------
   // Swap
@@ -84,15 +86,19 @@ module lbp_ctx_store_checker (
   a_shadow_rise : assert property (@(posedge clk) disable iff (!rst_n)
       $rose(ctx_shadow_valid) |-> $past(ldr_shadow_set));
 
-  // Readers only read a valid active context
+  // Readers only read a valid active context. The read at TF is formed
+  // here from the scheduler's issue terms, and the scheduler's checker
+  // compares the same terms with its own issue.
   a_read_valid : assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_rd_tf || leg_sweep_valid_sw0 || cmt_obs_rd |-> ctx_active_valid);
+      sch_ctx_rd_tf || sweep_valid_sw0 |-> ctx_active_valid);
 
-  // The store registers an observable request with the active context and
-  // reads in the next cycle, so no swap may fall in the cycle of a request
-  a_obs_no_swap : assert property (@(posedge clk) disable iff (!rst_n) cmt_obs_rd |-> !swap_now);
+  // The store reads the observable table with the context of the cycle
+  // before the read, so no swap may fall in that cycle
+  a_obs_read_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_obs_rd |-> $past(ctx_active_valid) && !$past(swap_now));
 
   c_swap_waited : cover property (@(posedge clk) disable iff (!rst_n)
-      host_swap_req && ctx_shadow_valid && (leg_ctx_busy || cmt_ctx_busy) ##1 swap_now);
+      host_swap_req && ctx_shadow_valid && (leg_ctx_busy || cmt_ctx_busy || leg_win_done) ##1
+      swap_now);
 
 endmodule

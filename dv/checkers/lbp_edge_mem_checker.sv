@@ -39,6 +39,10 @@ module lbp_edge_mem_checker (
     lane_valid_out,
     lane_valid_wx,
     plane_valid_wx,
+    sch_valid_rx,
+    conflict_pc_q,
+    bank_en_pc_q,
+    slot_valid_rx_q,
     sch_stopped
 );
 
@@ -84,6 +88,11 @@ module lbp_edge_mem_checker (
   input logic [LBP_LANES-1:0] lane_valid_out;
   input logic [LBP_LANES-1:0] lane_valid_wx;
   input logic [LBP_PLANES-1:0] plane_valid_wx;
+  // The scheduler's RX valid, taken from the design above this unit
+  input logic sch_valid_rx;
+  input logic conflict_pc_q;
+  input logic [PBANKS-1:0] bank_en_pc_q;
+  input logic [LBP_LANE_SLOTS-1:0] slot_valid_rx_q;
   // The scheduler's stop, high from the cycle after a conflict or watchdog
   // stop until the next pass request
   input logic sch_stopped;
@@ -179,6 +188,19 @@ module lbp_edge_mem_checker (
       !sch_valid_pc |-> emem_bank_rd_en_pc == '0);
   a_rd_hz_valid : assert property (@(posedge clk) disable iff (!rst_n)
       !sch_valid_hz |-> emem_bank_rd_en_hz == '0);
+
+  // The outputs above are these registers, ungated. Each register is loaded
+  // under the stall from the same valid as the scheduler's stage valid, and
+  // both reset to zero.
+  a_conflict_reg_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_pc |-> !conflict_pc_q);
+  a_bank_en_pc_reg_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_pc |-> bank_en_pc_q == '0);
+  a_bank_en_hz_reg_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_hz |-> route_en_hz == '0);
+  a_slot_valid_rx_reg_valid : assert property (@(posedge clk) disable iff (!rst_n)
+      !sch_valid_rx |-> slot_valid_rx_q == '0);
+
   a_push_is_iter_read : assert property (@(posedge clk) disable iff (!rst_n)
       route_push == (hz_go && hz_write));
   a_push_every_plane : assert property (@(posedge clk) disable iff (!rst_n)

@@ -41,12 +41,12 @@ module lbp_host_checker #(
     input logic [       7:0] host_cfg_gamma_min,
     input logic [       7:0] host_cfg_gamma_max,
     input logic              host_load_start,
-    input logic              host_swap_req,
+    input logic              host_swap_pending,
+    input logic              host_job_running,
     input logic              ldr_busy,
     input logic              ldr_done,
     input logic              ldr_error,
     input logic              ctx_active_valid,
-    input logic              ctx_geom_match,
     input logic              ctx_swap_done,
     input logic              cmt_job_done,
     input logic              stat_latch,
@@ -86,11 +86,13 @@ module lbp_host_checker #(
   // --------------------------------------------------------------------------
   a_reset_quiet : assert property (@(posedge clk) reset_seen && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-      !s_axil_rvalid && !irq && !host_job_start && !host_load_start && !host_swap_req);
+      !s_axil_rvalid && !irq && !host_job_start && !host_load_start && !host_swap_pending &&
+      !host_job_running);
 
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-                   s_axil_rvalid, irq, host_job_start, host_load_start, host_swap_req}));
+                   s_axil_rvalid, irq, host_job_start, host_load_start, host_swap_pending,
+                   host_job_running}));
 
   // --------------------------------------------------------------------------
   // AXI4-Lite handshakes
@@ -314,13 +316,13 @@ module lbp_host_checker #(
   a_load_idle : assert property (@(posedge clk) disable iff (!rst_n)
       host_load_start |-> !load_open && !ldr_busy);
   a_load_no_swap : assert property (@(posedge clk) disable iff (!rst_n)
-      host_load_start |-> !host_swap_req);
+      host_load_start |-> !host_swap_pending);
 
-  // A request is withdrawn only by its completion or a geometry change in a job
+  // A pending swap ends only with its completion
   a_swap_hold : assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(host_swap_req) |-> $past(ctx_swap_done) || !ctx_geom_match);
+      $fell(host_swap_pending) |-> $past(ctx_swap_done));
   a_swap_no_load : assert property (@(posedge clk) disable iff (!rst_n)
-      host_swap_req |-> !load_open);
+      host_swap_pending |-> !load_open);
 
   // --------------------------------------------------------------------------
   // Cover points

@@ -150,9 +150,10 @@ module lbp_ingest_checker #(
   )) + int'($past(
       accept
   )));
+  // The stall flag is registered
   a_stall_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_in_stall == (s_syn_tvalid && !s_syn_tready));
+      1'b1 |=> ing_in_stall == $past(s_syn_tvalid && !s_syn_tready));
 
   // Ring positions counted from the tail: the reader reads only stored
   // beats, and the tail never passes the newest beat
@@ -261,8 +262,6 @@ module lbp_ingest_checker #(
   // Window handshake
   a_ready_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) ing_win_ready |-> job_active_q);
-  a_take_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_win_take |-> ing_win_ready);
   a_take_drops_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       leg_win_take && ing_win_ready |=> !ing_win_ready);

@@ -27,7 +27,10 @@ module lbp_leg_ctrl_checker #(
     input logic [       GAMMA_W-1:0] host_cfg_gamma_min,
     input logic [       GAMMA_W-1:0] host_cfg_gamma_max,
     input logic                      ing_win_ready,
+    input logic                      ing_win_error,
     input logic                      leg_win_take,
+    input logic                      leg_take_ready,
+    input logic                      leg_take_error,
     input logic                      leg_ctx_busy,
     input logic                      leg_pass_req,
     input logic [               2:0] leg_pass_mode,
@@ -43,7 +46,7 @@ module lbp_leg_ctrl_checker #(
     input logic                      leg_sweep_mix_sw0,
     input logic                      leg_sweep_last_sw0,
     input logic [ LANES*GAMMA_W-1:0] leg_gamma_sw1,
-    input logic                      leg_capture_snap,
+    input logic                      leg_capture_arm,
     input logic                      leg_win_start,
     input logic                      leg_sel_req,
     input logic [       UNSAT_W-1:0] leg_sel_unsat,
@@ -57,23 +60,15 @@ module lbp_leg_ctrl_checker #(
     input logic                      host_cfg_osd_enable,
     input logic                      leg_pass_first_iter,
     input logic                      leg_osd_start,
-    input logic                      leg_sel_osd,
     input logic [               2:0] leg_win_osd,
     input logic                      osd_active,
     input logic                      osd_done,
     input logic                      osd_abort,
-    input logic [               2:0] osd_code,
-    input logic                      osd_pass_req,
-    input logic [               2:0] osd_pass_mode,
-    input logic                      osd_sweep_valid_sw0,
-    input logic [          OP_W-1:0] osd_sweep_op_sw0,
-    input logic [        STEP_W-1:0] osd_sweep_step_sw0,
-    input logic                      osd_sweep_last_sw0,
-    input logic                      osd_sel_req,
-    input logic [       UNSAT_W-1:0] osd_sel_unsat
+    input logic [               2:0] osd_code
 );
 
   // Sweep operations, as in the shared definitions
+  localparam logic [OP_W-1:0] OP_NONE = 3'd0;
   localparam logic [OP_W-1:0] OP_INIT = 3'd1;
   localparam logic [OP_W-1:0] OP_UPDATE = 3'd2;
   localparam logic [OP_W-1:0] OP_CAPTURE = 3'd3;
@@ -106,6 +101,15 @@ module lbp_leg_ctrl_checker #(
   a_take_no_swap :
   assert property (@(posedge clk) disable iff (!rst_n) leg_win_take |-> !host_swap_req)
   else $error("window taken while a swap is requested");
+
+  // The ingest unit forms the take from the two state flags, so no other
+  // state may take a window
+  a_take_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_win_take == (!host_swap_req && ing_win_ready &&
+      (leg_take_ready || (leg_take_error && ing_win_error))))
+  else $error("take %0b against ready %0b and error %0b", leg_win_take, leg_take_ready,
+              leg_take_error);
 
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,10 +270,15 @@ module lbp_leg_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req |-> leg_pass_cap != '0)
   else $error("pass requested with a cap of 0");
 
-  a_capture_snap :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_capture_snap |->
-      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_CAPTURE && !host_cfg_flooding)
-  else $error("snapshot capture outside a layered capture sweep");
+  // The posterior unit takes the snapshots in layered order only
+  logic capture_snap;
+
+  assign capture_snap = leg_capture_arm && !host_cfg_flooding;
+
+  a_capture_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_capture_arm |->
+      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == OP_CAPTURE)
+  else $error("snapshot capture outside a capture sweep");
 
   // --------------------------------------------------------------------------
   // Selection
@@ -290,7 +299,7 @@ module lbp_leg_ctrl_checker #(
 
   a_sel_after_leg_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sel_req && !leg_sel_osd |-> leg_end_seen && !sch_busy)
+      leg_sel_req |-> leg_end_seen && !sch_busy)
   else $error("selection request without a finished leg-end sweep and evaluation");
 
   // --------------------------------------------------------------------------
@@ -398,7 +407,7 @@ module lbp_leg_ctrl_checker #(
         eval_unsat <= chk_unsat;
       end
 
-      if (leg_win_take || (leg_sel_req && !leg_sel_osd)) begin
+      if (leg_win_take || leg_sel_req) begin
         legs_selected <= leg_win_take ? '0 : legs_selected + 1'b1;
         leg_runs      <= '0;
         leg_sweeps    <= '0;
@@ -423,7 +432,7 @@ module lbp_leg_ctrl_checker #(
 
   a_legs_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sel_req && !leg_sel_osd |-> legs_selected < host_cfg_legs)
+      leg_sel_req |-> legs_selected < host_cfg_legs)
   else $error("leg %0d selected with LEGS %0d", legs_selected, host_cfg_legs);
 
   a_legs_reported :
@@ -468,7 +477,7 @@ module lbp_leg_ctrl_checker #(
   // reported sch_run_converged (layered) or a zero count (flooding)
   a_converged_legs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sel_req && !leg_sel_osd |->
+      leg_sel_req |->
       (leg_evaluated ? leg_sel_unsat == eval_unsat : leg_converged && leg_sel_unsat == '0))
   else $error("selection request with unsatisfied count %0d", leg_sel_unsat);
 
@@ -478,8 +487,7 @@ module lbp_leg_ctrl_checker #(
   else $error("evaluation pass after a converged run");
 
   a_snap_converged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      leg_capture_snap |-> leg_converged && !host_cfg_flooding)
+  assert property (@(posedge clk) disable iff (!rst_n) capture_snap |-> leg_converged)
   else $error("snapshot capture after a run that did not converge");
 
   c_eval_done :
@@ -593,30 +601,13 @@ module lbp_leg_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) osd_active |-> leg_ctx_busy)
   else $error("leg_ctx_busy low while the post-processor holds the window");
 
-  // Requests of the engine come from lbp_osd in ST_OSD, and from the leg
-  // controller alone outside it
-  a_osd_forward_pass :
+  // In ST_OSD the engine takes the requests of lbp_osd, and the users OR
+  // in the leg controller's own, which must then be quiet
+  a_osd_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      osd_active |-> leg_pass_req == osd_pass_req &&
-      (!osd_pass_req || (leg_pass_mode == osd_pass_mode && !leg_pass_first_iter)))
-  else $error("pass request not forwarded from lbp_osd");
-
-  a_osd_forward_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      osd_active |-> leg_sweep_valid_sw0 == osd_sweep_valid_sw0 && !leg_sweep_mix_sw0 &&
-      (!osd_sweep_valid_sw0 || (leg_sweep_op_sw0 == osd_sweep_op_sw0 &&
-      leg_sweep_step_sw0 == osd_sweep_step_sw0 && leg_sweep_last_sw0 == osd_sweep_last_sw0)))
-  else $error("sweep step not forwarded from lbp_osd");
-
-  a_osd_forward_sel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      osd_active |-> leg_sel_req == osd_sel_req && leg_sel_osd == osd_sel_req &&
-      (!osd_sel_req || leg_sel_unsat == osd_sel_unsat))
-  else $error("selection request not forwarded from lbp_osd");
-
-  a_osd_sel_outside :
-  assert property (@(posedge clk) disable iff (!rst_n) !osd_active |-> !leg_sel_osd)
-  else $error("leg_sel_osd outside ST_OSD");
+      osd_active |-> !leg_pass_req && !leg_pass_first_iter && !leg_sweep_valid_sw0 &&
+      leg_sweep_op_sw0 == OP_NONE && !leg_sweep_mix_sw0 && !leg_sweep_last_sw0 && !leg_sel_req)
+  else $error("leg controller request while lbp_osd holds the window");
 
   // The hand-back alone ends ST_OSD, and the report follows it in the next
   // cycle, with the outcome or as an error record

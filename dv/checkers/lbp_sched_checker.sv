@@ -21,14 +21,21 @@ module lbp_sched_checker #(
     input logic              leg_pass_req,
     input logic [       2:0] leg_pass_mode,
     input logic [ CAP_W-1:0] leg_pass_cap,
+    input logic              leg_osd_active,
+    input logic              osd_pass_req,
+    input logic [       2:0] osd_pass_mode,
     input logic              cmt_pass_req,
     input logic              emem_conflict,
     input logic [PLANES-1:0] vpu_hazard_hz,
     input logic              osd_hold_hz,
     input logic              chk_iter_fail,
     input logic [       1:0] chk_iter_id,
-    input logic              sch_ctx_rd_tf,
+    input logic              sch_issue_free,
+    input logic              sch_issue_decide,
+    input logic [       1:0] sch_issue_id,
     input logic [ADDR_W-1:0] sch_addr_tf,
+    input logic              sch_stall_iter,
+    input logic              sch_stall_scan,
     input logic              sch_stall,
     input logic              sch_pass_start,
     input logic              sch_valid_dec,
@@ -58,7 +65,11 @@ module lbp_sched_checker #(
     input logic              sch_hold_cycle,
     input logic              sch_aborting,
     input logic [HOLD_W-1:0] hold_count_q,
-    input logic              flight_full
+    input logic              flight_full,
+    input logic              issue_go,
+    input logic              pass_flood_q,
+    input logic [       2:0] pass_mode_q,
+    input logic              pass_abort_q
 );
 
   // Control word fields, as in the shared definitions
@@ -113,7 +124,13 @@ module lbp_sched_checker #(
   // --------------------------------------------------------------------------
   // Requests and passes
   // --------------------------------------------------------------------------
-  logic pass_open;
+  // Leg requests come from lbp_osd while it holds the window
+  logic       leg_req;
+  logic [2:0] leg_mode;
+  logic       pass_open;
+
+  assign leg_req  = leg_pass_req || (leg_osd_active && osd_pass_req);
+  assign leg_mode = leg_osd_active ? osd_pass_mode : leg_pass_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,22 +145,21 @@ module lbp_sched_checker #(
   end
 
   a_req_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_pass_req || cmt_pass_req |-> !sch_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) leg_req || cmt_pass_req |-> !sch_busy)
   else $error("pass requested while the scheduler is busy");
 
   a_req_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(leg_pass_req && cmt_pass_req))
+  assert property (@(posedge clk) disable iff (!rst_n) !(leg_req && cmt_pass_req))
   else $error("leg and commit pass requests in one cycle");
 
   a_leg_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leg_pass_req |-> leg_pass_mode == MODE_ITER || leg_pass_mode == MODE_EVAL ||
-      osd_mode(leg_pass_mode))
-  else $error("leg pass with mode %0d", leg_pass_mode);
+      leg_req |-> leg_mode == MODE_ITER || leg_mode == MODE_EVAL || osd_mode(leg_mode))
+  else $error("leg pass with mode %0d", leg_mode);
 
   a_start_after_req :
   assert property (@(posedge clk) disable iff (!rst_n) sch_pass_start |-> $past(
-      leg_pass_req || cmt_pass_req
+      leg_req || cmt_pass_req
   ) && !pass_open)
   else $error("pass start without a request");
 
@@ -163,7 +179,7 @@ module lbp_sched_checker #(
 
   a_issue_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_rd_tf |-> (pass_open || sch_pass_start) && !sch_stall)
+      issue_go |-> (pass_open || sch_pass_start) && !sch_stall)
   else $error("segment read outside a pass or during a stall");
 
   // --------------------------------------------------------------------------
@@ -184,12 +200,34 @@ module lbp_sched_checker #(
   // The stop is registered: a segment may still be issued in the cycle of
   // the conflict, none after it
   a_no_issue_after_conflict :
-  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !sch_ctx_rd_tf)
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !issue_go)
   else $error("segment issued after a bank conflict");
 
   a_conflict_aborts :
   assert property (@(posedge clk) disable iff (!rst_n) sch_pass_done && stopped |-> sch_pass_abort)
   else $error("pass with a bank conflict ended without abort");
+
+  // --------------------------------------------------------------------------
+  // Stall and issue terms sent to the other units
+  // --------------------------------------------------------------------------
+  // Every unit that stalls or reads the table at TF forms the stall and the
+  // issue from these terms, so each must match the scheduler's own
+  a_stall_iter_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_stall_iter == (!pass_flood_q && pass_mode_q == MODE_ITER && sch_valid_hz &&
+      !pass_abort_q))
+  else $error("interlock term %0b against its flags", sch_stall_iter);
+
+  a_stall_scan_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_stall_scan == (pass_mode_q == MODE_SCAN && sch_valid_hz && !pass_abort_q))
+  else $error("collector hold term %0b against its flags", sch_stall_scan);
+
+  a_issue_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_go == ((sch_issue_free || (sch_issue_decide && chk_iter_fail &&
+      chk_iter_id == sch_issue_id)) && !sch_stall))
+  else $error("TF read %0b against the issue terms", issue_go);
 
   // --------------------------------------------------------------------------
   // Stage valids
@@ -231,7 +269,7 @@ module lbp_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       sch_stall
   ) |-> sch_valid_dec == $past(
-      sch_ctx_rd_tf
+      issue_go
   ))
   else $error("DEC valid does not follow the TF read");
 
@@ -418,9 +456,9 @@ module lbp_sched_checker #(
       rx_ends      <= 0;
       pass_aborted <= 1'b0;
     end else begin
-      if ((leg_pass_req || cmt_pass_req) && !sch_busy) begin
-        pass_run     <= leg_pass_req && leg_pass_mode == MODE_ITER && !host_cfg_flooding;
-        pass_mode    <= leg_pass_req ? leg_pass_mode : MODE_OUTPUT;
+      if ((leg_req || cmt_pass_req) && !sch_busy) begin
+        pass_run     <= leg_req && leg_mode == MODE_ITER && !host_cfg_flooding;
+        pass_mode    <= leg_req ? leg_mode : MODE_OUTPUT;
         pass_cap     <= (leg_pass_cap == '0) ? 1 : int'(leg_pass_cap);
         tf_count     <= 0;
         tf_iter      <= 0;
@@ -429,7 +467,7 @@ module lbp_sched_checker #(
         rx_ends      <= 0;
         pass_aborted <= 1'b0;
       end else begin
-        if (sch_ctx_rd_tf) begin
+        if (issue_go) begin
           tf_count <= tf_count + 1;
           if (int'(sch_addr_tf) == 0) tf_iter <= tf_iter + 1;
         end
@@ -447,14 +485,14 @@ module lbp_sched_checker #(
 
   a_run_go_on_failure :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_rd_tf && !sch_pass_start && pass_run && sch_addr_tf == '0 |->
+      issue_go && !sch_pass_start && pass_run && sch_addr_tf == '0 |->
       chk_iter_fail && chk_iter_id == {1'b1, tf_iter[0]} && tf_iter < pass_cap)
   else $error("iteration %0d issued after iteration %0d without a recorded failure",
               tf_iter + 1, tf_iter);
 
   a_walk_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ctx_rd_tf && !sch_pass_start |-> pass_mode == MODE_OUTPUT ?
+      issue_go && !sch_pass_start |-> pass_mode == MODE_OUTPUT ?
       int'(sch_addr_tf) >= l_it && int'(sch_addr_tf) < l_it + l_cm : int'(sch_addr_tf) < l_it)
   else $error("segment address %0d outside its section", sch_addr_tf);
 
@@ -582,10 +620,10 @@ module lbp_sched_checker #(
       pass_ends   <= 0;
     end else begin
       pass_cycles <= pass_cycles + 1;
-      pass_issues <= pass_issues + int'(sch_ctx_rd_tf);
+      pass_issues <= pass_issues + int'(issue_go);
       pass_stalls <= pass_stalls + int'(sch_stall);
-      pass_full   <= pass_full + int'(flight_full && !sch_stall && !sch_ctx_rd_tf);
-      pass_ends   <= pass_ends + int'(sch_ctx_rd_tf && pass_run && int'(sch_addr_tf) == l_it - 1);
+      pass_full   <= pass_full + int'(flight_full && !sch_stall && !issue_go);
+      pass_ends   <= pass_ends + int'(issue_go && pass_run && int'(sch_addr_tf) == l_it - 1);
     end
   end
 
@@ -625,7 +663,8 @@ module lbp_sched_checker #(
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |->
       !sch_busy && !sch_pass_start && !sch_valid_dec && !sch_valid_pc && !sch_valid_hz &&
       !sch_valid_rx && !sch_valid_fn && !sch_valid_out && !sch_valid_wx && !sch_valid_wb &&
-      !sch_hold_cycle && !sch_stall && sch_ctl_wb == '0 && !sch_valid_out_early)
+      !sch_hold_cycle && !sch_stall && !sch_stall_iter && !sch_stall_scan && sch_ctl_wb == '0 &&
+      !sch_valid_out_early)
   else $error("scheduler output away from its reset value during reset");
 
   // ==========================================================================
@@ -639,7 +678,7 @@ module lbp_sched_checker #(
       commit_pass <= 1'b0;
     end else if (cmt_pass_req) begin
       commit_pass <= 1'b1;
-    end else if (leg_pass_req) begin
+    end else if (leg_req) begin
       commit_pass <= 1'b0;
     end
   end

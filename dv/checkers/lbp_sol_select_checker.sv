@@ -24,7 +24,12 @@ module lbp_sol_select_checker #(
     input logic [        POSITIONS-1:0] vpu_apply_sw3,
     input logic                         leg_sel_req,
     input logic [          UNSAT_W-1:0] leg_sel_unsat,
-    input logic                         leg_sel_osd,
+    input logic                         leg_osd_active,
+    input logic                         osd_sel_req,
+    input logic [          UNSAT_W-1:0] osd_sel_unsat,
+    input logic                         osd_sweep_valid_sw0,
+    input logic [             OP_W-1:0] osd_sweep_op_sw0,
+    input logic                         osd_sweep_last_sw0,
     input logic                         sel_done,
     input logic                         sel_flip,
     input logic [            LEG_W-1:0] sel_found,
@@ -34,6 +39,24 @@ module lbp_sol_select_checker #(
 
   // Selections seen, read by testbenches to confirm the checker is bound
   int unsigned selections_checked;
+
+  // Requests and sweeps of the leg controller, or of lbp_osd while it holds
+  // the window
+  logic               sel_req;
+  logic [UNSAT_W-1:0] sel_unsat;
+  logic               sel_osd;
+  logic               sweep_valid;
+  logic [   OP_W-1:0] sweep_op;
+  logic               sweep_last;
+
+  assign sel_req     = leg_sel_req || (leg_osd_active && osd_sel_req);
+  assign sel_unsat   = leg_osd_active ? osd_sel_unsat : leg_sel_unsat;
+  assign sel_osd     = leg_osd_active && osd_sel_req;
+  assign sweep_valid = leg_sweep_valid_sw0 || (leg_osd_active && osd_sweep_valid_sw0);
+  assign sweep_op    = leg_osd_active ? (osd_sweep_valid_sw0 ? osd_sweep_op_sw0 : '0) :
+      leg_sweep_op_sw0;
+  assign sweep_last  = leg_sweep_last_sw0 ||
+      (leg_osd_active && osd_sweep_valid_sw0 && osd_sweep_last_sw0);
 
   logic pending;
   logic first_leg;
@@ -47,7 +70,7 @@ module lbp_sol_select_checker #(
       pending   <= 1'b0;
       first_leg <= 1'b1;
     end else begin
-      if (leg_sel_req) begin
+      if (sel_req) begin
         pending <= 1'b1;
       end else if (sel_done) begin
         pending <= 1'b0;
@@ -70,7 +93,7 @@ module lbp_sol_select_checker #(
   else $error("found count %0d above %0d", sel_found, MAX_LEGS);
 
   a_req_single :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> !pending)
+  assert property (@(posedge clk) disable iff (!rst_n) sel_req |-> !pending)
   else $error("selection requested while one is pending");
 
   a_done_after_req :
@@ -134,8 +157,8 @@ module lbp_sol_select_checker #(
   logic signed [       31:0] sat_min_next;
   int unsigned               found_next;
 
-  assign step_sw0  = leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LEG_END;
-  assign apply_sw0 = leg_sweep_valid_sw0 && leg_sweep_op_sw0 == APPLY;
+  assign step_sw0  = sweep_valid && sweep_op == LEG_END;
+  assign apply_sw0 = sweep_valid && sweep_op == APPLY;
 
   always_comb begin
     step_sum_sw1  = 0;
@@ -182,13 +205,13 @@ module lbp_sol_select_checker #(
       apply_open_pipe <= {apply_open_pipe[1:0], sweep_open};
       if (step_sw0 || apply_sw0) begin
         open_sw1   <= sweep_open;
-        sweep_open <= !leg_sweep_last_sw0;
+        sweep_open <= !sweep_last;
       end
       if (step_sw1) weight <= (open_sw1 ? weight : 0) + step_sum_sw1;
       if (apply_pipe[2]) weight <= (apply_open_pipe[2] ? weight : 0) + apply_sum_sw3;
-      if (leg_sel_req) begin
-        req_unsat <= leg_sel_unsat;
-        req_osd   <= leg_sel_osd;
+      if (sel_req) begin
+        req_unsat <= sel_unsat;
+        req_osd   <= sel_osd;
       end
       if (leg_win_start) begin
         have_best <= 1'b0;
@@ -256,7 +279,7 @@ module lbp_sol_select_checker #(
   else $error("post-processed candidate counted as a satisfying leg");
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_sel_req |-> ##[1:DONE_LIMIT] sel_done)
+  assert property (@(posedge clk) disable iff (!rst_n) sel_req |-> ##[1:DONE_LIMIT] sel_done)
   else $error("selection not done within %0d cycles", DONE_LIMIT);
 
   // --------------------------------------------------------------------------

@@ -18,10 +18,7 @@ module lbp_synd_check_checker #(
     input logic                   sch_stall,
     input logic                   sch_pass_start,
     input logic                   sch_valid_dec,
-    // Only the mode bits of the DEC control word are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [      CTL_W-1:0] sch_ctl_dec,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [            2:0] sch_mode_dec,
     input logic                   sch_valid_rx,
     input logic [      CTL_W-1:0] sch_ctl_rx,
     input logic [LANES*SEG_W-1:0] ctx_seg_dec,
@@ -274,9 +271,9 @@ module lbp_synd_check_checker #(
       else if (sch_valid_dec) pass_new <= 1'b0;
 
       if (sch_pass_start) far_open <= 1'b0;
-      else if (first_dec) far_open <= sch_ctl_dec[MODE_LSB+:3] == MODE_MARK_FAR;
+      else if (first_dec) far_open <= sch_mode_dec == MODE_MARK_FAR;
 
-      if (first_dec && count_mode(sch_ctl_dec[MODE_LSB+:3])) begin
+      if (first_dec && count_mode(sch_mode_dec)) begin
         unsat_count <= 0;
         any_unsat   <= 1'b0;
       end else if (count_end) begin
@@ -284,7 +281,7 @@ module lbp_synd_check_checker #(
         any_unsat   <= any_unsat || unsat_end != '0;
       end
 
-      if (first_dec && sch_ctl_dec[MODE_LSB+:3] == MODE_OUTPUT) fold <= '0;
+      if (first_dec && sch_mode_dec == MODE_OUTPUT) fold <= '0;
       else if (out_end) fold <= fold ^ fold_toggle;
 
       if (sch_pass_start) begin

@@ -13,8 +13,8 @@ module lbp_vpu_checker (
     plane_valid_wx,
     vpu_q8_cn1,
     vpu_hazard_hz,
-    leg_sweep_valid_sw0,
-    leg_sweep_op_sw0,
+    sweep_valid_sw0,
+    sweep_op_sw0,
     post_all,
     bank_wb_en,
     bank_hz_set_pending,
@@ -36,9 +36,9 @@ module lbp_vpu_checker (
     sch_ctl_rx,
     plane_mark_out,
     emem_slot_valid_rx,
-    emem_slot_bank_rx,
+    slot_bank_rx_q,
     post_rx_q,
-    leg_sweep_step_sw0,
+    sweep_step_sw0,
     field_all,
     best_all,
     cand_all,
@@ -66,8 +66,8 @@ module lbp_vpu_checker (
   input logic [LBP_PLANES-1:0] plane_valid_wx;
   input logic [MSGS_W-1:0] vpu_q8_cn1;
   input logic [LBP_PLANES-1:0] vpu_hazard_hz;
-  input logic leg_sweep_valid_sw0;
-  input logic [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
+  input logic sweep_valid_sw0;
+  input logic [LBP_SWEEP_OP_W-1:0] sweep_op_sw0;
   input logic [LBP_VARS*LBP_POST_W-1:0] post_all;
   input logic [PBANKS-1:0] bank_wb_en;
   input logic [PBANKS-1:0] bank_hz_set_pending;
@@ -89,9 +89,9 @@ module lbp_vpu_checker (
   input logic [LBP_CTL_W-1:0] sch_ctl_rx;
   input logic [LBP_PLANES-1:0] plane_mark_out;
   input logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  input logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
+  input logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] slot_bank_rx_q;
   input logic [PBANKS*LBP_POST_W-1:0] post_rx_q;
-  input logic [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  input logic [LBP_SWEEP_W-1:0] sweep_step_sw0;
   input logic [LBP_VARS*FIELD_W-1:0] field_all;
   input logic [LBP_VARS-1:0] best_all;
   input logic [LBP_VARS-1:0] cand_all;
@@ -142,7 +142,7 @@ module lbp_vpu_checker (
     if (!rst_n) begin
       init_seen  <= 1'b0;
       since_init <= '0;
-    end else if (leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_INIT) begin
+    end else if (sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_INIT) begin
       init_seen  <= 1'b1;
       since_init <= '0;
     end else if (since_init != 4'hF) begin
@@ -272,15 +272,15 @@ module lbp_vpu_checker (
   endfunction
 
   a_count_drained : assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_INIT |-> !any_pending());
+      sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_INIT |-> !any_pending());
 
   // ==========================================================================
   // Sweep requests
   // ==========================================================================
   a_sweep_op : assert property (@(posedge clk) disable iff (!rst_n)
-      leg_sweep_valid_sw0 |->
-      leg_sweep_op_sw0 inside {LBP_SWEEP_INIT, LBP_SWEEP_UPDATE, LBP_SWEEP_CAPTURE,
-                               LBP_SWEEP_LEG_END, LBP_SWEEP_KEY, LBP_SWEEP_APPLY});
+      sweep_valid_sw0 |->
+      sweep_op_sw0 inside {LBP_SWEEP_INIT, LBP_SWEEP_UPDATE, LBP_SWEEP_CAPTURE,
+                           LBP_SWEEP_LEG_END, LBP_SWEEP_KEY, LBP_SWEEP_APPLY});
 
   // ==========================================================================
   // Plane copies of the OUT and WX valids
@@ -476,7 +476,7 @@ module lbp_vpu_checker (
     end
     for (int slot = 0; slot < LBP_LANE_SLOTS; slot++) begin
       automatic int pb = (slot % LBP_SLOTS) * LBP_BANKS +
-          int'(emem_slot_bank_rx[slot*LBP_BANK_W+:LBP_BANK_W]);
+          int'(slot_bank_rx_q[slot*LBP_BANK_W+:LBP_BANK_W]);
       automatic logic [LBP_POST_W-1:0] word = post_rx_q[pb*LBP_POST_W+:LBP_POST_W];
       cn1_expect_q[slot*LBP_MSG_W+:LBP_MSG_W] <= {
         1'b0, word[LBP_D_INDEX_W] & emem_slot_valid_rx[slot], word[LBP_D_INDEX_W-1:0]
@@ -521,8 +521,8 @@ module lbp_vpu_checker (
       apply_sw3_q <= 1'b0;
       apply_sw4_q <= 1'b0;
     end else begin
-      key_sw1_q   <= leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_KEY;
-      apply_sw1_q <= leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_APPLY;
+      key_sw1_q   <= sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_KEY;
+      apply_sw1_q <= sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_APPLY;
       apply_sw2_q <= apply_sw1_q;
       apply_sw3_q <= apply_sw2_q;
       apply_sw4_q <= apply_sw3_q;
@@ -530,7 +530,7 @@ module lbp_vpu_checker (
   end
 
   always_ff @(posedge clk) begin
-    step_sw1_q <= int'(leg_sweep_step_sw0);
+    step_sw1_q <= int'(sweep_step_sw0);
     step_sw2_q <= step_sw1_q;
     step_sw3_q <= step_sw2_q;
     step_sw4_q <= step_sw3_q;

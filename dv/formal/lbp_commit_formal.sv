@@ -67,7 +67,6 @@ module lbp_commit_formal (
       if (out_wait) p_out_hold : assert (m_res_tvalid && {m_res_tlast, m_res_tdata} == out_last);
       p_out_bound : assert (out_late <= FAIR_LIMIT && out_late <= 3'(sink_low));
       if (dut.cmt_valid_pu) p_push_room : assert (dut.cmt_fifo_in_ready);
-      p_stall_flag : assert (cmt_out_stall == (m_res_tvalid && !m_res_tready));
     end
     if (rst_n) begin
       p_fifo_ptrs : assert (dut.u_out_fifo.fifo_wr_ptr_q ==

@@ -36,6 +36,8 @@
   logic cmt_ctx_busy;
   logic cmt_obs_rd;
   logic [LBP_SWEEP_W-1:0] cmt_obs_step;
+  logic [LBP_OBS_GROUPS-1:0] cmt_obs_rd_copies;
+  logic [LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step_copies;
   logic cmt_best_rd;
   logic cmt_best_rd_dump;
   logic [INDEX_W-1:0] cmt_best_rd_index;
@@ -54,7 +56,6 @@
   logic cmt_job_done;
   logic cmt_job_error;
   logic [LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  logic cmt_out_stall;
 
   lbp_commit dut (
       .clk              (clk),
@@ -79,8 +80,8 @@
       .sch_pass_abort   (sch_pass_abort),
       .sch_abort_code   (sch_abort_code),
       .cmt_ctx_busy     (cmt_ctx_busy),
-      .cmt_obs_rd       (cmt_obs_rd),
-      .cmt_obs_step     (cmt_obs_step),
+      .cmt_obs_rd       (cmt_obs_rd_copies),
+      .cmt_obs_step     (cmt_obs_step_copies),
       .ctx_obs_mask     (ctx_obs_mask),
       .ctx_commit_flags (ctx_commit_flags),
       .cmt_best_rd      (cmt_best_rd),
@@ -102,9 +103,12 @@
       .cmt_win_osd      (cmt_win_osd),
       .cmt_job_done     (cmt_job_done),
       .cmt_job_error    (cmt_job_error),
-      .cmt_job_err_code (cmt_job_err_code),
-      .cmt_out_stall    (cmt_out_stall)
+      .cmt_job_err_code (cmt_job_err_code)
   );
+
+  // The harness reads with the copy of the first observable group
+  assign cmt_obs_rd   = cmt_obs_rd_copies[0];
+  assign cmt_obs_step = cmt_obs_step_copies[0+:LBP_SWEEP_W];
 
   // Reset in the first cycle only
   logic started = 1'b0;

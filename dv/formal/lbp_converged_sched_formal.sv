@@ -22,6 +22,9 @@ module lbp_converged_sched_formal (
     leg_pass_mode,
     leg_pass_first_iter,
     leg_pass_cap,
+    leg_osd_active,
+    osd_pass_req,
+    osd_pass_mode,
     cmt_pass_req,
     ctx_desc_dec,
     emem_conflict,
@@ -83,7 +86,7 @@ module lbp_converged_sched_formal (
   logic [CAP_W:0] row_iter;
   logic iter_failed = 1'b0;
 
-  assign request = (leg_pass_req || cmt_pass_req) && !sch_busy;
+  assign request = (leg_req || cmt_pass_req) && !sch_busy;
   assign rx_iter_seg = sch_valid_rx && sch_ctl_rx[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == LBP_MODE_ITER;
   assign row_iter = (CAP_W + 1)'(ends_done) + 1'b1;
 

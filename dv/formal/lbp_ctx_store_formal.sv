@@ -23,13 +23,26 @@ module lbp_ctx_store_formal (
     ldr_obs_step,
     ldr_obs_pos,
     ldr_obs_data,
-    host_swap_req,
+    host_swap_pending,
+    host_job_running,
     leg_ctx_busy,
     cmt_ctx_busy,
-    sch_ctx_rd_tf,
+    leg_win_done,
+    sch_issue_free,
+    sch_issue_decide,
+    sch_issue_id,
+    chk_iter_fail,
+    chk_iter_id,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
+    osd_hold_hz,
     sch_addr_tf,
     leg_sweep_valid_sw0,
     leg_sweep_step_sw0,
+    leg_osd_active,
+    osd_sweep_valid_sw0,
+    osd_sweep_step_sw0,
     cmt_obs_rd,
     cmt_obs_step
 );
@@ -62,13 +75,26 @@ module lbp_ctx_store_formal (
   input logic [LBP_SWEEP_W-1:0] ldr_obs_step;
   input logic [6:0] ldr_obs_pos;
   input logic [63:0] ldr_obs_data;
-  input logic host_swap_req;
+  input logic host_swap_pending;
+  input logic host_job_running;
   input logic leg_ctx_busy;
   input logic cmt_ctx_busy;
-  input logic sch_ctx_rd_tf;
+  input logic leg_win_done;
+  input logic sch_issue_free;
+  input logic sch_issue_decide;
+  input logic [LBP_ITER_ID_W-1:0] sch_issue_id;
+  input logic chk_iter_fail;
+  input logic [LBP_ITER_ID_W-1:0] chk_iter_id;
+  input logic sch_stall_iter;
+  input logic sch_stall_scan;
+  input logic [LBP_PLANES-1:0] vpu_hazard_hz;
+  input logic osd_hold_hz;
   input logic [LBP_SEG_ADDR_W-1:0] sch_addr_tf;
   input logic leg_sweep_valid_sw0;
   input logic [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  input logic leg_osd_active;
+  input logic osd_sweep_valid_sw0;
+  input logic [LBP_SWEEP_W-1:0] osd_sweep_step_sw0;
   input logic cmt_obs_rd;
   input logic [LBP_SWEEP_W-1:0] cmt_obs_step;
 
@@ -112,9 +138,11 @@ module lbp_ctx_store_formal (
       .ldr_obs_step       (ldr_obs_step),
       .ldr_obs_pos        (ldr_obs_pos),
       .ldr_obs_data       (ldr_obs_data),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .leg_ctx_busy       (leg_ctx_busy),
       .cmt_ctx_busy       (cmt_ctx_busy),
+      .leg_win_done       (leg_win_done),
       .ctx_swap_done      (ctx_swap_done),
       .ctx_shadow_valid   (ctx_shadow_valid),
       .ctx_active_valid   (ctx_active_valid),
@@ -124,15 +152,26 @@ module lbp_ctx_store_formal (
       .ctx_c              (ctx_c),
       .ctx_l_it           (ctx_l_it),
       .ctx_l_cm           (ctx_l_cm),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
+      .chk_iter_fail      (chk_iter_fail),
+      .chk_iter_id        (chk_iter_id),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
+      .vpu_hazard_hz      (vpu_hazard_hz),
+      .osd_hold_hz        (osd_hold_hz),
       .sch_addr_tf        (sch_addr_tf),
       .ctx_seg_dec        (ctx_seg_dec),
       .ctx_desc_dec       (ctx_desc_dec),
       .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
       .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .leg_osd_active     (leg_osd_active),
+      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+      .osd_sweep_step_sw0 (osd_sweep_step_sw0),
       .ctx_prior_sw1      (ctx_prior_sw1),
-      .cmt_obs_rd         (cmt_obs_rd),
-      .cmt_obs_step       (cmt_obs_step),
+      .cmt_obs_rd         ({LBP_OBS_GROUPS{cmt_obs_rd}}),
+      .cmt_obs_step       ({LBP_OBS_GROUPS{cmt_obs_step}}),
       .ctx_obs_mask       (ctx_obs_mask),
       .ctx_commit_flags   (ctx_commit_flags)
   );
@@ -162,12 +201,6 @@ module lbp_ctx_store_formal (
     assume (ldr_obs_pos <= 7'd64);
   end
 
-  // Readers raise their busy signal in every cycle with a read request
-  always @(*) begin
-    if (sch_ctx_rd_tf || leg_sweep_valid_sw0) assume (leg_ctx_busy);
-    if (cmt_obs_rd) assume (cmt_ctx_busy);
-  end
-
   // Swap request and reader state one cycle back
   logic past_swap_req = 1'b0;
   logic past_leg_busy;
@@ -175,10 +208,17 @@ module lbp_ctx_store_formal (
   logic past_active;
 
   always @(posedge clk) begin
-    past_swap_req <= rst_n && host_swap_req;
+    past_swap_req <= rst_n && dut.host_swap_req;
     past_leg_busy <= leg_ctx_busy;
-    past_cmt_busy <= cmt_ctx_busy;
+    past_cmt_busy <= cmt_ctx_busy || leg_win_done;
     past_active   <= dut.ctx_active_q;
+  end
+
+  // Readers raise their busy signal in every cycle with a read request, and
+  // the commit unit in the cycle before each observable read
+  always @(*) begin
+    if (dut.sch_ctx_rd_tf || dut.sweep_valid_sw0) assume (leg_ctx_busy);
+    if (cmt_obs_rd) assume (past_cmt_busy);
   end
 
   // Invariants that close the induction

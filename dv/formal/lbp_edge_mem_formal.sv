@@ -5,14 +5,16 @@
 module lbp_edge_mem_formal (
     clk,
     rst_n,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
+    osd_hold_hz,
     sch_valid_dec,
-    sch_ctl_dec,
+    sch_mode_dec,
     sch_valid_pc,
     sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
-    sch_valid_rx,
     sch_valid_out_early,
     sch_valid_out,
     sch_addr_wx,
@@ -35,14 +37,16 @@ module lbp_edge_mem_formal (
 
   input logic clk;
   input logic rst_n;
-  input logic sch_stall;
+  input logic sch_stall_iter;
+  input logic sch_stall_scan;
+  input logic [LBP_PLANES-1:0] vpu_hazard_hz;
+  input logic osd_hold_hz;
   input logic sch_valid_dec;
-  input logic [LBP_CTL_W-1:0] sch_ctl_dec;
+  input logic [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   input logic sch_valid_pc;
   input logic [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
   input logic sch_valid_hz;
   input logic [LBP_CTL_W-1:0] sch_ctl_hz;
-  input logic sch_valid_rx;
   input logic sch_valid_out_early;
   input logic sch_valid_out;
   input logic [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
@@ -55,8 +59,8 @@ module lbp_edge_mem_formal (
   logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
   logic [PBANKS-1:0] emem_bank_rd_en_hz;
   logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
   logic [MSGS_W-1:0] emem_r_rx;
   logic [PBANKS-1:0] emem_bank_wr_en_wx;
   logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -65,14 +69,16 @@ module lbp_edge_mem_formal (
   lbp_edge_mem dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (sch_stall_iter),
+      .sch_stall_scan       (sch_stall_scan),
+      .vpu_hazard_hz        (vpu_hazard_hz),
+      .osd_hold_hz          (osd_hold_hz),
       .sch_valid_dec        (sch_valid_dec),
-      .sch_ctl_dec          (sch_ctl_dec),
+      .sch_mode_dec         (sch_mode_dec),
       .sch_valid_pc         (sch_valid_pc),
       .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
       .sch_addr_wx          (sch_addr_wx),
@@ -84,13 +90,18 @@ module lbp_edge_mem_formal (
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
       .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx)
   );
+
+  // The stall as the unit forms it from the free terms
+  logic sch_stall;
+
+  assign sch_stall = dut.sch_stall;
 
   // Reset in the first cycle only
   logic started = 1'b0;
@@ -108,6 +119,7 @@ module lbp_edge_mem_formal (
 
   logic valid_pc_next = 1'b0;
   logic valid_hz_next = 1'b0;
+  logic valid_rx_next = 1'b0;
   logic valid_out_next = 1'b0;
   logic valid_wx_next = 1'b0;
   logic sch_valid_wx;
@@ -118,15 +130,17 @@ module lbp_edge_mem_formal (
     if (!rst_n) begin
       valid_pc_next <= 1'b0;
       valid_hz_next <= 1'b0;
+      valid_rx_next <= 1'b0;
       valid_out_next <= 1'b0;
       valid_wx_next <= 1'b0;
     end else begin
+      valid_rx_next <= sch_valid_hz && !sch_stall;
       valid_out_next <= sch_valid_out_early;
       valid_wx_next <= sch_valid_out;
       if (!sch_stall) begin
         valid_pc_next <= sch_valid_dec;
         valid_hz_next <= sch_valid_pc;
-        iter_pc       <= write_mode(sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W]);
+        iter_pc       <= write_mode(sch_mode_dec);
         iter_hz       <= iter_pc;
       end
     end
@@ -219,8 +233,9 @@ module lbp_edge_mem_formal (
 
   assign sch_valid_wx = valid_wx_next;
 
-  // Properties: the queue follows the reads at HZ, and the routing used at
-  // WX is the one pushed by the same segment
+  // Properties: the queue follows the reads at HZ, the routing used at WX
+  // is the one pushed by the same segment, and the ungated PC, HZ and RX
+  // outputs are zero while the scheduler's stage valid is low
   always @(posedge clk) begin
     if (rst_n) begin
       p_push_iter : assert (dut.route_push == push);
@@ -229,6 +244,10 @@ module lbp_edge_mem_formal (
       p_out_copies : assert (dut.lane_valid_out == {LBP_LANES{sch_valid_out}});
       p_wx_copies : assert (dut.lane_valid_wx == {LBP_LANES{sch_valid_wx}} &&
                             dut.plane_valid_wx == {LBP_PLANES{sch_valid_wx}});
+      p_conflict_valid : assert (sch_valid_pc || !emem_conflict);
+      p_rd_pc_valid : assert (sch_valid_pc || emem_bank_rd_en_pc == '0);
+      p_rd_hz_valid : assert (sch_valid_hz || emem_bank_rd_en_hz == '0);
+      p_slot_rx_valid : assert (valid_rx_next || emem_slot_valid_rx == '0);
     end
   end
 
@@ -255,7 +274,7 @@ module lbp_edge_mem_formal (
 
   always @(posedge clk) begin
     if (!rst_n) dec_iter_last <= 1'b0;
-    else if (sch_valid_dec) dec_iter_last <= sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == LBP_MODE_ITER;
+    else if (sch_valid_dec) dec_iter_last <= sch_mode_dec == LBP_MODE_ITER;
   end
 
   always @(posedge clk) begin

@@ -20,7 +20,6 @@ module lbp_host_formal (
     ldr_error_kind,
     ctx_shadow_valid,
     ctx_active_valid,
-    ctx_geom_match,
     ctx_swap_done,
     ing_win_complete,
     ing_win_age,
@@ -36,7 +35,8 @@ module lbp_host_formal (
     cmt_job_done,
     cmt_job_error,
     cmt_job_err_code,
-    cmt_out_stall
+    m_res_tvalid,
+    m_res_tready
 );
 
   `include "lbp_build.vh"
@@ -61,7 +61,6 @@ module lbp_host_formal (
   input logic [LBP_LDERR_W-1:0] ldr_error_kind;
   input logic ctx_shadow_valid;
   input logic ctx_active_valid;
-  input logic ctx_geom_match;
   input logic ctx_swap_done;
   input logic ing_win_complete;
   input logic [31:0] ing_win_age;
@@ -77,7 +76,8 @@ module lbp_host_formal (
   input logic cmt_job_done;
   input logic cmt_job_error;
   input logic [LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  input logic cmt_out_stall;
+  input logic m_res_tvalid;
+  input logic m_res_tready;
 
   logic s_axil_awready;
   logic s_axil_wready;
@@ -108,7 +108,8 @@ module lbp_host_formal (
   logic host_load_start;
   logic [31:0] host_load_addr;
   logic [19:0] host_load_words;
-  logic host_swap_req;
+  logic host_swap_pending;
+  logic host_job_running;
 
   lbp_host dut (
       .clk                (clk),
@@ -151,14 +152,14 @@ module lbp_host_formal (
       .host_load_start    (host_load_start),
       .host_load_addr     (host_load_addr),
       .host_load_words    (host_load_words),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .ldr_busy           (ldr_busy),
       .ldr_done           (ldr_done),
       .ldr_error          (ldr_error),
       .ldr_error_kind     (ldr_error_kind),
       .ctx_shadow_valid   (ctx_shadow_valid),
       .ctx_active_valid   (ctx_active_valid),
-      .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
       .ing_win_complete   (ing_win_complete),
       .ing_win_age        (ing_win_age),
@@ -174,7 +175,8 @@ module lbp_host_formal (
       .cmt_job_done       (cmt_job_done),
       .cmt_job_error      (cmt_job_error),
       .cmt_job_err_code   (cmt_job_err_code),
-      .cmt_out_stall      (cmt_out_stall)
+      .m_res_tvalid       (m_res_tvalid),
+      .m_res_tready       (m_res_tready)
   );
 
   // Reset in the first cycle only

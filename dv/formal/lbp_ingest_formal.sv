@@ -14,7 +14,11 @@ module lbp_ingest_formal (
     ctx_r_d,
     ctx_w,
     ctx_c,
-    leg_win_take,
+    leg_take_ready,
+    leg_take_error,
+    host_swap_pending,
+    host_job_running,
+    ctx_geom_match,
     cmt_win_release,
     cmt_fold_apply,
     chk_fold,
@@ -44,7 +48,11 @@ module lbp_ingest_formal (
   input logic [RD_W-1:0] ctx_r_d;
   input logic [ROUND_W-1:0] ctx_w;
   input logic [ROUND_W-1:0] ctx_c;
-  input logic leg_win_take;
+  input logic leg_take_ready;
+  input logic leg_take_error;
+  input logic host_swap_pending;
+  input logic host_job_running;
+  input logic ctx_geom_match;
   input logic cmt_win_release;
   input logic cmt_fold_apply;
   input logic [LBP_CHECKS-1:0] chk_fold;
@@ -75,7 +83,11 @@ module lbp_ingest_formal (
       .ctx_r_d         (ctx_r_d),
       .ctx_w           (ctx_w),
       .ctx_c           (ctx_c),
-      .leg_win_take    (leg_win_take),
+      .leg_take_ready  (leg_take_ready),
+      .leg_take_error  (leg_take_error),
+      .host_swap_pending(host_swap_pending),
+      .host_job_running(host_job_running),
+      .ctx_geom_match  (ctx_geom_match),
       .cmt_win_release (cmt_win_release),
       .cmt_fold_apply  (cmt_fold_apply),
       .chk_fold        (chk_fold),
@@ -102,18 +114,24 @@ module lbp_ingest_formal (
   // Stream source: TVALID and payload held until TREADY
   logic in_wait = 1'b0;
   logic [WORD_W+1:0] in_last;
+  logic stall_last = 1'b0;
 
   always @(posedge clk) begin
-    in_wait <= rst_n && s_syn_tvalid && !s_syn_tready;
-    in_last <= {s_syn_tuser, s_syn_tlast, s_syn_tdata};
+    in_wait    <= rst_n && s_syn_tvalid && !s_syn_tready;
+    in_last    <= {s_syn_tuser, s_syn_tlast, s_syn_tdata};
+    stall_last <= rst_n && s_syn_tvalid && !s_syn_tready;
   end
 
   always @(*) if (in_wait) assume (s_syn_tvalid && {s_syn_tuser, s_syn_tlast, s_syn_tdata} == in_last);
 
-  // Window users: a take needs a ready window, a release a taken one, and a
-  // job starts only when none runs
+  // Window users: the take, formed in the ingest, never meets a taken
+  // window, a release needs a taken one, and a job starts only when none
+  // runs
   logic job_active = 1'b0;
   logic taken = 1'b0;
+  logic leg_win_take;
+
+  assign leg_win_take = dut.leg_win_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -128,7 +146,7 @@ module lbp_ingest_formal (
   end
 
   always @(*) begin
-    if (leg_win_take) assume (ing_win_ready && !taken);
+    if (leg_win_take) assume (!taken);
     if (cmt_win_release) assume (taken);
     if (cmt_fold_apply) assume (cmt_win_release);
     if (host_job_start) assume (!job_active);
@@ -298,7 +316,7 @@ module lbp_ingest_formal (
       if (read) p_read_stored : assert (read_offset < stored);
       if (!ref_stopped) p_read_in_ring : assert (read_offset <= stored);
       p_tail_forward : assert (tail_step <= stored);
-      p_stall_flag : assert (ing_in_stall == (s_syn_tvalid && !s_syn_tready));
+      p_stall_flag : assert (ing_in_stall == stall_last);
     end
     if (!rst_n) p_reset_ready : assert (!s_syn_tready);
   end

@@ -95,7 +95,8 @@ module lbp_leg_ctrl_formal (
   input logic [UNSAT_W-1:0] osd_sel_unsat;
 
   logic                                  sch_busy;
-  logic                                  leg_win_take;
+  logic                                  leg_take_ready;
+  logic                                  leg_take_error;
   logic                                  leg_ctx_busy;
   logic                                  leg_pass_req;
   logic [              LBP_CTL_MODE_W-1:0] leg_pass_mode;
@@ -107,7 +108,7 @@ module lbp_leg_ctrl_formal (
   logic                                  leg_sweep_mix_sw0;
   logic                                  leg_sweep_last_sw0;
   logic [LBP_SWEEP_VARS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
-  logic                                  leg_capture_snap;
+  logic                                  leg_capture_arm;
   logic                                  leg_win_start;
   logic                                  leg_sel_req;
   logic [                   UNSAT_W-1:0] leg_sel_unsat;
@@ -120,7 +121,7 @@ module lbp_leg_ctrl_formal (
   logic [            LBP_ITER_CNT_W-1:0] leg_win_iters;
   logic [            LBP_OSD_CODE_W-1:0] leg_win_osd;
   logic                                  leg_osd_start;
-  logic                                  leg_sel_osd;
+  logic                                  leg_osd_active;
 
   // Outside the OSD task the post-processor is disabled and its nets are
   // idle, so those proofs are of the legs alone, and p_osd_off shows that
@@ -179,12 +180,15 @@ module lbp_leg_ctrl_formal (
       .host_cfg_gamma_max (host_cfg_gamma_max),
       .host_cfg_caps      (host_cfg_caps),
       .host_cfg_osd_enable(osd_enable_in),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_req),
+      .host_job_running   (1'b0),
+      .ctx_geom_match     (1'b1),
       .ing_win_ready      (ing_win_ready),
       .ing_win_index      (ing_win_index),
       .ing_win_last       (ing_win_last),
       .ing_win_error      (ing_win_error),
-      .leg_win_take       (leg_win_take),
+      .leg_take_ready     (leg_take_ready),
+      .leg_take_error     (leg_take_error),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
@@ -203,7 +207,7 @@ module lbp_leg_ctrl_formal (
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
-      .leg_capture_snap   (leg_capture_snap),
+      .leg_capture_arm    (leg_capture_arm),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
@@ -221,19 +225,34 @@ module lbp_leg_ctrl_formal (
       .leg_win_iters      (leg_win_iters),
       .leg_win_osd        (leg_win_osd),
       .leg_osd_start      (leg_osd_start),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
       .osd_done           (osd_done_in),
       .osd_abort          (osd_abort_in),
-      .osd_code           (osd_code_in),
-      .osd_pass_req       (osd_pass_req_in),
-      .osd_pass_mode      (osd_pass_mode_in),
-      .osd_sweep_valid_sw0(osd_sweep_valid_in),
-      .osd_sweep_op_sw0   (osd_sweep_op_in),
-      .osd_sweep_step_sw0 (osd_sweep_step_in),
-      .osd_sweep_last_sw0 (osd_sweep_last_in),
-      .osd_sel_req        (osd_sel_req_in),
-      .osd_sel_unsat      (osd_sel_unsat_in)
+      .osd_code           (osd_code_in)
   );
+
+  // The swap request goes in as a pending swap outside a running job. The
+  // take, the snapshot capture and the requests are formed as the ingest,
+  // posterior, scheduler and selector units form them, with the requests
+  // of lbp_osd while it holds the window.
+  logic                      leg_win_take;
+  logic                      capture_snap;
+  logic                      leg_req;
+  logic [LBP_CTL_MODE_W-1:0] leg_mode;
+  logic                      sweep_valid_sw0;
+  logic [   LBP_SWEEP_W-1:0] sweep_step_sw0;
+  logic                      sel_req;
+  logic [       UNSAT_W-1:0] sel_unsat;
+
+  assign leg_win_take = !host_swap_req && ing_win_ready &&
+      (leg_take_ready || (leg_take_error && ing_win_error));
+  assign capture_snap = leg_capture_arm && !host_cfg_flooding;
+  assign leg_req = leg_pass_req || (leg_osd_active && osd_pass_req_in);
+  assign leg_mode = leg_osd_active ? osd_pass_mode_in : leg_pass_mode;
+  assign sweep_valid_sw0 = leg_sweep_valid_sw0 || (leg_osd_active && osd_sweep_valid_in);
+  assign sweep_step_sw0 = leg_osd_active ? osd_sweep_step_in : leg_sweep_step_sw0;
+  assign sel_req = leg_sel_req || (leg_osd_active && osd_sel_req_in);
+  assign sel_unsat = leg_osd_active ? osd_sel_unsat_in : leg_sel_unsat;
 
   // Reset in the first cycle only
   logic started = 1'b0;
@@ -299,10 +318,10 @@ module lbp_leg_ctrl_formal (
     if (!rst_n) begin
       pass_out   <= 1'b0;
       pass_first <= 1'b0;
-    end else if (leg_pass_req) begin
+    end else if (leg_req) begin
       pass_out   <= 1'b1;
       pass_first <= 1'b1;
-      pass_mode  <= leg_pass_mode;
+      pass_mode  <= leg_mode;
       pass_cap   <= leg_pass_cap;
     end else begin
       pass_first <= 1'b0;
@@ -332,7 +351,7 @@ module lbp_leg_ctrl_formal (
   always @(posedge clk) begin
     if (!rst_n) begin
       sel_pending <= 1'b0;
-    end else if (leg_sel_req) begin
+    end else if (sel_req) begin
       sel_pending <= 1'b1;
     end else if (sel_done) begin
       sel_pending <= 1'b0;
@@ -387,7 +406,7 @@ module lbp_leg_ctrl_formal (
   logic               sweep_start;
 
   assign leg_cap     = host_cfg_caps[legs_selected[LEG_W-2:0]*CAP_W+:CAP_W];
-  assign sweep_start = leg_sweep_valid_sw0 && leg_sweep_step_sw0 == '0;
+  assign sweep_start = sweep_valid_sw0 && sweep_step_sw0 == '0;
 
   always @(posedge clk) begin
     if (!rst_n || host_job_start) begin
@@ -400,15 +419,15 @@ module lbp_leg_ctrl_formal (
 
     if (sch_pass_done && pass_mode == LBP_MODE_EVAL) eval_unsat <= chk_unsat;
 
-    if (leg_win_take || leg_sel_req) begin
+    if (leg_win_take || sel_req) begin
       legs_selected <= leg_win_take ? '0 : legs_selected + 1'b1;
       leg_runs      <= '0;
       leg_sweeps    <= '0;
       leg_converged <= 1'b0;
       leg_evaluated <= 1'b0;
     end else begin
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_ITER) leg_runs <= leg_runs + 1'b1;
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL) leg_evaluated <= 1'b1;
+      if (leg_req && leg_mode == LBP_MODE_ITER) leg_runs <= leg_runs + 1'b1;
+      if (leg_req && leg_mode == LBP_MODE_EVAL) leg_evaluated <= 1'b1;
       if (sweep_start) leg_sweeps <= leg_sweeps + 1'b1;
       if (sch_pass_done && pass_mode == LBP_MODE_ITER) begin
         leg_converged <= host_cfg_flooding ? chk_unsat == '0 : sch_run_converged;
@@ -419,14 +438,14 @@ module lbp_leg_ctrl_formal (
     continue_seen <= rst_n && sel_pending && sel_done && sel_found < host_cfg_sol_target &&
         legs_selected < host_cfg_legs;
 
-    if (!rst_n || !window_open || leg_pass_req || leg_sweep_valid_sw0 || leg_sel_req ||
+    if (!rst_n || !window_open || leg_req || sweep_valid_sw0 || sel_req ||
         leg_win_done || sch_busy || sel_pending || cmt_dump_busy) begin
       idle_cycles <= '0;
     end else if (idle_cycles != 8'hFF) begin
       idle_cycles <= idle_cycles + 1'b1;
     end
 
-    if (!rst_n || !leg_sweep_valid_sw0) begin
+    if (!rst_n || !sweep_valid_sw0) begin
       sweep_run <= '0;
     end else if (sweep_run != 8'hFF) begin
       sweep_run <= sweep_run + 1'b1;
@@ -494,20 +513,22 @@ module lbp_leg_ctrl_formal (
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n) begin
+      p_take_terms : assert (leg_win_take == dut.take);
 `ifdef PROGRESS
       p_sweep_bound : assert (sweep_run <= 8'(LBP_SWEEP_STEPS));
       p_window_progress : assert (idle_cycles <= 8'(IDLE_LIMIT));
 `endif
 `ifdef WINDOW
-      p_osd_off : assert (!leg_osd_start && !leg_sel_osd && (!leg_win_done || leg_win_osd == '0));
+      p_osd_off :
+      assert (!leg_osd_start && !leg_osd_active && (!leg_win_done || leg_win_osd == '0));
       h_osd_quiet : assert (!dut.osd_active_q && !dut.osd_start_q && dut.osd_q == '0);
-      if (leg_pass_req) p_pass_idle : assert (!pass_out);
+      if (leg_req) p_pass_idle : assert (!pass_out);
       if (leg_win_done && !leg_win_error) p_legs_reported : assert (leg_win_legs == legs_selected);
       if (stop_seen) p_stop_at_target : assert (leg_win_done && !leg_win_error);
       if (continue_seen) p_continue_below_target : assert (!leg_win_done);
       if (leg_win_done) p_one_report : assert (window_open);
-      if (leg_sel_req) p_legs_within_limit : assert (legs_selected < host_cfg_legs);
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_ITER) begin
+      if (sel_req) p_legs_within_limit : assert (legs_selected < host_cfg_legs);
+      if (leg_req && leg_mode == LBP_MODE_ITER) begin
         p_run_within_cap :
         assert (legs_selected < host_cfg_legs && leg_pass_cap == leg_cap &&
                 (host_cfg_flooding ? leg_runs < {1'b0, leg_cap} : leg_runs == '0));
@@ -600,13 +621,13 @@ module lbp_leg_ctrl_formal (
       end
 `endif
 `ifdef CONVERGED
-      if (leg_sel_req) begin
+      if (sel_req) begin
         p_converged_legs :
-        assert (leg_evaluated ? leg_sel_unsat == eval_unsat : leg_converged && leg_sel_unsat == '0);
+        assert (leg_evaluated ? sel_unsat == eval_unsat : leg_converged && sel_unsat == '0);
       end
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL)
+      if (leg_req && leg_mode == LBP_MODE_EVAL)
         p_eval_not_converged : assert (!leg_converged);
-      if (leg_capture_snap) p_snap_converged : assert (leg_converged && !host_cfg_flooding);
+      if (capture_snap) p_snap_converged : assert (leg_converged);
 `endif
     end
   end
@@ -660,26 +681,21 @@ module lbp_leg_ctrl_formal (
   always @(*) begin
     if (job_active && !host_job_start) assume (osd_enable == osd_enable_past);
     if (osd_sel_req || osd_done || osd_abort) assume (!sel_pending);
-    if (sel_done) assume (!leg_sel_req);
+    if (sel_done) assume (!sel_req);
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       p_osd_start : assert (leg_osd_start == osd_due);
       p_osd_ctx_busy : assert (!in_osd || leg_ctx_busy);
-      if (!in_osd) p_osd_sel_outside : assert (!leg_sel_osd);
+      // The units take the requests of lbp_osd exactly while it holds the
+      // window, and the controller's own are quiet then
+      p_osd_active : assert (leg_osd_active == in_osd);
       if (in_osd) begin
-        p_osd_forward_pass :
-        assert (leg_pass_req == osd_pass_req &&
-                (!osd_pass_req || (leg_pass_mode == osd_pass_mode && !leg_pass_first_iter)));
-        p_osd_forward_sweep :
-        assert (leg_sweep_valid_sw0 == osd_sweep_valid_sw0 && !leg_sweep_mix_sw0 &&
-                (!osd_sweep_valid_sw0 || (leg_sweep_op_sw0 == osd_sweep_op_sw0 &&
-                 leg_sweep_step_sw0 == osd_sweep_step_sw0 &&
-                 leg_sweep_last_sw0 == osd_sweep_last_sw0)));
-        p_osd_forward_sel :
-        assert (leg_sel_req == osd_sel_req && leg_sel_osd == osd_sel_req &&
-                (!osd_sel_req || leg_sel_unsat == osd_sel_unsat));
+        p_osd_quiet :
+        assert (!leg_pass_req && !leg_pass_first_iter && !leg_sweep_valid_sw0 &&
+                leg_sweep_op_sw0 == LBP_SWEEP_NONE && !leg_sweep_mix_sw0 &&
+                !leg_sweep_last_sw0 && !leg_sel_req);
       end
       if (back_done) p_osd_report : assert (leg_win_done && !leg_win_error && leg_win_osd == back_code);
       if (back_abort) p_osd_report_abort : assert (leg_win_done && leg_win_error && leg_win_osd == '0);
@@ -709,7 +725,7 @@ module lbp_leg_ctrl_formal (
       c_run_abort : cover (leg_win_done && leg_win_error && leg_win_err_code == LBP_JOB_CONFLICT);
       c_converged_flooding :
       cover (leg_win_done && !leg_win_error && host_cfg_flooding && leg_win_iters == 12'd1);
-      c_snap_capture : cover (leg_capture_snap);
+      c_snap_capture : cover (capture_snap);
       c_eval_done : cover (sch_pass_done && pass_mode == LBP_MODE_EVAL && chk_unsat == '0);
       c_stop_at_target : cover (stop_seen && legs_selected < host_cfg_legs);
     end

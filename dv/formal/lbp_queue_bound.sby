@@ -18,12 +18,13 @@ prove: smtbmc yices
 reach: smtbmc yices
 
 [script]
-prove: read_slang -I . -D CHECK_BOUND lbp_sched.v lbp_queue_bound_formal.sv --top lbp_queue_bound_formal
-reach: read_slang -I . -D CHECK_REACH lbp_sched.v lbp_queue_bound_formal.sv --top lbp_queue_bound_formal
+prove: read_slang -I . -D CHECK_BOUND lbp_sched.v lbp_stall.v lbp_queue_bound_formal.sv --top lbp_queue_bound_formal
+reach: read_slang -I . -D CHECK_REACH lbp_sched.v lbp_stall.v lbp_queue_bound_formal.sv --top lbp_queue_bound_formal
 prep -top lbp_queue_bound_formal
 
 [files]
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sched.v
+../../rtl/core/lbp_stall.v
 lbp_queue_bound_formal.sv

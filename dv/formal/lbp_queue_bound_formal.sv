@@ -52,12 +52,16 @@ module lbp_queue_bound_formal (
   input logic chk_iter_fail;
   input logic [ID_W-1:0] chk_iter_id;
 
-  logic sch_ctx_rd_tf;
+  logic sch_issue_free;
+  logic sch_issue_decide;
+  logic [ID_W-1:0] sch_issue_id;
   logic [ADDR_W-1:0] sch_addr_tf;
+  logic sch_stall_iter;
+  logic sch_stall_scan;
   logic sch_stall;
   logic sch_pass_start;
   logic sch_valid_dec;
-  logic [CTL_W-1:0] sch_ctl_dec;
+  logic [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   logic sch_valid_pc;
   logic [CTL_W-1:0] sch_ctl_pc;
   logic [ADDR_W-1:0] sch_addr_pc;
@@ -99,6 +103,9 @@ module lbp_queue_bound_formal (
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
       .leg_pass_cap       (leg_pass_cap),
+      .leg_osd_active     (1'b0),
+      .osd_pass_req       (1'b0),
+      .osd_pass_mode      (LBP_MODE_ITER),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
@@ -106,12 +113,15 @@ module lbp_queue_bound_formal (
       .osd_hold_hz        (osd_hold_hz),
       .chk_iter_fail      (chk_iter_fail),
       .chk_iter_id        (chk_iter_id),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
       .sch_addr_tf        (sch_addr_tf),
-      .sch_stall          (sch_stall),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_mode_dec       (sch_mode_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -140,6 +150,15 @@ module lbp_queue_bound_formal (
       .sch_run_iters      (sch_run_iters),
       .sch_run_converged  (sch_run_converged),
       .sch_hold_cycle     (sch_hold_cycle)
+  );
+
+  // Stall as the other units form it
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
   );
 
   // The scheduler keeps no HZ or WB address, so the harness rebuilds them
@@ -291,7 +310,7 @@ module lbp_queue_bound_formal (
 
   assign pass_mode = dut.pass_mode_q;
   assign iter_pass = write_mode(pass_mode);
-  assign modes_match = (!sch_valid_dec || sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == pass_mode) &&
+  assign modes_match = (!sch_valid_dec || sch_mode_dec == pass_mode) &&
       (!sch_valid_pc || sch_ctl_pc[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == pass_mode) &&
       (!sch_valid_hz || sch_ctl_hz[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == pass_mode) &&
       (!sch_valid_rx || sch_ctl_rx[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == pass_mode);

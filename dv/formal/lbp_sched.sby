@@ -16,14 +16,15 @@ cover: depth 22
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -I . lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
-cover: read_slang -I . -D SMALL_SECTIONS lbp_sched.v lbp_sched_formal.sv --top lbp_sched_formal
+prove: read_slang -I . lbp_sched.v lbp_stall.v lbp_sched_formal.sv --top lbp_sched_formal
+cover: read_slang -I . -D SMALL_SECTIONS lbp_sched.v lbp_stall.v lbp_sched_formal.sv --top lbp_sched_formal
 prep -top lbp_sched_formal
 
 [files]
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sched.v
+../../rtl/core/lbp_stall.v
 lbp_sched_harness.svh
 lbp_sched_reference.svh
 lbp_sched_formal.sv

@@ -26,17 +26,18 @@ cover_progress: depth 18
 smtbmc --nopresat bitwuzla
 
 [script]
-store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-cover_store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-hold: read_slang -I . -D CHECK_HOLD -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-pass: read_slang -I . -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
-cover_progress: read_slang -I . -D CHECK_HOLD -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_stall.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+cover_store: read_slang -I . lbp_ram_stub.sv lbp_sched.v lbp_stall.v lbp_edge_mem.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+hold: read_slang -I . -D CHECK_HOLD -D NO_EDGE_MEM lbp_sched.v lbp_stall.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+pass: read_slang -I . -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_stall.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
+cover_progress: read_slang -I . -D CHECK_HOLD -D CHECK_PASS -D NO_EDGE_MEM lbp_sched.v lbp_stall.v lbp_sched_emem_formal.sv --top lbp_sched_emem_formal
 prep -top lbp_sched_emem_formal
 
 [files]
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
 ../../rtl/core/lbp_sched.v
+../../rtl/core/lbp_stall.v
 ../../rtl/core/lbp_edge_mem.v
 lbp_ram_stub.sv
 lbp_sched_reference.svh

@@ -70,11 +70,17 @@ module lbp_sched_emem_formal (
   input logic free_conflict;
 
   logic [LBP_PLANES-1:0] vpu_hazard_hz;
+  logic sch_issue_free;
+  logic sch_issue_decide;
+  logic [ID_W-1:0] sch_issue_id;
   logic sch_ctx_rd_tf;
   logic [ADDR_W-1:0] sch_addr_tf;
+  logic sch_stall_iter;
+  logic sch_stall_scan;
   logic sch_stall;
   logic sch_pass_start;
   logic sch_valid_dec;
+  logic [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   logic [CTL_W-1:0] sch_ctl_dec;
   logic sch_valid_pc;
   logic [CTL_W-1:0] sch_ctl_pc;
@@ -113,7 +119,7 @@ module lbp_sched_emem_formal (
   logic [PBANKS-1:0] emem_bank_rd_en_hz;
   logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
   logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
+  logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   logic [MSGS_W-1:0] emem_r_rx;
   logic [PBANKS-1:0] emem_bank_wr_en_wx;
   logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -129,6 +135,9 @@ module lbp_sched_emem_formal (
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
       .leg_pass_cap       (leg_pass_cap),
+      .leg_osd_active     (1'b0),
+      .osd_pass_req       (1'b0),
+      .osd_pass_mode      (LBP_MODE_ITER),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
@@ -136,12 +145,15 @@ module lbp_sched_emem_formal (
       .osd_hold_hz        (1'b0),
       .chk_iter_fail      (chk_iter_fail),
       .chk_iter_id        (chk_iter_id),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
       .sch_addr_tf        (sch_addr_tf),
-      .sch_stall          (sch_stall),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_mode_dec       (sch_mode_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -172,6 +184,20 @@ module lbp_sched_emem_formal (
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
+  // Stall and TF read as the other units form them, and the full DEC
+  // control word from inside
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (1'b0),
+      .stall     (sch_stall)
+  );
+
+  assign sch_ctx_rd_tf = (sch_issue_free || (sch_issue_decide && chk_iter_fail &&
+                          chk_iter_id == sch_issue_id)) && !sch_stall;
+  assign sch_ctl_dec = dut.sch_ctl_dec;
+
   // The scheduler keeps no HZ or WB address, so the harness rebuilds them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,14 +215,16 @@ module lbp_sched_emem_formal (
   lbp_edge_mem u_edge_mem (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (sch_stall_iter),
+      .sch_stall_scan       (sch_stall_scan),
+      .vpu_hazard_hz        (vpu_hazard_hz),
+      .osd_hold_hz          (1'b0),
       .sch_valid_dec        (sch_valid_dec),
-      .sch_ctl_dec          (sch_ctl_dec),
+      .sch_mode_dec         (sch_mode_dec),
       .sch_valid_pc         (sch_valid_pc),
       .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
       .sch_addr_wx          (sch_addr_wx),
@@ -208,8 +236,8 @@ module lbp_sched_emem_formal (
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),

@@ -12,6 +12,9 @@ module lbp_sched_formal (
     leg_pass_mode,
     leg_pass_first_iter,
     leg_pass_cap,
+    leg_osd_active,
+    osd_pass_req,
+    osd_pass_mode,
     cmt_pass_req,
     ctx_desc_dec,
     emem_conflict,
@@ -120,6 +123,12 @@ module lbp_sched_formal (
       p_flight_room : assert (8'(segs_out) + 8'(sch_valid_wx) + 8'(sch_valid_wb) <= FLIGHT);
       if (sch_pass_done && iter_pass) p_written_once : assert (issued == written);
     end
+  end
+
+  // The TF read that the context store forms from the issue terms is the
+  // scheduler's own issue
+  always @(posedge clk) begin
+    if (rst_n) p_issue_terms : assert (sch_ctx_rd_tf == dut.issue_go);
   end
 
   // ==========================================================================

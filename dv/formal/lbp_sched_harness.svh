@@ -19,6 +19,9 @@
   input logic [LBP_CTL_MODE_W-1:0] leg_pass_mode;
   input logic leg_pass_first_iter;
   input logic [CAP_W-1:0] leg_pass_cap;
+  input logic leg_osd_active;
+  input logic osd_pass_req;
+  input logic [LBP_CTL_MODE_W-1:0] osd_pass_mode;
   input logic cmt_pass_req;
   input logic [LBP_DESC_W-1:0] ctx_desc_dec;
   input logic emem_conflict;
@@ -26,12 +29,15 @@
   input logic osd_hold_hz;
 
   // Scheduler outputs
-  logic sch_ctx_rd_tf;
+  logic sch_issue_free;
+  logic sch_issue_decide;
+  logic [ID_W-1:0] sch_issue_id;
   logic [ADDR_W-1:0] sch_addr_tf;
-  logic sch_stall;
+  logic sch_stall_iter;
+  logic sch_stall_scan;
   logic sch_pass_start;
   logic sch_valid_dec;
-  logic [CTL_W-1:0] sch_ctl_dec;
+  logic [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   logic sch_valid_pc;
   logic [CTL_W-1:0] sch_ctl_pc;
   logic [ADDR_W-1:0] sch_addr_pc;
@@ -73,6 +79,9 @@
       .leg_pass_mode      (leg_pass_mode),
       .leg_pass_first_iter(leg_pass_first_iter),
       .leg_pass_cap       (leg_pass_cap),
+      .leg_osd_active     (leg_osd_active),
+      .osd_pass_req       (osd_pass_req),
+      .osd_pass_mode      (osd_pass_mode),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
@@ -80,12 +89,15 @@
       .osd_hold_hz        (osd_hold_hz),
       .chk_iter_fail      (chk_iter_fail),
       .chk_iter_id        (chk_iter_id),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
       .sch_addr_tf        (sch_addr_tf),
-      .sch_stall          (sch_stall),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_mode_dec       (sch_mode_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -116,6 +128,21 @@
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
+  // Stall and TF read as the other units form them
+  logic sch_stall;
+  logic sch_ctx_rd_tf;
+
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
+
+  assign sch_ctx_rd_tf = (sch_issue_free || (sch_issue_decide && chk_iter_fail &&
+                          chk_iter_id == sch_issue_id)) && !sch_stall;
+
   // The scheduler keeps no HZ or WB address, so the harness rebuilds them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +164,10 @@
 
   always @(*) assume (rst_n == started);
 
-  // Requests: one at a time to an idle scheduler, sections fixed
+  // Requests: one at a time to an idle scheduler, sections fixed. The leg
+  // controller is quiet while lbp_osd holds the window.
+  logic leg_req;
+  logic [LBP_CTL_MODE_W-1:0] leg_mode;
   logic [SECT_W-1:0] l_it_fixed;
   logic [SECT_W-1:0] l_cm_fixed;
   logic flooding_fixed;
@@ -148,17 +178,21 @@
     flooding_fixed <= host_cfg_flooding;
   end
 
+  assign leg_req  = leg_pass_req || (leg_osd_active && osd_pass_req);
+  assign leg_mode = leg_osd_active ? osd_pass_mode : leg_pass_mode;
+
   always @(*) begin
     assume (ctx_l_it >= 1 && ctx_l_it <= IT_MAX && 10'(ctx_l_it) + 10'(ctx_l_cm) <= SEG_MAX);
     assume (leg_pass_cap <= CAP_MAX);
     if (started) assume (ctx_l_it == l_it_fixed && ctx_l_cm == l_cm_fixed);
     if (started && sch_busy) assume (host_cfg_flooding == flooding_fixed);
-    if (leg_pass_req || cmt_pass_req) assume (!sch_busy);
-    assume (!(leg_pass_req && cmt_pass_req));
-    if (leg_pass_req) begin
-      assume (leg_pass_mode == LBP_MODE_ITER || leg_pass_mode == LBP_MODE_EVAL ||
-              leg_pass_mode == LBP_MODE_MARK_NEAR || leg_pass_mode == LBP_MODE_MARK_FAR ||
-              leg_pass_mode == LBP_MODE_SCAN);
+    if (leg_osd_active) assume (!leg_pass_req);
+    if (leg_req || cmt_pass_req) assume (!sch_busy);
+    assume (!(leg_req && cmt_pass_req));
+    if (leg_req) begin
+      assume (leg_mode == LBP_MODE_ITER || leg_mode == LBP_MODE_EVAL ||
+              leg_mode == LBP_MODE_MARK_NEAR || leg_mode == LBP_MODE_MARK_FAR ||
+              leg_mode == LBP_MODE_SCAN);
     end
     if (cmt_pass_req) assume (ctx_l_cm != 0);
   end

@@ -91,6 +91,13 @@
       p_written_count : assert (issued - written == TOTAL_W'(segs_out) + TOTAL_W'(sch_valid_wx) +
                                 TOTAL_W'(sch_valid_wb));
 
+      // Stall terms, loaded ahead of the flags they stand for
+      p_stall_iter : assert (sch_stall_iter == (!dut.pass_flood_q &&
+                             dut.pass_mode_q == LBP_MODE_ITER && sch_valid_hz &&
+                             !dut.pass_abort_q));
+      p_stall_scan : assert (sch_stall_scan == (dut.pass_mode_q == LBP_MODE_SCAN &&
+                             sch_valid_hz && !dut.pass_abort_q));
+
       // Idle scheduler and pass start
       if (!dut.pass_active_q) begin
         p_idle : assert (dut.flight_count_q == '0 && !dut.iss_active_q && !dut.pass_start_q);

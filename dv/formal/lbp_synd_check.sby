@@ -17,11 +17,12 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -I . lbp_synd_check.v lbp_synd_check_formal.sv --top lbp_synd_check_formal
+read_slang -I . lbp_synd_check.v lbp_stall.v lbp_synd_check_formal.sv --top lbp_synd_check_formal
 prep -top lbp_synd_check_formal
 
 [files]
 lbp_build.vh lbp_build_synd.vh
 ../../rtl/include/lbp_defs.vh
 ../../rtl/core/lbp_synd_check.v
+../../rtl/core/lbp_stall.v
 lbp_synd_check_formal.sv

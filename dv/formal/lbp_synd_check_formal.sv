@@ -60,13 +60,18 @@ module lbp_synd_check_formal (
     return mode == LBP_MODE_MARK_NEAR || mode == LBP_MODE_MARK_FAR || mode == LBP_MODE_SCAN;
   endfunction
 
+  // The checker forms its stall from the scheduler's terms, driven here so
+  // that it equals the free stall of the harness
   lbp_synd_check dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .sch_stall         (sch_stall),
+      .sch_stall_iter    (1'b1),
+      .sch_stall_scan    (1'b0),
+      .vpu_hazard_hz     (LBP_PLANES'(sch_stall)),
+      .osd_hold_hz       (1'b0),
       .sch_pass_start    (sch_pass_start),
       .sch_valid_dec     (sch_valid_dec),
-      .sch_ctl_dec       (sch_ctl_dec),
+      .sch_mode_dec      (sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W]),
       .sch_valid_rx      (sch_valid_rx),
       .sch_ctl_rx        (sch_ctl_rx),
       .ctx_seg_dec       (ctx_seg_dec),

@@ -10,12 +10,13 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -I . lbp_ram_stub.sv lbp_vpu_stub.sv lbp_vpu_rx_slot.v lbp_vpu_wx_bank.v lbp_vpu_out_queue.v lbp_vpu.v lbp_vpu_formal.sv --top lbp_vpu_formal
+read_slang -I . lbp_ram_stub.sv lbp_vpu_stub.sv lbp_stall.v lbp_vpu_rx_slot.v lbp_vpu_wx_bank.v lbp_vpu_out_queue.v lbp_vpu.v lbp_vpu_formal.sv --top lbp_vpu_formal
 prep -flatten -top lbp_vpu_formal
 
 [files]
 ../../rtl/include/lbp_defs.vh
 ../../rtl/include/small/lbp_build.vh
+../../rtl/core/lbp_stall.v
 ../../rtl/core/lbp_vpu_rx_slot.v
 ../../rtl/core/lbp_vpu_wx_bank.v
 ../../rtl/core/lbp_vpu_out_queue.v

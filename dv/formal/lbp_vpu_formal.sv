@@ -6,7 +6,9 @@ module lbp_vpu_formal (
     clk,
     rst_n,
     host_cfg_flooding,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    osd_hold_hz,
     sch_valid_pc,
     sch_ctl_pc,
     sch_valid_hz,
@@ -19,8 +21,8 @@ module lbp_vpu_formal (
     emem_bank_rd_entry_pc,
     emem_bank_rd_en_hz,
     emem_bank_rd_entry_hz,
+    emem_slot_bank_hz,
     emem_slot_valid_rx,
-    emem_slot_bank_rx,
     emem_r_rx,
     emem_bank_wr_en_wx,
     emem_bank_wr_lane_wx,
@@ -31,7 +33,11 @@ module lbp_vpu_formal (
     leg_sweep_op_sw0,
     leg_sweep_step_sw0,
     leg_sweep_mix_sw0,
-    leg_capture_snap,
+    leg_osd_active,
+    osd_sweep_valid_sw0,
+    osd_sweep_op_sw0,
+    osd_sweep_step_sw0,
+    leg_capture_arm,
     ctx_prior_sw1,
     leg_gamma_sw1,
     sel_flip,
@@ -54,7 +60,9 @@ module lbp_vpu_formal (
   input logic clk;
   input logic rst_n;
   input logic host_cfg_flooding;
-  input logic sch_stall;
+  input logic sch_stall_iter;
+  input logic sch_stall_scan;
+  input logic osd_hold_hz;
   input logic sch_valid_pc;
   input logic [LBP_CTL_W-1:0] sch_ctl_pc;
   input logic sch_valid_hz;
@@ -67,8 +75,8 @@ module lbp_vpu_formal (
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
   input logic [PBANKS-1:0] emem_bank_rd_en_hz;
   input logic [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  input logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   input logic [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  input logic [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
   input logic [MSGS_W-1:0] emem_r_rx;
   input logic [PBANKS-1:0] emem_bank_wr_en_wx;
   input logic [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -79,7 +87,11 @@ module lbp_vpu_formal (
   input logic [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   input logic [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
   input logic leg_sweep_mix_sw0;
-  input logic leg_capture_snap;
+  input logic leg_osd_active;
+  input logic osd_sweep_valid_sw0;
+  input logic [LBP_SWEEP_OP_W-1:0] osd_sweep_op_sw0;
+  input logic [LBP_SWEEP_W-1:0] osd_sweep_step_sw0;
+  input logic leg_capture_arm;
   input logic [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
   input logic [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
   input logic sel_flip;
@@ -103,7 +115,9 @@ module lbp_vpu_formal (
       .clk                  (clk),
       .rst_n                (rst_n),
       .host_cfg_flooding    (host_cfg_flooding),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (sch_stall_iter),
+      .sch_stall_scan       (sch_stall_scan),
+      .osd_hold_hz          (osd_hold_hz),
       .sch_valid_pc         (sch_valid_pc),
       .sch_ctl_pc           (sch_ctl_pc),
       .sch_valid_hz         (sch_valid_hz),
@@ -116,8 +130,8 @@ module lbp_vpu_formal (
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
@@ -131,7 +145,11 @@ module lbp_vpu_formal (
       .leg_sweep_op_sw0     (leg_sweep_op_sw0),
       .leg_sweep_step_sw0   (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0    (leg_sweep_mix_sw0),
-      .leg_capture_snap     (leg_capture_snap),
+      .leg_osd_active       (leg_osd_active),
+      .osd_sweep_valid_sw0  (osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0     (osd_sweep_op_sw0),
+      .osd_sweep_step_sw0   (osd_sweep_step_sw0),
+      .leg_capture_arm      (leg_capture_arm),
       .ctx_prior_sw1        (ctx_prior_sw1),
       .leg_gamma_sw1        (leg_gamma_sw1),
       .vpu_cand_sw1         (vpu_cand_sw1),

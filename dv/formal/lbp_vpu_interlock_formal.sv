@@ -20,6 +20,8 @@ module lbp_vpu_interlock_formal #(
     input logic               wb_go
 );
 
+  `include "lbp_build.vh"
+
   localparam int LAYER_W = 3;
   localparam int SLOT_W = $clog2(FLIGHT);
 
@@ -51,7 +53,14 @@ module lbp_vpu_interlock_formal #(
   logic               pc_busy;
 
   // The other planes' hazards stall too, but only while a segment sits at HZ
-  assign stall             = hz_valid && (hazard_q || other_hazard);
+  lbp_stall u_stall (
+      .stall_iter(hz_valid),
+      .stall_scan(1'b0),
+      .hazard    ({{(LBP_PLANES - 2) {1'b0}}, other_hazard, hazard_q}),
+      .scan_hold (1'b0),
+      .stall     (stall)
+  );
+
   assign hz_go             = hz_valid && !stall;
   assign check_en          = stall ? hz_valid && hz_read_en : pc_valid && pc_read;
   assign check_entry       = stall ? hz_entry : pc_entry;

@@ -48,8 +48,7 @@ module lbp_commit (
     cmt_win_osd,
     cmt_job_done,
     cmt_job_error,
-    cmt_job_err_code,
-    cmt_out_stall
+    cmt_job_err_code
 );
 
   // Shared include files, most of whose fields are not used here
@@ -120,8 +119,8 @@ module lbp_commit (
   input wire sch_pass_abort;
   input wire [LBP_ERR_CODE_W-1:0] sch_abort_code;
   output wire cmt_ctx_busy;
-  output wire cmt_obs_rd;
-  output wire [LBP_SWEEP_W-1:0] cmt_obs_step;
+  output wire [LBP_OBS_GROUPS-1:0] cmt_obs_rd;
+  output wire [LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step;
   input wire [LBP_SWEEP_VARS*LBP_OBS-1:0] ctx_obs_mask;
   input wire [LBP_SWEEP_VARS-1:0] ctx_commit_flags;
   output wire cmt_best_rd;
@@ -144,7 +143,6 @@ module lbp_commit (
   output wire cmt_job_done;
   output wire cmt_job_error;
   output wire [LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  output wire cmt_out_stall;
 
   // ==========================================================================
   // Declarations
@@ -313,8 +311,6 @@ module lbp_commit (
     end
   end
 
-  // The context store registers its observable request, so the next step
-  // is sent one cycle ahead and its masks return with the best bits.
   always @(*) begin
     cmt_sweep_on_next   = cmt_sweep_on_q;
     cmt_sweep_step_next = cmt_sweep_step_q;
@@ -346,14 +342,35 @@ module lbp_commit (
       (~cmt_pass_wait_q & ~cmt_pass_req_q & ~cmt_sweep_on_q & ~cmt_obs_pending));
   assign cmt_handoff = cmt_front_done & (cmt_rec_state_q == REC_IDLE);
 
-  // Context reads: the summary cycle samples L_CM, then the OUTPUT pass
-  // and the sweep, up to the cycle in which the last sweep word returns.
-  // A sweep cut by an aborted pass still has its last word returning.
-  assign cmt_ctx_busy = leg_win_done | cmt_obs_valid_x1 | (cmt_front_valid_q & ~cmt_front_error_q &
+  // Context reads: the OUTPUT pass and the sweep, up to the cycle in which
+  // the last sweep word returns. A sweep cut by an aborted pass still has
+  // its last word returning. The summary cycle, which samples L_CM, is
+  // added by the context store from leg_win_done.
+  assign cmt_ctx_busy = cmt_obs_valid_x1 | (cmt_front_valid_q & ~cmt_front_error_q &
       (cmt_pass_req_q | cmt_pass_wait_q | cmt_sweep_on_q));
   assign cmt_pass_req = cmt_pass_req_q;
-  assign cmt_obs_rd = cmt_sweep_on_next;
-  assign cmt_obs_step = cmt_sweep_step_next;
+
+  // The context store reads the masks of a step in the cycle of its
+  // best-bit read, so both return together. Each observable group RAM
+  // takes its own copy of the sweep registers, so that no register drives
+  // more than one RAM's address pins. Synthesis would otherwise merge the
+  // copies into one driver, so they carry keep.
+  reg [            LBP_OBS_GROUPS-1:0] cmt_obs_rd_q;
+  reg [LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_obs_rd_q   <= {LBP_OBS_GROUPS{1'b0}};
+      cmt_obs_step_q <= {(LBP_OBS_GROUPS * LBP_SWEEP_W) {1'b0}};
+    end else begin
+      cmt_obs_rd_q   <= {LBP_OBS_GROUPS{cmt_sweep_on_next}};
+      cmt_obs_step_q <= {LBP_OBS_GROUPS{cmt_sweep_step_next}};
+    end
+  end
+
+  assign cmt_obs_rd = cmt_obs_rd_q;
+  assign cmt_obs_step = cmt_obs_step_q;
 
   // ==========================================================================
   // Record fields
@@ -490,9 +507,8 @@ module lbp_commit (
       .count    (cmt_fifo_count)
   );
 
-  assign m_res_tdata   = cmt_fifo_out[WORD_W-1:0];
-  assign m_res_tlast   = cmt_fifo_out[WORD_W];
-  assign cmt_out_stall = m_res_tvalid & ~m_res_tready;
+  assign m_res_tdata = cmt_fifo_out[WORD_W-1:0];
+  assign m_res_tlast = cmt_fifo_out[WORD_W];
 
   // ==========================================================================
   // Release, window and job completion

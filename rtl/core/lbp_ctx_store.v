@@ -27,9 +27,11 @@ module lbp_ctx_store (
     ldr_obs_step,
     ldr_obs_pos,
     ldr_obs_data,
-    host_swap_req,
+    host_swap_pending,
+    host_job_running,
     leg_ctx_busy,
     cmt_ctx_busy,
+    leg_win_done,
     ctx_swap_done,
     ctx_shadow_valid,
     ctx_active_valid,
@@ -39,12 +41,23 @@ module lbp_ctx_store (
     ctx_c,
     ctx_l_it,
     ctx_l_cm,
-    sch_ctx_rd_tf,
+    sch_issue_free,
+    sch_issue_decide,
+    sch_issue_id,
+    chk_iter_fail,
+    chk_iter_id,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
+    osd_hold_hz,
     sch_addr_tf,
     ctx_seg_dec,
     ctx_desc_dec,
     leg_sweep_valid_sw0,
     leg_sweep_step_sw0,
+    leg_osd_active,
+    osd_sweep_valid_sw0,
+    osd_sweep_step_sw0,
     ctx_prior_sw1,
     cmt_obs_rd,
     cmt_obs_step,
@@ -73,9 +86,9 @@ module lbp_ctx_store (
   // a group RAM
   localparam integer OBS_WORD_W = 64;
   localparam integer OBS_WORDS = LBP_SWEEP_VARS + 1;
-  localparam integer GROUP_WORDS = 5;
+  localparam integer GROUP_WORDS = LBP_OBS_GROUP_WORDS;
   localparam integer GROUP_W = GROUP_WORDS * OBS_WORD_W;
-  localparam integer OBS_GROUPS = OBS_WORDS / GROUP_WORDS;
+  localparam integer OBS_GROUPS = LBP_OBS_GROUPS;
   localparam integer GATHER_W = (GROUP_WORDS - 1) * OBS_WORD_W;
 
   input wire clk;
@@ -104,9 +117,11 @@ module lbp_ctx_store (
   input wire [6:0] ldr_obs_pos;
   input wire [63:0] ldr_obs_data;
 
-  input wire host_swap_req;
+  input wire host_swap_pending;
+  input wire host_job_running;
   input wire leg_ctx_busy;
   input wire cmt_ctx_busy;
+  input wire leg_win_done;
   output wire ctx_swap_done;
   output wire ctx_shadow_valid;
   output wire ctx_active_valid;
@@ -117,17 +132,28 @@ module lbp_ctx_store (
   output wire [8:0] ctx_l_it;
   output wire [8:0] ctx_l_cm;
 
-  input wire sch_ctx_rd_tf;
+  input wire sch_issue_free;
+  input wire sch_issue_decide;
+  input wire [LBP_ITER_ID_W-1:0] sch_issue_id;
+  input wire chk_iter_fail;
+  input wire [LBP_ITER_ID_W-1:0] chk_iter_id;
+  input wire sch_stall_iter;
+  input wire sch_stall_scan;
+  input wire [LBP_PLANES-1:0] vpu_hazard_hz;
+  input wire osd_hold_hz;
   input wire [LBP_SEG_ADDR_W-1:0] sch_addr_tf;
   output wire [SEGS_W-1:0] ctx_seg_dec;
   output wire [LBP_DESC_W-1:0] ctx_desc_dec;
 
   input wire leg_sweep_valid_sw0;
   input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
+  input wire leg_osd_active;
+  input wire osd_sweep_valid_sw0;
+  input wire [LBP_SWEEP_W-1:0] osd_sweep_step_sw0;
   output wire [PRIOR_W-1:0] ctx_prior_sw1;
 
-  input wire cmt_obs_rd;
-  input wire [LBP_SWEEP_W-1:0] cmt_obs_step;
+  input wire [LBP_OBS_GROUPS-1:0] cmt_obs_rd;
+  input wire [LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step;
   output wire [MASKS_W-1:0] ctx_obs_mask;
   output wire [63:0] ctx_commit_flags;
 
@@ -138,14 +164,20 @@ module lbp_ctx_store (
   reg                 ctx_active_q;
   reg                 ctx_out_sel_q;
   reg                 ctx_swap_done_q;
+  wire                host_swap_req;
   wire                ctx_shadow;
   wire                ctx_swap;
   wire                ctx_active_next;
 
   assign ctx_shadow = ~ctx_active_q;
 
-  // The host holds the request, and the swap waits for a cycle with no reader
-  assign ctx_swap = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ctx_valid_q[ctx_shadow];
+  // Swap request of the host
+  assign host_swap_req = host_swap_pending & ~(host_job_running & ~ctx_geom_match);
+
+  // The host holds the request, and the swap waits for a cycle with no
+  // reader. The commit unit reads L_CM in the cycle of leg_win_done.
+  assign ctx_swap = host_swap_req & ~leg_ctx_busy & ~cmt_ctx_busy & ~leg_win_done &
+      ctx_valid_q[ctx_shadow];
   assign ctx_active_next = ctx_swap ? ctx_shadow : ctx_active_q;
 
   // The select copies below share this register's next state, and keep
@@ -180,13 +212,31 @@ module lbp_ctx_store (
   // --------------------------------------------------------------------------
   // The RAM wrappers hold their output while no read is made, which keeps
   // the segment words and descriptor steady while the scheduler stalls.
-  wire seg_rd;
-  wire prior_rd;
-  wire obs_rd;
+  wire                   sch_stall;
+  wire                   sch_ctx_rd_tf;
+  wire                   sweep_valid_sw0;
+  wire [LBP_SWEEP_W-1:0] sweep_step_sw0;
+  wire                   seg_rd;
+  wire                   prior_rd;
 
-  assign seg_rd   = ctx_active_valid & sch_ctx_rd_tf;
-  assign prior_rd = ctx_active_valid & leg_sweep_valid_sw0;
-  assign obs_rd   = ctx_active_valid & cmt_obs_rd;
+  // Scheduler issue at TF
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
+
+  assign sch_ctx_rd_tf = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
+      (chk_iter_id == sch_issue_id))) & ~sch_stall;
+
+  // Sweep of the leg controller or the post-processor
+  assign sweep_valid_sw0 = leg_sweep_valid_sw0 | (leg_osd_active & osd_sweep_valid_sw0);
+  assign sweep_step_sw0 = leg_osd_active ? osd_sweep_step_sw0 : leg_sweep_step_sw0;
+
+  assign seg_rd = ctx_active_valid & sch_ctx_rd_tf;
+  assign prior_rd = ctx_active_valid & sweep_valid_sw0;
 
   // --------------------------------------------------------------------------
   // Segment write stage
@@ -356,7 +406,7 @@ module lbp_ctx_store (
     end
   end
 
-  assign prior_rd_addr = {prior_active_q, leg_sweep_step_sw0};
+  assign prior_rd_addr = {prior_active_q, sweep_step_sw0};
   assign prior_wr_addr = {~prior_active_q, ldr_prior_step};
 
   lbp_ram_2p #(
@@ -423,16 +473,36 @@ module lbp_ctx_store (
   // --------------------------------------------------------------------------
   // Observable group RAMs
   // --------------------------------------------------------------------------
-  // Every group RAM has its own registered read and write controls, so no
-  // register drives more than one RAM's address pins. The read copies would
-  // otherwise be merged into one driver by synthesis, so they carry keep.
+  // Every group RAM has its own registered controls, so no register drives
+  // more than one RAM's address pins. The commit unit sends each group its
+  // own copy of the read request in the cycle in which the read is made,
+  // and keeps the swap gate closed in the cycle before, so the read takes
+  // the context flags of that cycle. The flag copies would otherwise be
+  // merged into one driver by synthesis, so they carry keep.
+  wire [OBS_GROUPS-1:0] obs_rd;
+
   for (group = 0; group < OBS_GROUPS; group = group + 1) begin : g_obs
     localparam integer LAST_WORD = group * GROUP_WORDS + GROUP_WORDS - 1;
 
-    reg                  wr_q;
-    reg [CTX_STEP_W-1:0] wr_addr_q;
-    reg                  rd_q;
-    reg [CTX_STEP_W-1:0] rd_addr_q;
+    reg                   wr_q;
+    reg  [CTX_STEP_W-1:0] wr_addr_q;
+    reg                   active_valid_d_q;
+    reg                   active_d_q;
+    wire [CTX_STEP_W-1:0] rd_addr;
+
+    (* keep *)
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_valid_d_q <= 1'b0;
+        active_d_q       <= 1'b0;
+      end else begin
+        active_valid_d_q <= ctx_active_valid;
+        active_d_q       <= ctx_active_q;
+      end
+    end
+
+    assign obs_rd[group] = active_valid_d_q & cmt_obs_rd[group];
+    assign rd_addr = {active_d_q, cmt_obs_step[group*LBP_SWEEP_W+:LBP_SWEEP_W]};
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -446,19 +516,6 @@ module lbp_ctx_store (
       end
     end
 
-    (* keep *)
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rd_q      <= 1'b0;
-        rd_addr_q <= {CTX_STEP_W{1'b0}};
-      end else begin
-        rd_q <= obs_rd;
-        if (obs_rd) begin
-          rd_addr_q <= {ctx_active_q, cmt_obs_step};
-        end
-      end
-    end
-
     lbp_ram_2p #(
         .WIDTH      (GROUP_W),
         .DEPTH      (CTX_STEPS),
@@ -466,8 +523,8 @@ module lbp_ctx_store (
         .READ_HOLD  (0)
     ) u_obs_ram (
         .clk    (clk),
-        .rd_en  (rd_q),
-        .rd_addr(rd_addr_q),
+        .rd_en  (obs_rd[group]),
+        .rd_addr(rd_addr),
         .rd_data(all_obs_data[group*GROUP_W+:GROUP_W]),
         .wr_en  (wr_q),
         .wr_addr(wr_addr_q),

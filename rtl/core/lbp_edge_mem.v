@@ -5,14 +5,16 @@
 module lbp_edge_mem (
     clk,
     rst_n,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
+    osd_hold_hz,
     sch_valid_dec,
-    sch_ctl_dec,
+    sch_mode_dec,
     sch_valid_pc,
     sch_addr_pc,
     sch_valid_hz,
     sch_ctl_hz,
-    sch_valid_rx,
     sch_valid_out_early,
     sch_valid_out,
     sch_addr_wx,
@@ -24,8 +26,8 @@ module lbp_edge_mem (
     emem_bank_rd_entry_pc,
     emem_bank_rd_en_hz,
     emem_bank_rd_entry_hz,
+    emem_slot_bank_hz,
     emem_slot_valid_rx,
-    emem_slot_bank_rx,
     emem_r_rx,
     emem_bank_wr_en_wx,
     emem_bank_wr_lane_wx,
@@ -58,14 +60,16 @@ module lbp_edge_mem (
   // --------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
-  input wire sch_stall;
+  input wire sch_stall_iter;
+  input wire sch_stall_scan;
+  input wire [LBP_PLANES-1:0] vpu_hazard_hz;
+  input wire osd_hold_hz;
   input wire sch_valid_dec;
-  input wire [LBP_CTL_W-1:0] sch_ctl_dec;
+  input wire [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   input wire sch_valid_pc;
   input wire [LBP_SEG_ADDR_W-1:0] sch_addr_pc;
   input wire sch_valid_hz;
   input wire [LBP_CTL_W-1:0] sch_ctl_hz;
-  input wire sch_valid_rx;
   input wire sch_valid_out_early;
   input wire sch_valid_out;
   input wire [LBP_SEG_ADDR_W-1:0] sch_addr_wx;
@@ -77,21 +81,33 @@ module lbp_edge_mem (
   output wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
   output wire [PBANKS-1:0] emem_bank_rd_en_hz;
   output wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  output wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   output wire [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  output wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
   output wire [MSGS_W-1:0] emem_r_rx;
   output wire [PBANKS-1:0] emem_bank_wr_en_wx;
   output wire [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
   output wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_wr_entry_wx;
 
   // Only ITER segments reach the store, and their addresses lie in the
-  // iteration section, so the top address bit is never used here. Of the
-  // DEC control word only the mode is used.
+  // iteration section, so the top address bit is never used here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
-  assign unused_inputs = &{1'b0, sch_ctl_dec, sch_addr_pc[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W],
+  assign unused_inputs = &{1'b0, sch_addr_pc[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W],
                            sch_addr_wx[LBP_SEG_ADDR_W-1:LBP_ITER_ADDR_W]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Stall
+  // --------------------------------------------------------------------------
+  wire sch_stall;
+
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
 
   // --------------------------------------------------------------------------
   // Two or more set bits, as a balanced tree
@@ -235,17 +251,17 @@ module lbp_edge_mem (
     end
   end
 
-  assign emem_conflict         = conflict_pc_q & sch_valid_pc;
-  assign emem_bank_rd_en_pc    = bank_en_pc_q & {PBANKS{sch_valid_pc}};
+  assign emem_conflict         = conflict_pc_q;
+  assign emem_bank_rd_en_pc    = bank_en_pc_q;
   assign emem_bank_rd_entry_pc = bank_entry_pc_q;
-  assign emem_bank_rd_en_hz    = bank_en_hz_q & {PBANKS{sch_valid_hz}};
+  assign emem_bank_rd_en_hz    = bank_en_hz_q;
   assign emem_bank_rd_entry_hz = bank_entry_hz_q;
+  assign emem_slot_bank_hz     = slot_bank_hz_q;
 
   // ==========================================================================
-  // RX: slot valid and bank
+  // RX: slot valid
   // ==========================================================================
-  reg [           LBP_LANE_SLOTS-1:0] slot_valid_rx_q;
-  reg [LBP_LANE_SLOTS*LBP_BANK_W-1:0] slot_bank_rx_q;
+  reg [LBP_LANE_SLOTS-1:0] slot_valid_rx_q;
 
   assign hz_go       = sch_valid_hz & ~sch_stall;
   assign hz_iter     = sch_ctl_hz[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == LBP_MODE_ITER;
@@ -259,14 +275,7 @@ module lbp_edge_mem (
     end
   end
 
-  always @(posedge clk) begin
-    if (hz_go) begin
-      slot_bank_rx_q <= slot_bank_hz_q;
-    end
-  end
-
-  assign emem_slot_valid_rx = slot_valid_rx_q & {LBP_LANE_SLOTS{sch_valid_rx}};
-  assign emem_slot_bank_rx  = slot_bank_rx_q;
+  assign emem_slot_valid_rx = slot_valid_rx_q;
 
   // ==========================================================================
   // Message store, one two-port bank per lane
@@ -280,15 +289,13 @@ module lbp_edge_mem (
   wire [                LBP_LANES-1:0] msg_lane_wr_en;
   wire [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_rd_addr;
   wire [LBP_LANES*LBP_ITER_ADDR_W-1:0] msg_lane_wr_addr;
-  wire [           LBP_CTL_MODE_W-1:0] dec_mode;
   wire                                 dec_iter;
   reg                                  msg_read_rx_q;
   reg                                  store_iter_q;
   reg  [                   MSGS_W-1:0] msg_r_wx_q;
   reg  [                   MSGS_W-1:0] msg_r_wb_q;
 
-  assign dec_mode     = sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W];
-  assign dec_iter     = dec_mode == LBP_MODE_ITER;
+  assign dec_iter     = sch_mode_dec == LBP_MODE_ITER;
   assign msg_rd_en_hz = hz_go & hz_iter & ~hz_first_it;
   assign msg_wr_en_wb = sch_valid_wb & store_iter_q;
 
@@ -409,7 +416,7 @@ module lbp_edge_mem (
   reg  [  QUEUE_PTR_W-1:0] route_wr_ptr_q;
   reg  [  QUEUE_PTR_W-1:0] route_rd_ptr_q;
 
-  assign dec_mark   = (dec_mode == LBP_MODE_MARK_NEAR) | (dec_mode == LBP_MODE_MARK_FAR);
+  assign dec_mark   = (sch_mode_dec == LBP_MODE_MARK_NEAR) | (sch_mode_dec == LBP_MODE_MARK_FAR);
   assign dec_write  = dec_iter | dec_mark;
   assign route_push = route_plane_push[0];
   assign route_pop  = sch_valid_out;

@@ -43,14 +43,14 @@ module lbp_host (
     host_load_start,
     host_load_addr,
     host_load_words,
-    host_swap_req,
+    host_swap_pending,
+    host_job_running,
     ldr_busy,
     ldr_done,
     ldr_error,
     ldr_error_kind,
     ctx_shadow_valid,
     ctx_active_valid,
-    ctx_geom_match,
     ctx_swap_done,
     ing_win_complete,
     ing_win_age,
@@ -66,7 +66,8 @@ module lbp_host (
     cmt_job_done,
     cmt_job_error,
     cmt_job_err_code,
-    cmt_out_stall
+    m_res_tvalid,
+    m_res_tready
 );
 
   // The shared include files define more constants than one unit uses
@@ -117,7 +118,8 @@ module lbp_host (
   output wire host_load_start;
   output wire [31:0] host_load_addr;
   output wire [19:0] host_load_words;
-  output wire host_swap_req;
+  output wire host_swap_pending;
+  output wire host_job_running;
 
   input wire ldr_busy;
   input wire ldr_done;
@@ -125,7 +127,6 @@ module lbp_host (
   input wire [LBP_LDERR_W-1:0] ldr_error_kind;
   input wire ctx_shadow_valid;
   input wire ctx_active_valid;
-  input wire ctx_geom_match;
   input wire ctx_swap_done;
   input wire ing_win_complete;
   input wire [31:0] ing_win_age;
@@ -141,7 +142,8 @@ module lbp_host (
   input wire cmt_job_done;
   input wire cmt_job_error;
   input wire [LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  input wire cmt_out_stall;
+  input wire m_res_tvalid;
+  input wire m_res_tready;
 
   // --------------------------------------------------------------------------
   // Constants
@@ -650,6 +652,9 @@ module lbp_host (
   wire [31:0] stat_out_stall;
   wire [31:0] stat_osd_run;
   wire [31:0] stat_osd_sat;
+  wire        cmt_out_stall;
+
+  assign cmt_out_stall = m_res_tvalid & ~m_res_tready;
 
   lbp_host_stats u_stats (
       .clk              (clk),
@@ -715,11 +720,13 @@ module lbp_host (
   end
 
   assign host_load_start = load_start_q;
-  assign host_load_addr  = load_addr_q;
+  assign host_load_addr = load_addr_q;
   assign host_load_words = load_words_q;
 
-  // A swap that changes the geometry waits for the end of the running job
-  assign host_swap_req   = swap_pending_q & ~(job_running_q & ~ctx_geom_match);
+  // The users form the swap request, which waits for the end of the
+  // running job when the swap changes the geometry
+  assign host_swap_pending = swap_pending_q;
+  assign host_job_running = job_running_q;
 
   // --------------------------------------------------------------------------
   // Interrupts and errors

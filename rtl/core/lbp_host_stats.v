@@ -208,8 +208,9 @@ module lbp_host_stats (
   // accepts the last beat of its last record. The latch comes four cycles
   // after that acceptance (two in the commit unit up to cmt_job_done, two in
   // the host), so the stall term is delayed by the same four cycles and runs
-  // on across job starts and idle time.
-  localparam integer IN_STALL_DELAY = 4;
+  // on across job starts and idle time. The ingest registers the term, which
+  // is the first of the four.
+  localparam integer IN_STALL_DELAY = 3;
 
   reg  [IN_STALL_DELAY-1:0] in_stall_pipe_q;
   reg  [              31:0] acc_in_stall_q;

@@ -15,7 +15,11 @@ module lbp_ingest (
     ctx_r_d,
     ctx_w,
     ctx_c,
-    leg_win_take,
+    leg_take_ready,
+    leg_take_error,
+    host_swap_pending,
+    host_job_running,
+    ctx_geom_match,
     cmt_win_release,
     cmt_fold_apply,
     chk_fold,
@@ -87,7 +91,11 @@ module lbp_ingest (
   input wire [RD_W-1:0] ctx_r_d;
   input wire [ROUND_W-1:0] ctx_w;
   input wire [ROUND_W-1:0] ctx_c;
-  input wire leg_win_take;
+  input wire leg_take_ready;
+  input wire leg_take_error;
+  input wire host_swap_pending;
+  input wire host_job_running;
+  input wire ctx_geom_match;
   input wire cmt_win_release;
   input wire cmt_fold_apply;
   input wire [LBP_CHECKS-1:0] chk_fold;
@@ -114,6 +122,7 @@ module lbp_ingest (
   reg  [LBP_RING_BEATS-1:0] ing_ring_user_q;
   reg  [LBP_RING_BEATS-1:0] ing_ring_last_q;
   reg                       ing_discard_q;
+  reg                       ing_in_stall_q;
   wire                      ing_accept;
   wire [         PTR_W-1:0] ing_wr_ptr_next;
   wire [         PTR_W-1:0] ing_count_next;
@@ -192,6 +201,8 @@ module lbp_ingest (
   wire                      ing_reassign;
   wire                      ing_fold_valid;
   wire [       BUFFERS-1:0] ing_win_clear;
+  wire                      host_swap_req;
+  wire                      leg_win_take;
   genvar buf_index;
 
   // ==========================================================================
@@ -201,7 +212,7 @@ module lbp_ingest (
   // cycle after release already accepts a beat, as the reset rules require.
   assign s_syn_tready    = rst_n & ~ing_ring_full_q;
   assign ing_accept      = s_syn_tvalid & s_syn_tready;
-  assign ing_in_stall    = s_syn_tvalid & ~s_syn_tready;
+  assign ing_in_stall    = ing_in_stall_q;
   assign ing_wr_ptr_next = ing_wr_ptr_q + {{(PTR_W - 1) {1'b0}}, ing_accept};
   assign ing_count_next  = ing_wr_ptr_next - ing_tail_next;
   assign ing_backlog     = ing_wr_ptr_q - ing_tail_q;
@@ -280,10 +291,12 @@ module lbp_ingest (
       ing_tail_q      <= {PTR_W{1'b0}};
       ing_ring_full_q <= 1'b0;
       ing_discard_q   <= 1'b0;
+      ing_in_stall_q  <= 1'b0;
     end else begin
       ing_wr_ptr_q    <= ing_wr_ptr_next;
       ing_tail_q      <= ing_tail_next;
       ing_ring_full_q <= ing_count_next == RING_FULL;
+      ing_in_stall_q  <= s_syn_tvalid & ~s_syn_tready;
       if ((cmt_job_done && cmt_job_error) || (ing_rd_go_rr && ing_frame_err_rr)) begin
         ing_discard_q <= 1'b1;
       end else if (ing_discard_stop) begin
@@ -458,9 +471,15 @@ module lbp_ingest (
   assign ing_reassign = ~ing_job_frame_err_q & (ing_head_win_plus2 <= {1'b0, ing_job_last_win_q});
   assign ing_fold_valid = cmt_win_release & cmt_fold_apply & (ing_other_state != BUF_FREE);
 
+  // Take, formed as in the leg controller. A swap that changes the geometry
+  // waits for the end of the running job.
+  assign host_swap_req = host_swap_pending & ~(host_job_running & ~ctx_geom_match);
+  assign leg_win_take = ~host_swap_req & ing_win_ready &
+      (leg_take_ready | (leg_take_error & ing_win_error));
+
   // Per-buffer events
   assign ing_end_hit = {ing_end_aw & ing_buf_aw, ing_end_aw & ~ing_buf_aw};
-  assign ing_take_hit = {BUFFERS{leg_win_take & ing_win_ready}} & {ing_head_q, ~ing_head_q};
+  assign ing_take_hit = {BUFFERS{leg_win_take}} & {ing_head_q, ~ing_head_q};
   assign ing_release_hit = {BUFFERS{cmt_win_release}} & {ing_head_q, ~ing_head_q};
   assign ing_win_clear = {BUFFERS{host_job_start}} | ing_release_hit;
 

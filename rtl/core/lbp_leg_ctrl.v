@@ -14,12 +14,15 @@ module lbp_leg_ctrl (
     host_cfg_gamma_max,
     host_cfg_caps,
     host_cfg_osd_enable,
-    host_swap_req,
+    host_swap_pending,
+    host_job_running,
+    ctx_geom_match,
     ing_win_ready,
     ing_win_index,
     ing_win_last,
     ing_win_error,
-    leg_win_take,
+    leg_take_ready,
+    leg_take_error,
     leg_ctx_busy,
     leg_pass_req,
     leg_pass_mode,
@@ -38,7 +41,7 @@ module lbp_leg_ctrl (
     leg_sweep_mix_sw0,
     leg_sweep_last_sw0,
     leg_gamma_sw1,
-    leg_capture_snap,
+    leg_capture_arm,
     leg_win_start,
     leg_sel_req,
     leg_sel_unsat,
@@ -56,18 +59,10 @@ module lbp_leg_ctrl (
     leg_win_iters,
     leg_win_osd,
     leg_osd_start,
-    leg_sel_osd,
+    leg_osd_active,
     osd_done,
     osd_abort,
-    osd_code,
-    osd_pass_req,
-    osd_pass_mode,
-    osd_sweep_valid_sw0,
-    osd_sweep_op_sw0,
-    osd_sweep_step_sw0,
-    osd_sweep_last_sw0,
-    osd_sel_req,
-    osd_sel_unsat
+    osd_code
 );
 
   // Shared include files, most of whose fields are not used here
@@ -130,12 +125,15 @@ module lbp_leg_ctrl (
   input wire [LBP_GAMMA_W-1:0] host_cfg_gamma_max;
   input wire [LBP_MAX_LEGS*CAP_W-1:0] host_cfg_caps;
   input wire host_cfg_osd_enable;
-  input wire host_swap_req;
+  input wire host_swap_pending;
+  input wire host_job_running;
+  input wire ctx_geom_match;
   input wire ing_win_ready;
   input wire [WIN_W-1:0] ing_win_index;
   input wire ing_win_last;
   input wire ing_win_error;
-  output wire leg_win_take;
+  output wire leg_take_ready;
+  output wire leg_take_error;
   output wire leg_ctx_busy;
   output wire leg_pass_req;
   output wire [LBP_CTL_MODE_W-1:0] leg_pass_mode;
@@ -154,7 +152,7 @@ module lbp_leg_ctrl (
   output wire leg_sweep_mix_sw0;
   output wire leg_sweep_last_sw0;
   output wire [LBP_SWEEP_VARS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
-  output wire leg_capture_snap;
+  output wire leg_capture_arm;
   output wire leg_win_start;
   output wire leg_sel_req;
   output wire [UNSAT_W-1:0] leg_sel_unsat;
@@ -172,18 +170,10 @@ module lbp_leg_ctrl (
   output wire [ITER_W-1:0] leg_win_iters;
   output wire [OSD_W-1:0] leg_win_osd;
   output wire leg_osd_start;
-  output wire leg_sel_osd;
+  output wire leg_osd_active;
   input wire osd_done;
   input wire osd_abort;
   input wire [OSD_W-1:0] osd_code;
-  input wire osd_pass_req;
-  input wire [LBP_CTL_MODE_W-1:0] osd_pass_mode;
-  input wire osd_sweep_valid_sw0;
-  input wire [OP_W-1:0] osd_sweep_op_sw0;
-  input wire [STEP_W-1:0] osd_sweep_step_sw0;
-  input wire osd_sweep_last_sw0;
-  input wire osd_sel_req;
-  input wire [UNSAT_W-1:0] osd_sel_unsat;
 
   // ==========================================================================
   // Leg and its cap
@@ -261,6 +251,7 @@ module lbp_leg_ctrl (
   // ==========================================================================
   wire [SEED_W-1:0] window_seed;
   wire              draw;
+  wire              leg_win_take;
 
   assign window_seed = host_job_seed ^ {ing_win_index, {(SEED_W - WIN_W) {1'b0}}} ^ SEED_SALT;
   assign draw        = sweep_active_q & (sweep_op_q == LBP_SWEEP_LEG_END) & sweep_mix_q;
@@ -279,6 +270,11 @@ module lbp_leg_ctrl (
   // ==========================================================================
   // Decisions of the cycle
   // ==========================================================================
+  // A swap that changes the geometry waits for the end of the running job
+  wire host_swap_req;
+
+  assign host_swap_req = host_swap_pending & ~(host_job_running & ~ctx_geom_match);
+
   reg  [       STATE_W-1:0] state_q;
   reg                       issued_q;
   reg                       eval_done_q;
@@ -619,33 +615,38 @@ module lbp_leg_ctrl (
     end
   end
 
+  // The ingest unit forms the take from the two states that take a window,
+  // READY any window and PREP one with a framing error
   assign leg_win_take = take;
+  assign leg_take_ready = state_q == ST_READY;
+  assign leg_take_error = state_q == ST_PREP;
   assign leg_ctx_busy = window_q | init_busy_q | sweep_active_q;
   assign leg_win_start = win_start_q;
   assign leg_osd_start = osd_start_q;
+  assign leg_osd_active = osd_active_q;
 
   // ==========================================================================
-  // Requests of the engine, from lbp_osd while it holds the window
+  // Requests of the engine
   // ==========================================================================
-  assign leg_pass_req = osd_active_q ? osd_pass_req : pass_req_q;
-  assign leg_pass_mode = osd_active_q ? osd_pass_mode : pass_mode_q;
+  // While lbp_osd holds the window these stay quiet, and every unit that
+  // takes a request merges in the requests of lbp_osd itself
+  assign leg_pass_req = ~osd_active_q & pass_req_q;
+  assign leg_pass_mode = pass_mode_q;
   assign leg_pass_first_iter = ~osd_active_q & pass_first_q;
   assign leg_pass_cap = pass_cap_q;
 
-  assign leg_sweep_valid_sw0 = osd_active_q ? osd_sweep_valid_sw0 : sweep_active_q;
-  assign leg_sweep_op_sw0    = osd_active_q ? (osd_sweep_valid_sw0 ? osd_sweep_op_sw0 : LBP_SWEEP_NONE) :
-      (sweep_active_q ? sweep_op_q : LBP_SWEEP_NONE);
-  assign leg_sweep_step_sw0 = osd_active_q ? osd_sweep_step_sw0 : sweep_step_q;
+  assign leg_sweep_valid_sw0 = ~osd_active_q & sweep_active_q;
+  assign leg_sweep_op_sw0 = leg_sweep_valid_sw0 ? sweep_op_q : LBP_SWEEP_NONE;
+  assign leg_sweep_step_sw0 = sweep_step_q;
   assign leg_sweep_mix_sw0 = ~osd_active_q & sweep_active_q & sweep_mix_q;
-  assign leg_sweep_last_sw0  = osd_active_q ? (osd_sweep_valid_sw0 & osd_sweep_last_sw0) :
-      (sweep_active_q & sweep_last);
+  assign leg_sweep_last_sw0 = ~osd_active_q & sweep_active_q & sweep_last;
 
-  assign leg_sel_req = osd_active_q ? osd_sel_req : sel_req_q;
-  assign leg_sel_unsat = osd_active_q ? osd_sel_unsat : sel_unsat_q;
-  assign leg_sel_osd = osd_active_q & osd_sel_req;
+  assign leg_sel_req = ~osd_active_q & sel_req_q;
+  assign leg_sel_unsat = sel_unsat_q;
 
-  // A converged layered run captures the snapshots of its last iteration
-  assign leg_capture_snap = capture_step & converged_q & ~host_cfg_flooding;
+  // A converged run arms the capture of the snapshots of its last
+  // iteration, which the posterior unit makes in layered order only
+  assign leg_capture_arm = capture_step & converged_q;
 
   // ==========================================================================
   // Window report

@@ -22,7 +22,9 @@ module lbp_osd (
     sch_pass_abort,
     chk_unsat,
     chk_row_flag,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
     sch_valid_pc,
     sch_ctl_pc,
     sch_valid_hz,
@@ -115,7 +117,9 @@ module lbp_osd (
   input wire sch_pass_abort;
   input wire [UNSAT_W-1:0] chk_unsat;
   input wire [LANES-1:0] chk_row_flag;
-  input wire sch_stall;
+  input wire sch_stall_iter;
+  input wire sch_stall_scan;
+  input wire [LBP_PLANES-1:0] vpu_hazard_hz;
   input wire sch_valid_pc;
   input wire sch_valid_hz;
   input wire sch_valid_rx;
@@ -175,6 +179,7 @@ module lbp_osd (
   reg                     solve_start_q;
   reg  [     STATE_W-1:0] state_q;
 
+  wire                    sch_stall;
   wire                    index_start;
   wire                    csel_key_valid_sw0;
   wire [      STEP_W-1:0] csel_key_step_sw0;
@@ -234,6 +239,14 @@ module lbp_osd (
       .osd_index_wr_col(osd_index_wr_col),
       .idx_busy        (idx_busy),
       .idx_done        (idx_done)
+  );
+
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
   );
 
   lbp_osd_collect u_collect (

@@ -12,6 +12,9 @@ module lbp_sched (
     leg_pass_mode,
     leg_pass_first_iter,
     leg_pass_cap,
+    leg_osd_active,
+    osd_pass_req,
+    osd_pass_mode,
     cmt_pass_req,
     ctx_desc_dec,
     emem_conflict,
@@ -19,12 +22,15 @@ module lbp_sched (
     osd_hold_hz,
     chk_iter_fail,
     chk_iter_id,
-    sch_ctx_rd_tf,
+    sch_issue_free,
+    sch_issue_decide,
+    sch_issue_id,
     sch_addr_tf,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
     sch_pass_start,
     sch_valid_dec,
-    sch_ctl_dec,
+    sch_mode_dec,
     sch_valid_pc,
     sch_ctl_pc,
     sch_addr_pc,
@@ -96,6 +102,9 @@ module lbp_sched (
   input wire [LBP_CTL_MODE_W-1:0] leg_pass_mode;
   input wire leg_pass_first_iter;
   input wire [CAP_W-1:0] leg_pass_cap;
+  input wire leg_osd_active;
+  input wire osd_pass_req;
+  input wire [LBP_CTL_MODE_W-1:0] osd_pass_mode;
   input wire cmt_pass_req;
   input wire [LBP_DESC_W-1:0] ctx_desc_dec;
   input wire emem_conflict;
@@ -103,12 +112,15 @@ module lbp_sched (
   input wire osd_hold_hz;
   input wire chk_iter_fail;
   input wire [ID_W-1:0] chk_iter_id;
-  output wire sch_ctx_rd_tf;
+  output wire sch_issue_free;
+  output wire sch_issue_decide;
+  output wire [ID_W-1:0] sch_issue_id;
   output wire [ADDR_W-1:0] sch_addr_tf;
-  output wire sch_stall;
+  output wire sch_stall_iter;
+  output wire sch_stall_scan;
   output wire sch_pass_start;
   output wire sch_valid_dec;
-  output reg [CTL_W-1:0] sch_ctl_dec;
+  output wire [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   output wire sch_valid_pc;
   output wire [CTL_W-1:0] sch_ctl_pc;
   output wire [ADDR_W-1:0] sch_addr_pc;
@@ -150,6 +162,8 @@ module lbp_sched (
   reg                       pass_abort_q;
   reg  [        CODE_W-1:0] pass_code_q;
 
+  wire                      leg_req;
+  wire [LBP_CTL_MODE_W-1:0] leg_mode;
   wire                      req_any;
   wire                      req_accept;
   wire [LBP_CTL_MODE_W-1:0] req_mode;
@@ -159,15 +173,19 @@ module lbp_sched (
   wire                      req_run;
   wire [         CAP_W-1:0] req_cap;
 
+  // Leg requests come from lbp_osd while it holds the window
+  assign leg_req    = leg_pass_req | (leg_osd_active & osd_pass_req);
+  assign leg_mode   = leg_osd_active ? osd_pass_mode : leg_pass_mode;
+
   // Leg passes walk the iteration section, commit passes the commit section.
   // A layered ITER pass is a run that walks the section up to its cap.
-  assign req_any    = leg_pass_req | cmt_pass_req;
+  assign req_any    = leg_req | cmt_pass_req;
   assign req_accept = req_any & ~pass_active_q;
-  assign req_mode   = leg_pass_req ? leg_pass_mode : LBP_MODE_OUTPUT;
-  assign req_base   = leg_pass_req ? {ADDR_W{1'b0}} : ctx_l_it;
-  assign req_len    = leg_pass_req ? ctx_l_it : ctx_l_cm;
+  assign req_mode   = leg_req ? leg_mode : LBP_MODE_OUTPUT;
+  assign req_base   = leg_req ? {ADDR_W{1'b0}} : ctx_l_it;
+  assign req_len    = leg_req ? ctx_l_it : ctx_l_cm;
   assign req_end    = req_base + req_len - ADDR_ONE;
-  assign req_run    = leg_pass_req & (leg_pass_mode == LBP_MODE_ITER) & ~host_cfg_flooding;
+  assign req_run    = leg_req & (leg_mode == LBP_MODE_ITER) & ~host_cfg_flooding;
   assign req_cap    = (leg_pass_cap == {CAP_W{1'b0}}) ? CAP_ONE : leg_pass_cap;
 
   // ==========================================================================
@@ -204,9 +222,6 @@ module lbp_sched (
   wire               younger_cn2;
   wire               younger_fn;
   wire               flight_full;
-  wire               interlock;
-  wire               scan_hold;
-  wire               stall_now;
   wire               hold_now;
   wire               watchdog_trip;
   wire               conflict_now;
@@ -215,7 +230,6 @@ module lbp_sched (
   wire               issue_go;
   wire               issue_last;
   wire               iter_mode;
-  wire               scan_mode;
   wire               mark_pc;
   wire               mark_hz;
   wire               mark_rx;
@@ -233,7 +247,6 @@ module lbp_sched (
 
   assign flight_full = flight_count_q == COUNT_FULL;
   assign iter_mode   = pass_mode_q == LBP_MODE_ITER;
-  assign scan_mode   = pass_mode_q == LBP_MODE_SCAN;
 
   // ==========================================================================
   // Iteration decision of a layered run
@@ -296,15 +309,57 @@ module lbp_sched (
   // Stall and issue
   // ==========================================================================
   // The interlock applies to layered ITER passes only. A SCAN pass holds
-  // HZ while the row collector cannot take the next group end.
-  assign interlock     = ~pass_flood_q & iter_mode & valid_hz_q & (|vpu_hazard_hz);
-  assign scan_hold     = scan_mode & valid_hz_q & osd_hold_hz;
-  assign stall_now     = interlock | scan_hold;
+  // HZ while the row collector cannot take the next group end. Both terms
+  // are flip-flops loaded from the next state of the pass and HZ registers,
+  // because every unit that stalls forms the stall from them.
+  reg                       stall_iter_q;
+  reg                       stall_scan_q;
+
+  wire                      pass_flood_next;
+  wire [LBP_CTL_MODE_W-1:0] pass_mode_next;
+  wire                      pass_abort_next;
+  wire                      valid_hz_next;
+  wire                      sch_stall;
+  wire                      interlock;
+
+  assign pass_flood_next = req_accept ? host_cfg_flooding : pass_flood_q;
+  assign pass_mode_next  = req_accept ? req_mode : pass_mode_q;
+  assign pass_abort_next = ~req_accept & (pass_abort_q | fatal_now);
+  assign valid_hz_next   = sch_stall ? valid_hz_q : valid_pc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_flood_q <= 1'b1;
+      pass_mode_q  <= LBP_MODE_ITER;
+      pass_abort_q <= 1'b0;
+      valid_hz_q   <= 1'b0;
+      stall_iter_q <= 1'b0;
+      stall_scan_q <= 1'b0;
+    end else begin
+      pass_flood_q <= pass_flood_next;
+      pass_mode_q <= pass_mode_next;
+      pass_abort_q <= pass_abort_next;
+      valid_hz_q <= valid_hz_next;
+      stall_iter_q <= ~pass_flood_next & (pass_mode_next == LBP_MODE_ITER) & valid_hz_next &
+          ~pass_abort_next;
+      stall_scan_q <= (pass_mode_next == LBP_MODE_SCAN) & valid_hz_next & ~pass_abort_next;
+    end
+  end
+
+  lbp_stall u_stall (
+      .stall_iter(stall_iter_q),
+      .stall_scan(stall_scan_q),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
+
+  assign interlock     = stall_iter_q & (|vpu_hazard_hz);
 
   // A hold is a stall of either cause or a throttled issue. Once a pass is
   // aborted nothing holds, so every issued segment can drain.
   assign issue_want    = iss_active_q & (~decide_q | run_next);
-  assign hold_now      = pass_active_q & ~pass_abort_q & (stall_now | (issue_want & flight_full));
+  assign hold_now      = pass_active_q & ~pass_abort_q & (sch_stall | (issue_want & flight_full));
   assign watchdog_trip = hold_now & (hold_count_q == HOLD_LIMIT);
   assign conflict_now  = pass_active_q & ~pass_abort_q & emem_conflict & valid_pc_q;
   assign fatal_now     = conflict_now | watchdog_trip;
@@ -312,7 +367,6 @@ module lbp_sched (
   // The stop is registered, so neither the stall nor the TF read depends on
   // the conflict or the watchdog in the same cycle. A segment may still be
   // issued in the cycle of the stop.
-  assign sch_stall     = stall_now & ~pass_abort_q;
   assign issue_go      = issue_want & ~sch_stall & ~flight_full;
   assign issue_last    = iss_addr_q == iss_end_q;
 
@@ -333,11 +387,8 @@ module lbp_sched (
     if (!rst_n) begin
       pass_active_q   <= 1'b0;
       pass_start_q    <= 1'b0;
-      pass_mode_q     <= LBP_MODE_ITER;
       pass_first_q    <= 1'b0;
-      pass_flood_q    <= 1'b1;
       pass_run_q      <= 1'b0;
-      pass_abort_q    <= 1'b0;
       mark_now_q      <= 1'b0;
       decide_first_q  <= 1'b0;
       decided_q       <= 1'b0;
@@ -361,11 +412,8 @@ module lbp_sched (
       mark_now_q   <= fatal_now;
       if (req_accept) begin
         pass_active_q   <= 1'b1;
-        pass_mode_q     <= req_mode;
-        pass_first_q    <= leg_pass_req & leg_pass_first_iter;
-        pass_flood_q    <= host_cfg_flooding;
+        pass_first_q    <= leg_req & leg_pass_first_iter;
         pass_run_q      <= req_run;
-        pass_abort_q    <= 1'b0;
         pass_code_q     <= LBP_JOB_OK;
         iss_active_q    <= req_len != {SECT_W{1'b0}};
         iss_addr_q      <= req_base;
@@ -379,7 +427,6 @@ module lbp_sched (
           pass_active_q <= 1'b0;
         end
         if (fatal_now) begin
-          pass_abort_q <= 1'b1;
           pass_code_q  <= conflict_now ? LBP_JOB_CONFLICT : LBP_JOB_WATCHDOG;
           iss_active_q <= 1'b0;
           decide_q     <= 1'b0;
@@ -413,7 +460,7 @@ module lbp_sched (
       hold_count_q <= {HOLD_W{1'b0}};
       hold_cycle_q <= 1'b0;
     end else begin
-      hold_cycle_q <= interlock & ~pass_abort_q;
+      hold_cycle_q <= interlock;
       if (hold_now && !watchdog_trip) begin
         hold_count_q <= hold_count_q + HOLD_ONE;
       end else begin
@@ -441,10 +488,11 @@ module lbp_sched (
     ctl_tf[LBP_CTL_LAYER_START]              = iter_mode & (iss_addr_q == {ADDR_W{1'b0}});
   end
 
-  wire dec_iter;
-  wire dec_group_last;
-  wire dec_layer_end;
-  wire dec_layer_start;
+  reg  [CTL_W-1:0] sch_ctl_dec;
+  wire             dec_iter;
+  wire             dec_group_last;
+  wire             dec_layer_end;
+  wire             dec_layer_start;
 
   assign dec_iter        = ctl_dec_q[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W] == LBP_MODE_ITER;
   assign dec_group_last  = ctx_desc_dec[LBP_DESC_LAST] | ctl_dec_q[LBP_CTL_PASS_LAST];
@@ -468,7 +516,6 @@ module lbp_sched (
       valid_pc_q   <= 1'b0;
       ctl_pc_q     <= {CTL_W{1'b0}};
       addr_pc_q    <= {ADDR_W{1'b0}};
-      valid_hz_q   <= 1'b0;
       ctl_hz_q     <= {CTL_W{1'b0}};
     end else if (!sch_stall) begin
       valid_dec_q <= issue_go;
@@ -487,20 +534,27 @@ module lbp_sched (
       ctl_pc_q   <= sch_ctl_dec | (mark_pc ? CTL_END_MARK : {CTL_W{1'b0}});
       addr_pc_q  <= addr_dec_q;
 
-      valid_hz_q <= valid_pc_q;
       ctl_hz_q   <= ctl_pc_q | (mark_hz ? CTL_END_MARK : {CTL_W{1'b0}});
     end
   end
 
-  assign sch_ctx_rd_tf  = issue_go;
-  assign sch_addr_tf    = iss_addr_q;
-  assign sch_pass_start = pass_start_q;
-  assign sch_valid_dec  = valid_dec_q;
-  assign sch_valid_pc   = valid_pc_q;
-  assign sch_ctl_pc     = ctl_pc_q;
-  assign sch_addr_pc    = addr_pc_q;
-  assign sch_valid_hz   = valid_hz_q;
-  assign sch_ctl_hz     = ctl_hz_q;
+  // The context store forms issue_go again from these register terms, the
+  // checker's result and its own stall
+  assign sch_issue_free   = iss_active_q & ~flight_full & ~decide_q;
+  assign sch_issue_decide = iss_active_q & ~flight_full & decide_q & below_cap & decide_now;
+  assign sch_issue_id     = iter_id;
+
+  assign sch_addr_tf      = iss_addr_q;
+  assign sch_stall_iter   = stall_iter_q;
+  assign sch_stall_scan   = stall_scan_q;
+  assign sch_pass_start   = pass_start_q;
+  assign sch_valid_dec    = valid_dec_q;
+  assign sch_mode_dec     = ctl_dec_q[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W];
+  assign sch_valid_pc     = valid_pc_q;
+  assign sch_ctl_pc       = ctl_pc_q;
+  assign sch_addr_pc      = addr_pc_q;
+  assign sch_valid_hz     = valid_hz_q;
+  assign sch_ctl_hz       = ctl_hz_q;
 
   // ==========================================================================
   // RX, CN1, CN2 and FN

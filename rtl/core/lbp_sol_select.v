@@ -14,7 +14,12 @@ module lbp_sol_select (
     vpu_apply_sw3,
     leg_sel_req,
     leg_sel_unsat,
-    leg_sel_osd,
+    leg_osd_active,
+    osd_sel_req,
+    osd_sel_unsat,
+    osd_sweep_valid_sw0,
+    osd_sweep_op_sw0,
+    osd_sweep_last_sw0,
     sel_done,
     sel_flip,
     sel_found,
@@ -55,7 +60,12 @@ module lbp_sol_select (
   input wire [POSITIONS-1:0] vpu_apply_sw3;
   input wire leg_sel_req;
   input wire [UNSAT_W-1:0] leg_sel_unsat;
-  input wire leg_sel_osd;
+  input wire leg_osd_active;
+  input wire osd_sel_req;
+  input wire [UNSAT_W-1:0] osd_sel_unsat;
+  input wire osd_sweep_valid_sw0;
+  input wire [LBP_SWEEP_OP_W-1:0] osd_sweep_op_sw0;
+  input wire osd_sweep_last_sw0;
   output wire sel_done;
   output wire sel_flip;
   output wire [LEG_W-1:0] sel_found;
@@ -90,16 +100,26 @@ module lbp_sol_select (
   // ==========================================================================
   // A step is the first of its sweep when the previous leg-end or apply
   // step was the last one
-  reg  sweep_open_q;
-  reg  valid_sw1_q;
-  reg  first_sw1_q;
-  reg  apply_sw1_q;
+  reg                       sweep_open_q;
+  reg                       valid_sw1_q;
+  reg                       first_sw1_q;
+  reg                       apply_sw1_q;
 
-  wire step_sw0;
-  wire apply_sw0;
+  wire                      sweep_valid_sw0;
+  wire [LBP_SWEEP_OP_W-1:0] sweep_op_sw0;
+  wire                      sweep_last_sw0;
+  wire                      step_sw0;
+  wire                      apply_sw0;
 
-  assign step_sw0  = leg_sweep_valid_sw0 & (leg_sweep_op_sw0 == LBP_SWEEP_LEG_END);
-  assign apply_sw0 = leg_sweep_valid_sw0 & (leg_sweep_op_sw0 == LBP_SWEEP_APPLY);
+  // Sweep of the leg controller or the post-processor
+  assign sweep_valid_sw0 = leg_sweep_valid_sw0 | (leg_osd_active & osd_sweep_valid_sw0);
+  assign sweep_op_sw0 = leg_osd_active ?
+      (osd_sweep_valid_sw0 ? osd_sweep_op_sw0 : LBP_SWEEP_NONE) : leg_sweep_op_sw0;
+  assign sweep_last_sw0 = leg_sweep_last_sw0 |
+      (leg_osd_active & osd_sweep_valid_sw0 & osd_sweep_last_sw0);
+
+  assign step_sw0 = sweep_valid_sw0 & (sweep_op_sw0 == LBP_SWEEP_LEG_END);
+  assign apply_sw0 = sweep_valid_sw0 & (sweep_op_sw0 == LBP_SWEEP_APPLY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +132,7 @@ module lbp_sol_select (
       apply_sw1_q <= apply_sw0;
       if (step_sw0 || apply_sw0) begin
         first_sw1_q  <= ~sweep_open_q;
-        sweep_open_q <= ~leg_sweep_last_sw0;
+        sweep_open_q <= ~sweep_last_sw0;
       end
     end
   end
@@ -275,6 +295,9 @@ module lbp_sol_select (
   reg                 done_q;
   reg                 flip_q;
 
+  wire                sel_req;
+  wire [ UNSAT_W-1:0] sel_unsat;
+  wire                leg_sel_osd;
   wire                drained;
   wire                decide;
   wire                fewer_unsat;
@@ -282,6 +305,11 @@ module lbp_sol_select (
   wire                lighter;
   wire                better;
   wire                satisfying;
+
+  // Request of the leg controller or the post-processor
+  assign sel_req = leg_sel_req | (leg_osd_active & osd_sel_req);
+  assign sel_unsat = leg_osd_active ? osd_sel_unsat : leg_sel_unsat;
+  assign leg_sel_osd = leg_osd_active & osd_sel_req;
 
   assign drained     = ~step_sw0 & ~valid_sw1_q & ~valid_sw2_q & ~valid_sw3_q & ~apply_sw0 &
       ~apply_sw1_q & ~apply_sw2_q & ~apply_sw3_q;
@@ -314,9 +342,9 @@ module lbp_sol_select (
     end else begin
       done_q <= decide;
       flip_q <= decide & better;
-      if (leg_sel_req) begin
+      if (sel_req) begin
         req_pending_q <= 1'b1;
-        req_unsat_q   <= leg_sel_unsat;
+        req_unsat_q   <= sel_unsat;
         req_osd_q     <= leg_sel_osd;
       end else if (decide) begin
         req_pending_q <= 1'b0;

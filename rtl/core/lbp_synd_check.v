@@ -5,10 +5,13 @@
 module lbp_synd_check (
     clk,
     rst_n,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    vpu_hazard_hz,
+    osd_hold_hz,
     sch_pass_start,
     sch_valid_dec,
-    sch_ctl_dec,
+    sch_mode_dec,
     sch_valid_rx,
     sch_ctl_rx,
     ctx_seg_dec,
@@ -45,12 +48,15 @@ module lbp_synd_check (
   // --------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
-  input wire sch_stall;
+  input wire sch_stall_iter;
+  input wire sch_stall_scan;
+  input wire [LBP_PLANES-1:0] vpu_hazard_hz;
+  input wire osd_hold_hz;
   input wire sch_pass_start;
   input wire sch_valid_dec;
-  // The checker needs only the mode and the group bits of the control words
+  input wire [LBP_CTL_MODE_W-1:0] sch_mode_dec;
+  // The checker needs only the mode and the group bits of the RX control word
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LBP_CTL_W-1:0] sch_ctl_dec;
   input wire sch_valid_rx;
   input wire [LBP_CTL_W-1:0] sch_ctl_rx;
   input wire [SEGS_W-1:0] ctx_seg_dec;
@@ -112,6 +118,16 @@ module lbp_synd_check (
   // ==========================================================================
   // PC, HZ and RX: carried with the segment, frozen by a stall
   // ==========================================================================
+  wire sch_stall;
+
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
+
   reg [   LANES-1:0] syn_pc_q;
   reg [   LANES-1:0] row_pc_q;
   reg [CHECKS_W-1:0] check_pc_q;
@@ -276,7 +292,7 @@ module lbp_synd_check (
   wire [    LBP_CHECKS-1:0] fold_toggle;
 
   assign dec_first   = pass_new_q & sch_valid_dec;
-  assign dec_mode    = sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W];
+  assign dec_mode    = sch_mode_dec;
   assign dec_count   = count_mode(dec_mode);
   assign dec_output  = dec_mode == LBP_MODE_OUTPUT;
   assign clear_unsat = dec_first & dec_count;

@@ -6,7 +6,9 @@ module lbp_vpu (
     clk,
     rst_n,
     host_cfg_flooding,
-    sch_stall,
+    sch_stall_iter,
+    sch_stall_scan,
+    osd_hold_hz,
     sch_valid_pc,
     sch_ctl_pc,
     sch_valid_hz,
@@ -19,8 +21,8 @@ module lbp_vpu (
     emem_bank_rd_entry_pc,
     emem_bank_rd_en_hz,
     emem_bank_rd_entry_hz,
+    emem_slot_bank_hz,
     emem_slot_valid_rx,
-    emem_slot_bank_rx,
     emem_r_rx,
     emem_bank_wr_en_wx,
     emem_bank_wr_lane_wx,
@@ -34,7 +36,11 @@ module lbp_vpu (
     leg_sweep_op_sw0,
     leg_sweep_step_sw0,
     leg_sweep_mix_sw0,
-    leg_capture_snap,
+    leg_osd_active,
+    osd_sweep_valid_sw0,
+    osd_sweep_op_sw0,
+    osd_sweep_step_sw0,
+    leg_capture_arm,
     ctx_prior_sw1,
     leg_gamma_sw1,
     vpu_cand_sw1,
@@ -82,7 +88,9 @@ module lbp_vpu (
   input wire clk;
   input wire rst_n;
   input wire host_cfg_flooding;
-  input wire sch_stall;
+  input wire sch_stall_iter;
+  input wire sch_stall_scan;
+  input wire osd_hold_hz;
   input wire sch_valid_pc;
   input wire [LBP_CTL_W-1:0] sch_ctl_pc;
   input wire sch_valid_hz;
@@ -95,8 +103,8 @@ module lbp_vpu (
   input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
   input wire [PBANKS-1:0] emem_bank_rd_en_hz;
   input wire [PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  input wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   input wire [LBP_LANE_SLOTS-1:0] emem_slot_valid_rx;
-  input wire [LBP_LANE_SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
   input wire [MSGS_W-1:0] emem_r_rx;
   input wire [PBANKS-1:0] emem_bank_wr_en_wx;
   input wire [PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -110,7 +118,11 @@ module lbp_vpu (
   input wire [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   input wire [LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
   input wire leg_sweep_mix_sw0;
-  input wire leg_capture_snap;
+  input wire leg_osd_active;
+  input wire osd_sweep_valid_sw0;
+  input wire [LBP_SWEEP_OP_W-1:0] osd_sweep_op_sw0;
+  input wire [LBP_SWEEP_W-1:0] osd_sweep_step_sw0;
+  input wire leg_capture_arm;
   input wire [POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1;
   input wire [POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1;
   output wire [POSITIONS-1:0] vpu_cand_sw1;
@@ -152,6 +164,7 @@ module lbp_vpu (
   // ==========================================================================
   // Stage decode
   // ==========================================================================
+  wire sch_stall;
   wire hz_go;
   wire hz_iter;
   wire hz_iter_go;
@@ -224,6 +237,21 @@ module lbp_vpu (
   // ==========================================================================
   // Sweeps
   // ==========================================================================
+  // The post-processor drives the sweep while the leg controller hands it
+  // the window
+  wire                      sweep_valid_sw0;
+  wire [LBP_SWEEP_OP_W-1:0] sweep_op_sw0;
+  wire [   LBP_SWEEP_W-1:0] sweep_step_sw0;
+  wire                      leg_capture_snap;
+
+  assign sweep_valid_sw0 = leg_sweep_valid_sw0 | (leg_osd_active & osd_sweep_valid_sw0);
+  assign sweep_op_sw0 = leg_osd_active ?
+      (osd_sweep_valid_sw0 ? osd_sweep_op_sw0 : LBP_SWEEP_NONE) : leg_sweep_op_sw0;
+  assign sweep_step_sw0 = leg_osd_active ? osd_sweep_step_sw0 : leg_sweep_step_sw0;
+
+  // A converged layered run captures the snapshots of its last iteration
+  assign leg_capture_snap = leg_capture_arm & ~host_cfg_flooding;
+
   wire [LBP_VARS*LBP_POST_W-1:0] post_all;
   wire [           LBP_VARS-1:0] cand_all;
   wire [           LBP_VARS-1:0] best_all;
@@ -243,9 +271,9 @@ module lbp_vpu (
   lbp_vpu_sweep u_sweep (
       .clk                (clk),
       .rst_n              (rst_n),
-      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
-      .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .leg_sweep_valid_sw0(sweep_valid_sw0),
+      .leg_sweep_op_sw0   (sweep_op_sw0),
+      .leg_sweep_step_sw0 (sweep_step_sw0),
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_capture_snap   (leg_capture_snap),
       .ctx_prior_sw1      (ctx_prior_sw1),
@@ -499,6 +527,15 @@ module lbp_vpu (
     end
   end
 
+  // Slot banks for the read crossbar
+  reg [LBP_LANE_SLOTS*LBP_BANK_W-1:0] slot_bank_rx_q;
+
+  always @(posedge clk) begin
+    if (hz_go) begin
+      slot_bank_rx_q <= emem_slot_bank_hz;
+    end
+  end
+
   // ==========================================================================
   // RX: read crossbar and Q = P - R, registered into CN1
   // ==========================================================================
@@ -518,7 +555,7 @@ module lbp_vpu (
         lbp_vpu_rx_slot u_slot (
             .plane_post(post_rx_q[plane*LBP_BANKS*LBP_POST_W+:LBP_BANKS*LBP_POST_W]),
             .plane_bit (bit_rx_q[plane*LBP_BANKS+:LBP_BANKS]),
-            .slot_bank (emem_slot_bank_rx[SLOT*LBP_BANK_W+:LBP_BANK_W]),
+            .slot_bank (slot_bank_rx_q[SLOT*LBP_BANK_W+:LBP_BANK_W]),
             .slot_valid(emem_slot_valid_rx[SLOT]),
             .scan      (plane_scan_rx[plane]),
             .message   (emem_r_rx[SLOT*LBP_MSG_W+:LBP_MSG_W]),
@@ -740,6 +777,15 @@ module lbp_vpu (
   end
 
   assign vpu_hazard_hz = hazard_q;
+
+  // HZ stall from the own terms
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (hazard_q),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
 
   // ==========================================================================
   // Best-bit read port

@@ -38,7 +38,7 @@ module lbp_vpu_rx_slot (
 
   assign post = plane_post[slot_bank*LBP_POST_W+:LBP_POST_W];
 
-  assign slot_bit = plane_bit[slot_bank] & slot_valid;
+  assign slot_bit = plane_bit[slot_bank];
 
   // SCAN: {LOCAL and slot valid, INDEX} from the low bits of the P lane
   assign slot_q = scan ?

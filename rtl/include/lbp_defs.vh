@@ -26,6 +26,11 @@ localparam integer LBP_MAX_LEGS      = 16;
 localparam integer LBP_OBS           = 64;
 localparam integer LBP_SWEEP_VARS    = 64;
 
+// Observable masks of a sweep step, 64-bit words packed five to a RAM
+// group, each group with its own copy of the commit unit's read request
+localparam integer LBP_OBS_GROUP_WORDS = 5;
+localparam integer LBP_OBS_GROUPS      = (LBP_SWEEP_VARS + 1) / LBP_OBS_GROUP_WORDS;
+
 // ----------------------------------------------------------------------------
 // Engine pipeline
 // ----------------------------------------------------------------------------

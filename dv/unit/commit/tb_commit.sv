@@ -82,6 +82,8 @@ module tb_commit;
   logic                              cmt_ctx_busy;
   logic                              cmt_obs_rd;
   logic [           LBP_SWEEP_W-1:0] cmt_obs_step;
+  logic [        LBP_OBS_GROUPS-1:0] cmt_obs_rd_copies;
+  logic [LBP_OBS_GROUPS*LBP_SWEEP_W-1:0] cmt_obs_step_copies;
   logic [LBP_SWEEP_VARS*LBP_OBS-1:0] ctx_obs_mask;
   logic [        LBP_SWEEP_VARS-1:0] ctx_commit_flags;
   logic                              cmt_best_rd;
@@ -104,7 +106,6 @@ module tb_commit;
   logic                              cmt_job_done;
   logic                              cmt_job_error;
   logic [        LBP_ERR_CODE_W-1:0] cmt_job_err_code;
-  logic                              cmt_out_stall;
 
   initial begin
     clk = 1'b0;
@@ -134,8 +135,8 @@ module tb_commit;
       .sch_pass_abort   (sch_pass_abort),
       .sch_abort_code   (sch_abort_code),
       .cmt_ctx_busy     (cmt_ctx_busy),
-      .cmt_obs_rd       (cmt_obs_rd),
-      .cmt_obs_step     (cmt_obs_step),
+      .cmt_obs_rd       (cmt_obs_rd_copies),
+      .cmt_obs_step     (cmt_obs_step_copies),
       .ctx_obs_mask     (ctx_obs_mask),
       .ctx_commit_flags (ctx_commit_flags),
       .cmt_best_rd      (cmt_best_rd),
@@ -157,8 +158,7 @@ module tb_commit;
       .cmt_win_osd      (cmt_win_osd),
       .cmt_job_done     (cmt_job_done),
       .cmt_job_error    (cmt_job_error),
-      .cmt_job_err_code (cmt_job_err_code),
-      .cmt_out_stall    (cmt_out_stall)
+      .cmt_job_err_code (cmt_job_err_code)
   );
 
   bind lbp_fifo lbp_fifo_checker #(
@@ -176,8 +176,15 @@ module tb_commit;
       .count    (count)
   );
 
+  // The stand-in context store reads with the copy of its first group, and
+  // the checker compares every copy with the sweep registers
+  assign cmt_obs_rd   = cmt_obs_rd_copies[0];
+  assign cmt_obs_step = cmt_obs_step_copies[0+:LBP_SWEEP_W];
+
   bind lbp_commit lbp_commit_checker #(
       .STEPS  (LBP_SWEEP_STEPS),
+      .STEP_W (LBP_SWEEP_W),
+      .GROUPS (LBP_OBS_GROUPS),
       .LEG_W  (LBP_LEG_W),
       .UNSAT_W(LBP_UNSAT_W)
   ) u_checker (
@@ -190,7 +197,11 @@ module tb_commit;
       .cmt_front_valid (cmt_front_valid_q),
       .cmt_pass_req    (cmt_pass_req),
       .cmt_ctx_busy    (cmt_ctx_busy),
-      .cmt_obs_rd      (cmt_obs_rd),
+      .cmt_obs_rd      (cmt_sweep_on_q),
+      .cmt_obs_rd_copies(cmt_obs_rd),
+      .cmt_obs_step_copies(cmt_obs_step),
+      .cmt_sweep_on    (cmt_sweep_on_q),
+      .cmt_sweep_step  (cmt_sweep_step_q),
       .cmt_best_rd     (cmt_best_rd),
       .cmt_best_rd_dump(cmt_best_rd_dump),
       .cmt_win_release (cmt_win_release),
@@ -204,7 +215,6 @@ module tb_commit;
       .m_res_tlast     (m_res_tlast),
       .cmt_win_done    (cmt_win_done),
       .cmt_job_done    (cmt_job_done),
-      .cmt_out_stall   (cmt_out_stall),
       .leg_win_osd     (leg_win_osd),
       .cmt_win_osd     (cmt_win_osd)
   );
@@ -244,7 +254,6 @@ module tb_commit;
   bit                 pass_seen;
   bit                 pass_done_seen;
   int                 obs_reads;
-  int                 obs_asked = -1;
   int                 dump_reads;
   bit                 release_seen;
 
@@ -364,20 +373,15 @@ module tb_commit;
   end
 
   // --------------------------------------------------------------------------
-  // Context store and posterior unit: masks two cycles after the request,
-  // best bits the cycle after the read
+  // Context store and posterior unit: masks and best bits the cycle after
+  // the read
   // --------------------------------------------------------------------------
-  logic                   obs_rd_q;
-  logic [LBP_SWEEP_W-1:0] obs_step_q;
-
   always @(posedge clk) begin
-    obs_rd_q   <= cmt_obs_rd;
-    obs_step_q <= cmt_obs_step;
-    if (obs_rd_q) begin
+    if (cmt_obs_rd) begin
       for (int position = 0; position < 64; position++) begin
-        ctx_obs_mask[position*64+:64] <= table_mask[obs_step_q][position];
+        ctx_obs_mask[position*64+:64] <= table_mask[cmt_obs_step][position];
       end
-      ctx_commit_flags <= table_flags[obs_step_q];
+      ctx_commit_flags <= table_flags[cmt_obs_step];
     end else begin
       for (int position = 0; position < 64; position++) begin
         ctx_obs_mask[position*64+:64] <= random_word();
@@ -455,11 +459,7 @@ module tb_commit;
         m_res_tready <= 1'b0;
         beat_index   <= 0;
       end else begin
-        if (cmt_out_stall != (m_res_tvalid && !m_res_tready)) begin
-          fail(where(), $sformatf("cmt_out_stall %0b", m_res_tvalid && !m_res_tready), $sformatf(
-               "%0b", cmt_out_stall));
-        end
-        if (cmt_out_stall) n_stall_cycles++;
+        if (m_res_tvalid && !m_res_tready) n_stall_cycles++;
         // Cycles from the summary to the first record beat, without a pass
         if (m_res_tvalid && beat_index == 0 && summary_timed) begin
           if (cycle - summary_cycle < record_latency_min)
@@ -626,7 +626,6 @@ module tb_commit;
       leg_win_done   <= 1'b0;
       if (!rst_n) begin
         // The first job starts in the first cycle after the reset ends
-        obs_asked = -1;
         leg_state <= L_IDLE;
         if (jobs.size() != 0) start_job();
       end else begin
@@ -640,28 +639,24 @@ module tb_commit;
         end
         if (cmt_obs_rd && abort_seen)
           fail(where(), "no sweep step after the aborted pass", "a step");
+        // A step is read in the cycle of its best-bit read
+        if (cmt_obs_rd) begin
+          if (int'(cmt_obs_step) != obs_reads || window_error) begin
+            fail(where(), $sformatf("observable step %0d", obs_reads), $sformatf(
+                 "step %0d", cmt_obs_step));
+          end
+          if (!cmt_best_rd || cmt_best_rd_dump || int'(cmt_best_rd_index) != obs_reads) begin
+            fail(where(), $sformatf("best read %0d in sweep order", obs_reads), $sformatf(
+                 "read %0b dump %0b index %0d", cmt_best_rd, cmt_best_rd_dump, cmt_best_rd_index));
+          end
+          obs_reads++;
+        end
         if (sch_pass_done && pass_seen && !pass_done_seen && sch_pass_abort) begin
           abort_seen = 1'b1;
           if (obs_reads < STEPS) n_abort_mid_sweep++;
           else n_abort_after_sweep++;
         end
         if (sch_pass_done) pass_done_seen = 1'b1;
-        // A step is requested one cycle ahead of its best-bit read
-        if (obs_asked >= 0) begin
-          if (!cmt_best_rd || cmt_best_rd_dump || int'(cmt_best_rd_index) != obs_asked) begin
-            fail(where(), $sformatf("best read %0d in sweep order", obs_asked), $sformatf(
-                 "read %0b dump %0b index %0d", cmt_best_rd, cmt_best_rd_dump, cmt_best_rd_index));
-          end
-        end
-        obs_asked = -1;
-        if (cmt_obs_rd) begin
-          if (int'(cmt_obs_step) != obs_reads || window_error) begin
-            fail(where(), $sformatf("observable step %0d", obs_reads), $sformatf(
-                 "step %0d", cmt_obs_step));
-          end
-          obs_asked = obs_reads;
-          obs_reads++;
-        end
         // Dump reads of a record may still run when an error summary arrives
         if (cmt_best_rd && cmt_best_rd_dump) begin
           if (!job.dump || int'(cmt_best_rd_index) != dump_reads % STEPS) begin

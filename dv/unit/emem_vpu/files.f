@@ -9,6 +9,7 @@
 -MAKEFLAGS OPT_GLOBAL=-O0
 rtl/common/lbp_ram_2p.v
 rtl/core/lbp_edge_mem.v
+rtl/core/lbp_stall.v
 rtl/core/lbp_vpu_bank.v
 rtl/core/lbp_vpu_out_queue.v
 rtl/core/lbp_vpu_plane.v

@@ -57,6 +57,7 @@ module tb_emem_vpu;
   logic                                 host_cfg_flooding = 1'b1;
   bit                                   layered_order = 1'b0;
   logic                                 sch_stall = '0;
+  logic                                 sch_stopped = '0;
   logic                                 sch_valid_dec = '0;
   logic [                LBP_CTL_W-1:0] sch_ctl_dec = '0;
   logic                                 sch_valid_pc = '0;
@@ -78,7 +79,11 @@ module tb_emem_vpu;
   logic [           LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0 = '0;
   logic [              LBP_SWEEP_W-1:0] leg_sweep_step_sw0 = '0;
   logic                                 leg_sweep_mix_sw0 = '0;
-  logic                                 leg_capture_snap = '0;
+  logic                                 leg_osd_active = '0;
+  logic                                 osd_sweep_valid_sw0 = '0;
+  logic [           LBP_SWEEP_OP_W-1:0] osd_sweep_op_sw0 = '0;
+  logic [              LBP_SWEEP_W-1:0] osd_sweep_step_sw0 = '0;
+  logic                                 leg_capture_arm = '0;
   logic [      POSITIONS*LBP_MSG_W-1:0] ctx_prior_sw1 = '0;
   logic [    POSITIONS*LBP_GAMMA_W-1:0] leg_gamma_sw1 = '0;
   logic                                 sel_flip = '0;
@@ -96,8 +101,9 @@ module tb_emem_vpu;
   wire  [       PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_pc;
   wire  [                   PBANKS-1:0] emem_bank_rd_en_hz;
   wire  [       PBANKS*LBP_ENTRY_W-1:0] emem_bank_rd_entry_hz;
+  wire  [         SLOTS*LBP_BANK_W-1:0] emem_slot_bank_hz;
   wire  [                    SLOTS-1:0] emem_slot_valid_rx;
-  wire  [         SLOTS*LBP_BANK_W-1:0] emem_slot_bank_rx;
+  wire  [         SLOTS*LBP_BANK_W-1:0] slot_bank_rx;
   wire  [                   MSGS_W-1:0] emem_r_rx;
   wire  [                   PBANKS-1:0] emem_bank_wr_en_wx;
   wire  [        PBANKS*LBP_LANE_W-1:0] emem_bank_wr_lane_wx;
@@ -112,20 +118,32 @@ module tb_emem_vpu;
 
   always #HALF_PERIOD clk = ~clk;
 
+  // The stand-in scheduler's stall reaches the edge memory as an interlock
+  // term and the posterior unit as a scan hold, so that each unit forms
+  // exactly the stall driven here
+  wire  [               LBP_PLANES-1:0] stall_hazard_hz;
+
+  assign stall_hazard_hz = {{(LBP_PLANES - 1) {1'b0}}, sch_stall};
+
+  // Slot banks at RX, from the posterior unit's register
+  assign slot_bank_rx = u_vpu.slot_bank_rx_q;
+
   // --------------------------------------------------------------------------
   // Units under test
   // --------------------------------------------------------------------------
   lbp_edge_mem u_edge_mem (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (1'b1),
+      .sch_stall_scan       (1'b0),
+      .vpu_hazard_hz        (stall_hazard_hz),
+      .osd_hold_hz          (1'b0),
       .sch_valid_dec        (sch_valid_dec),
-      .sch_ctl_dec          (sch_ctl_dec),
+      .sch_mode_dec         (sch_ctl_dec[LBP_CTL_MODE_LSB+:LBP_CTL_MODE_W]),
       .sch_valid_pc         (sch_valid_pc),
       .sch_addr_pc          (sch_addr_pc),
       .sch_valid_hz         (sch_valid_hz),
       .sch_ctl_hz           (sch_ctl_hz),
-      .sch_valid_rx         (sch_valid_rx),
       .sch_valid_out_early  (sch_valid_out_early),
       .sch_valid_out        (sch_valid_out),
       .sch_addr_wx          (sch_addr_wx),
@@ -137,8 +155,8 @@ module tb_emem_vpu;
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
@@ -149,7 +167,9 @@ module tb_emem_vpu;
       .clk                  (clk),
       .rst_n                (rst_n),
       .host_cfg_flooding    (host_cfg_flooding),
-      .sch_stall            (sch_stall),
+      .sch_stall_iter       (1'b0),
+      .sch_stall_scan       (1'b1),
+      .osd_hold_hz          (sch_stall),
       .sch_valid_pc         (sch_valid_pc),
       .sch_ctl_pc           (sch_ctl_pc),
       .sch_valid_hz         (sch_valid_hz),
@@ -162,8 +182,8 @@ module tb_emem_vpu;
       .emem_bank_rd_entry_pc(emem_bank_rd_entry_pc),
       .emem_bank_rd_en_hz   (emem_bank_rd_en_hz),
       .emem_bank_rd_entry_hz(emem_bank_rd_entry_hz),
+      .emem_slot_bank_hz    (emem_slot_bank_hz),
       .emem_slot_valid_rx   (emem_slot_valid_rx),
-      .emem_slot_bank_rx    (emem_slot_bank_rx),
       .emem_r_rx            (emem_r_rx),
       .emem_bank_wr_en_wx   (emem_bank_wr_en_wx),
       .emem_bank_wr_lane_wx (emem_bank_wr_lane_wx),
@@ -177,7 +197,11 @@ module tb_emem_vpu;
       .leg_sweep_op_sw0     (leg_sweep_op_sw0),
       .leg_sweep_step_sw0   (leg_sweep_step_sw0),
       .leg_sweep_mix_sw0    (leg_sweep_mix_sw0),
-      .leg_capture_snap     (leg_capture_snap),
+      .leg_osd_active       (leg_osd_active),
+      .osd_sweep_valid_sw0  (osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0     (osd_sweep_op_sw0),
+      .osd_sweep_step_sw0   (osd_sweep_step_sw0),
+      .leg_capture_arm      (leg_capture_arm),
       .ctx_prior_sw1        (ctx_prior_sw1),
       .leg_gamma_sw1        (leg_gamma_sw1),
       .vpu_cand_sw1         (vpu_cand_sw1),
@@ -231,12 +255,14 @@ module tb_emem_vpu;
       .slot_valid_hz     (slot_valid_hz_q),
       .emem_bank_wr_lane_wx(emem_bank_wr_lane_wx),
       .emem_bank_wr_entry_wx(emem_bank_wr_entry_wx),
-      // The stand-in scheduler drops the conflicting segment and every
-      // younger one, so no read follows a stop
+      .sch_valid_rx      (tb_emem_vpu.sch_valid_rx),
+      .conflict_pc_q     (conflict_pc_q),
+      .bank_en_pc_q      (bank_en_pc_q),
+      .slot_valid_rx_q   (slot_valid_rx_q),
       .lane_valid_out    (lane_valid_out),
       .lane_valid_wx     (lane_valid_wx),
       .plane_valid_wx    (plane_valid_wx),
-      .sch_stopped       (1'b0)
+      .sch_stopped       (tb_emem_vpu.sch_stopped)
   );
 
   bind lbp_vpu_bank lbp_vpu_bank_checker #(
@@ -284,8 +310,8 @@ module tb_emem_vpu;
       .plane_valid_wx     (plane_valid_wx),
       .vpu_q8_cn1         (vpu_q8_cn1),
       .vpu_hazard_hz      (vpu_hazard_hz),
-      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-      .leg_sweep_op_sw0   (leg_sweep_op_sw0),
+      .sweep_valid_sw0    (sweep_valid_sw0),
+      .sweep_op_sw0       (sweep_op_sw0),
       .post_all           (post_all),
       .bank_wb_en         (bank_wb_en),
       .bank_hz_set_pending(bank_hz_set_pending),
@@ -307,9 +333,9 @@ module tb_emem_vpu;
       .sch_ctl_rx         (sch_ctl_rx),
       .plane_mark_out     (plane_mark_out),
       .emem_slot_valid_rx (emem_slot_valid_rx),
-      .emem_slot_bank_rx  (emem_slot_bank_rx),
+      .slot_bank_rx_q     (slot_bank_rx_q),
       .post_rx_q          (post_rx_q),
-      .leg_sweep_step_sw0 (leg_sweep_step_sw0),
+      .sweep_step_sw0     (sweep_step_sw0),
       .field_all          (field_all),
       .best_all           (best_all),
       .cand_all           (cand_all),
@@ -472,6 +498,13 @@ module tb_emem_vpu;
   bit snap_known[LBP_VARS];
   int tag_q_m = 0;
 
+  // The Interface Specification leaves open which entry of its shared bank
+  // a conflicting segment reads and writes back. The model therefore drops
+  // TAG, OPEN, SNAP, P and D of every entry of that bank until the next
+  // INIT sweep or reset. COUNT stays exact, because the read and the
+  // write-back of that segment name one entry.
+  bit state_known[LBP_VARS];
+
   // Pending writes: reads at HZ less writes at WB, and the layer of the
   // variable's last read. The layers are numbered in issue order.
   int count_m[LBP_VARS];
@@ -479,6 +512,7 @@ module tb_emem_vpu;
   int hz_layer_m = NO_LAYER;
   int issue_layer = 0;
   int last_wb_cycle[LBP_VARS];
+  int last_wb_step[LBP_VARS];
 
   // Code table
   bit tab_valid[LBP_SEG_ADDRS][SLOTS];
@@ -535,6 +569,11 @@ module tb_emem_vpu;
   int st_wx = -1;
   int st_wb = -1;
   bit stall_now = 1'b0;
+
+  // Conflict stop, held until the next pass request, and the marks due in
+  // the cycle after it
+  bit stopped = 1'b0;
+  bit stop_mark = 1'b0;
   int issue_q[$];
   int out_q[$];
   int outstanding_m[LBP_ITER_ADDRS];
@@ -559,6 +598,8 @@ module tb_emem_vpu;
   int sw0_step;
   bit sw0_mix;
   bit sw0_snap;
+  bit osd_sweeping = 1'b0;
+  logic [LBP_SWEEP_W-1:0] sw0_step_drive;
   logic [POSITIONS*LBP_MSG_W-1:0] sw0_prior;
   logic [POSITIONS*LBP_GAMMA_W-1:0] sw0_gamma;
   logic [POSITIONS-1:0] sw0_cand;
@@ -612,6 +653,9 @@ module tb_emem_vpu;
   int cov_masked = 0;
   int cov_conflict_seen = 0;
   int cov_conflict_abort = 0;
+  int cov_abort_drain = 0;
+  int cov_cut_group = 0;
+  int cov_fold_write = 0;
   int cov_stall = 0;
   int cov_wrap_overlap = 0;
   int cov_out_gap = 0;
@@ -853,7 +897,18 @@ module tb_emem_vpu;
     end
   endtask
 
-  // Message store write of the segment at WB, then the model's D update
+  function automatic void forget_bank(input int pb);
+    for (int entry = 0; entry < LBP_ENTRIES; entry++) begin
+      int v = pb * LBP_ENTRIES + entry;
+      state_known[v] = 1'b0;
+      post_known[v]  = 1'b0;
+      snap_known[v]  = 1'b0;
+    end
+  endfunction
+
+  // Message store write of the segment at WB, then the model's D update.
+  // The shared bank of a conflicting segment is left out, because the model
+  // does not know which entry it writes.
   task automatic model_write_back(input int id);
     int addr = seg_addr[id];
     bit flooding = seg_ctl[id][LBP_CTL_FLOODING];
@@ -862,7 +917,7 @@ module tb_emem_vpu;
       return;
     end
     for (int pb = 0; pb < PBANKS; pb++) begin
-      if (seg_pb_en[id][pb]) begin
+      if (seg_pb_en[id][pb] && !seg_pb_multi[id][pb]) begin
         int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
         if (!flooding) begin
           if (count_m[v] == 0) begin
@@ -876,9 +931,10 @@ module tb_emem_vpu;
     end
     for (int index = 0; index < SLOTS; index++) begin
       msg_m[addr][index] = seg_r_new[id][index];
-      if (seg_slot_valid[id][index]) begin
+      if (seg_slot_valid[id][index] && seg_slot_clean[id][index]) begin
         int v = var_id(index % LBP_SLOTS, seg_slot_bank[id][index], seg_slot_entry[id][index]);
-        sum_m[v] += seg_r_new[id][index] - seg_r[id][index];
+        last_wb_step[v] = seg_r_new[id][index] - seg_r[id][index];
+        sum_m[v] += last_wb_step[v];
         if (sum_m[v] > 4095 || sum_m[v] < -4096) begin
           fail($sformatf("stimulus bound, variable %0d", v), "D within 13 bits",
                $sformatf("%0d", sum_m[v]));
@@ -919,21 +975,29 @@ module tb_emem_vpu;
       if (seg_pb_en[id][pb] && !seg_pb_multi[id][pb]) begin
         int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
         if (layered) begin
-          if (var_busy(v, layer)) begin
+          // The interlock is off from the cycle after a stop
+          if (var_busy(v, layer) && !stopped) begin
             fail($sformatf("layered order, address %0d, variable %0d", addr, v),
                  "no read before the writes of earlier layers",
                  $sformatf("%0d pending from layer %0d, reader in layer %0d", count_m[v],
                            last_layer_m[v], layer));
           end
           if (last_layer_m[v] != layer) begin
+            // A write-back landing on the entry in the cycle of its fold
+            // starts the new sum. Only a read after a stop can meet one.
+            int step = 0;
+            if (wb_now && last_wb_cycle[v] == cycle && seg_mode(st_wb) == MODE_ITER) begin
+              step = last_wb_step[v];
+              cov_fold_write++;
+            end
             if (sum_m[v] != 0) begin
               cov_fold++;
               if (seg_ctl[id][LBP_CTL_LAYER_START] && last_layer_m[v] == layer - 1) begin
                 cov_start_fold++;
               end
             end
-            post_m[v] = sat_post(post_m[v] + sum_m[v]);
-            sum_m[v] = 0;
+            post_m[v] = sat_post(post_m[v] + sum_m[v] - step);
+            sum_m[v]  = step;
             if (last_wb_cycle[v] == cycle - 1 && count_m[v] == 0) cov_boundary_tight++;
           end else if (count_m[v] > 0) begin
             if (wb_now && last_wb_cycle[v] == cycle) cov_share_same++;
@@ -1000,7 +1064,7 @@ module tb_emem_vpu;
     // Snapshots of the first read in an iteration
     if (mode == MODE_ITER) begin
       for (int pb = 0; pb < PBANKS; pb++) begin
-        if (seg_pb_en[id][pb]) begin
+        if (seg_pb_en[id][pb] && !seg_pb_multi[id][pb]) begin
           int v = pb * LBP_ENTRIES + seg_pb_entry[id][pb];
           if (tag_m[v] != tag_q_m) begin
             tag_m[v] = tag_q_m;
@@ -1008,6 +1072,7 @@ module tb_emem_vpu;
             snap_known[v] = post_known[v];
           end
         end
+        if (seg_pb_multi[id][pb]) forget_bank(pb);
       end
     end
     if (nonzero) cov_masked++;
@@ -1027,10 +1092,10 @@ module tb_emem_vpu;
              $sformatf("%b", emem_slot_valid_rx[index]));
       end
       if (want_valid &&
-          emem_slot_bank_rx[index*LBP_BANK_W+:LBP_BANK_W] !== LBP_BANK_W'(seg_slot_bank[id][index]))
+          slot_bank_rx[index*LBP_BANK_W+:LBP_BANK_W] !== LBP_BANK_W'(seg_slot_bank[id][index]))
       begin
         fail({"slot bank at ", where}, $sformatf("%0d", seg_slot_bank[id][index]),
-             $sformatf("%0d", emem_slot_bank_rx[index*LBP_BANK_W+:LBP_BANK_W]));
+             $sformatf("%0d", slot_bank_rx[index*LBP_BANK_W+:LBP_BANK_W]));
       end
       // An empty layered segment has no variable to hold it, so it may read
       // its word before the write and its R is never used
@@ -1068,7 +1133,8 @@ module tb_emem_vpu;
       if (emem_bank_wr_en_wx[pb] !== want) begin
         fail(where, $sformatf("enable %0d", want), $sformatf("%b", emem_bank_wr_en_wx[pb]));
       end
-      if (want) begin
+      // The lane and entry of a shared bank are left open, as at PC and HZ
+      if (want && !seg_pb_multi[id][pb]) begin
         if (emem_bank_wr_lane_wx[pb*LBP_LANE_W+:LBP_LANE_W] !== LBP_LANE_W'(seg_pb_lane[id][pb]))
         begin
           fail(where, $sformatf("lane %0d", seg_pb_lane[id][pb]),
@@ -1096,6 +1162,19 @@ module tb_emem_vpu;
       end
     end
     return terms;
+  endfunction
+
+  // Planes whose term the model predicts: not those of the group's own
+  // shared banks, nor those of a bank whose entry state it has lost
+  function automatic logic [LBP_PLANES-1:0] hazard_known(input int id);
+    logic [LBP_PLANES-1:0] known = '1;
+    for (int pb = 0; pb < PBANKS; pb++) begin
+      if (seg_pb_en[id][pb] &&
+          (seg_pb_multi[id][pb] || !state_known[pb*LBP_ENTRIES+seg_pb_entry[id][pb]])) begin
+        known[pb/LBP_BANKS] = 1'b0;
+      end
+    end
+    return known;
   endfunction
 
   // Posterior value of every bank read as the group passes HZ
@@ -1128,15 +1207,18 @@ module tb_emem_vpu;
     end
     if (!host_cfg_flooding && st_hz >= 0) begin
       logic [LBP_PLANES-1:0] want_hazard = hazard_terms(st_hz);
-      if (vpu_hazard_hz !== want_hazard) begin
+      logic [LBP_PLANES-1:0] known_hazard = hazard_known(st_hz);
+      if ((vpu_hazard_hz & known_hazard) !== (want_hazard & known_hazard)) begin
         fail($sformatf("interlock terms in layered order, address %0d, layer start %0d",
                        seg_addr[st_hz], seg_ctl[st_hz][LBP_CTL_LAYER_START]),
-             $sformatf("%b", want_hazard), $sformatf("%b", vpu_hazard_hz));
+             $sformatf("%b (checked planes %b)", want_hazard, known_hazard),
+             $sformatf("%b", vpu_hazard_hz));
       end
-      if (want_hazard != '0) begin
+      if (known_hazard == '1 && want_hazard != '0) begin
         cov_hazard_set++;
         if (seg_addr[st_hz] == 0) cov_wrap_hold++;
-      end else if (seg_mode(st_hz) == MODE_ITER && !seg_ctl[st_hz][LBP_CTL_FLOODING]) begin
+      end else if (known_hazard == '1 && seg_mode(st_hz) == MODE_ITER &&
+                   !seg_ctl[st_hz][LBP_CTL_FLOODING]) begin
         cov_hazard_clear++;
       end
     end
@@ -1159,6 +1241,7 @@ module tb_emem_vpu;
       model_write_back(st_wb);
     end
     if (st_hz >= 0 && !stall_now) begin
+      if (stopped) cov_abort_drain++;
       model_read(st_hz, st_wb >= 0);
       if (seg_mode(st_hz) == MODE_ITER) check_hz_values(st_hz);
       if (writes_back(seg_mode(st_hz))) begin
@@ -1240,6 +1323,7 @@ module tb_emem_vpu;
             tag_m[v] = 0;
             snap_m[v] = 1'b0;
             snap_known[v] = 1'b1;
+            state_known[v] = 1'b1;
             count_m[v] = 0;
             last_layer_m[v] = NO_LAYER;
           end else if (mix) begin
@@ -1297,9 +1381,29 @@ module tb_emem_vpu;
     return count;
   endfunction
 
+  // In the cycle after a stop the youngest issued segment closes its group
+  // and the pass as it leaves its stage. When it already waits for OUT, its
+  // open group gets FN here and the queue tail takes the marks.
+  function automatic void close_youngest();
+    int youngest = st_dec >= 0 ? st_dec : st_pc >= 0 ? st_pc : st_hz >= 0 ? st_hz :
+        st_rx >= 0 ? st_rx : st_cn1 >= 0 ? st_cn1 : st_cn2;
+    if (youngest >= 0) begin
+      if (!seg_ctl[youngest][LBP_CTL_GRP_LAST]) cov_cut_group++;
+      seg_ctl[youngest][LBP_CTL_GRP_LAST]  = 1'b1;
+      seg_ctl[youngest][LBP_CTL_PASS_LAST] = 1'b1;
+    end else if (out_q.size() > 0 && !seg_fn_ready[out_q[$]]) begin
+      cov_cut_group++;
+      seg_ctl[out_q[$]][LBP_CTL_GRP_LAST]  = 1'b1;
+      seg_ctl[out_q[$]][LBP_CTL_PASS_LAST] = 1'b1;
+      foreach (out_q[index]) if (seg_group[out_q[index]] == seg_group[out_q[$]]) begin
+        seg_fn_ready[out_q[index]] = 1'b1;
+      end
+    end
+  endfunction
+
   task automatic engine_advance();
     int next_out = -1;
-    bit abort = 1'b0;
+    bit stop = 1'b0;
     int next_hz;
     bit next_stall;
 
@@ -1307,6 +1411,13 @@ module tb_emem_vpu;
 
     // The pop planned in the cycle before, which drove the early OUT valid
     next_out = planned_out;
+
+    // A new pass request ends the stop
+    if (stopped && issue_q.size() > 0) stopped = 1'b0;
+    if (stop_mark) begin
+      close_youngest();
+      stop_mark = 1'b0;
+    end
 
     // FN of the group whose last segment is at CN2
     if (st_cn2 >= 0 && seg_ctl[st_cn2][LBP_CTL_GRP_LAST]) begin
@@ -1323,29 +1434,35 @@ module tb_emem_vpu;
     if (st_rx >= 0 && !writes_back(seg_mode(st_rx))) seg_busy[st_rx] = 1'b0;
     st_rx  = (!stall_now && st_hz >= 0) ? st_hz : -1;
 
+    // A conflict at PC stops the issue, in a held cycle too. The segment at
+    // TF in that cycle is still issued and the later ones are dropped. The
+    // issued segments drain, the conflicting one included.
+    if (abort_on_conflict && !stopped && st_pc >= 0 && seg_conflict[st_pc]) begin
+      stop = 1'b1;
+      stopped = 1'b1;
+      stop_mark = 1'b1;
+      cov_conflict_abort++;
+    end
+
     if (!stall_now) begin
-      // A conflict seen at PC stops the issue; the group at PC is dropped
-      if (abort_on_conflict && st_pc >= 0 && seg_conflict[st_pc]) begin
-        abort = 1'b1;
-        cov_conflict_abort++;
-        seg_busy[st_pc] = 1'b0;
-        if (st_dec >= 0) seg_busy[st_dec] = 1'b0;
-        foreach (issue_q[index]) if (issue_q[index] >= 0) seg_busy[issue_q[index]] = 1'b0;
-        issue_q.delete();
-      end
-      st_hz  = abort ? -1 : st_pc;
-      st_pc  = abort ? -1 : st_dec;
+      st_hz  = st_pc;
+      st_pc  = st_dec;
       st_dec = -1;
       if (issue_q.size() > 0 && (issue_q[0] < 0 || in_flight() < LBP_FLIGHT_DEPTH - 1)) begin
         st_dec = issue_q.pop_front();
       end
     end
+    if (stop) begin
+      foreach (issue_q[index]) if (issue_q[index] >= 0) seg_busy[issue_q[index]] = 1'b0;
+      issue_q.delete();
+    end
 
     // Hold at HZ: random, on the model's interlock decision in layered
-    // order, or in flooding order until the segment's message word is written
+    // order, or in flooding order until the segment's message word is
+    // written. Nothing holds from the cycle after a stop to the next pass.
     next_hz = st_hz;
     next_stall = 1'b0;
-    if (next_hz >= 0) begin
+    if (next_hz >= 0 && !stopped) begin
       if (eng_range(0, 99) < stall_pct) next_stall = 1'b1;
       if (hazard_terms(next_hz) != '0) next_stall = 1'b1;
       if (seg_mode(next_hz) == MODE_ITER && seg_ctl[next_hz][LBP_CTL_FLOODING]) begin
@@ -1374,11 +1491,19 @@ module tb_emem_vpu;
       model_sweep_step(sw0_op, sw0_step, sw0_mix, sw0_snap, sw0_gamma);
       cov_sweep[sw0_op]++;
     end
-    leg_sweep_valid_sw0 <= sw0_valid;
-    leg_sweep_op_sw0 <= sw0_valid ? LBP_SWEEP_OP_W'(sw0_op) : LBP_SWEEP_NONE;
-    leg_sweep_step_sw0 <= LBP_SWEEP_W'(sw0_valid ? sw0_step : eng_next());
+    // KEY and APPLY come on the post-processor's port, which keeps the sweep
+    // until the next leg sweep. The port not in use carries junk.
+    if (sw0_valid) osd_sweeping = sw0_op == OP_KEY || sw0_op == OP_APPLY;
+    sw0_step_drive = LBP_SWEEP_W'(sw0_valid ? sw0_step : eng_next());
+    leg_osd_active <= osd_sweeping;
+    leg_sweep_valid_sw0 <= sw0_valid && !osd_sweeping;
+    leg_sweep_op_sw0 <= sw0_valid && !osd_sweeping ? LBP_SWEEP_OP_W'(sw0_op) : LBP_SWEEP_NONE;
+    leg_sweep_step_sw0 <= osd_sweeping ? ~sw0_step_drive : sw0_step_drive;
+    osd_sweep_valid_sw0 <= osd_sweeping ? sw0_valid : 1'b1;
+    osd_sweep_op_sw0 <= osd_sweeping && sw0_valid ? LBP_SWEEP_OP_W'(sw0_op) : LBP_SWEEP_KEY;
+    osd_sweep_step_sw0 <= osd_sweeping ? sw0_step_drive : ~sw0_step_drive;
     leg_sweep_mix_sw0 <= sw0_valid ? sw0_mix : 1'(eng_next());
-    leg_capture_snap <= sw0_valid && sw0_op == OP_CAPTURE ? sw0_snap : 1'(eng_next());
+    leg_capture_arm <= sw0_valid && sw0_op == OP_CAPTURE ? sw0_snap : 1'(eng_next());
 
     // Best reads and select flips
     best_data_now = best_rd_now;
@@ -1433,6 +1558,7 @@ module tb_emem_vpu;
 
     // Drive the issue stages; idle stages carry junk
     sch_stall <= stall_now;
+    sch_stopped <= stopped;
     sch_valid_dec <= st_dec >= 0;
     sch_ctl_dec <= st_dec >= 0 ? seg_ctl[st_dec] : LBP_CTL_W'(eng_next());
     if (st_dec >= 0) ctx_seg_dec <= seg_words[st_dec];
@@ -1470,6 +1596,8 @@ module tb_emem_vpu;
     st_wx = -1;
     st_wb = -1;
     stall_now = 1'b0;
+    stopped = 1'b0;
+    stop_mark = 1'b0;
     issue_q.delete();
     out_q.delete();
     foreach (outstanding_m[addr]) outstanding_m[addr] = 0;
@@ -1494,6 +1622,7 @@ module tb_emem_vpu;
     foreach (tag_m[v]) tag_m[v] = 0;
     foreach (snap_m[v]) snap_m[v] = 1'b0;
     foreach (snap_known[v]) snap_known[v] = 1'b1;
+    foreach (state_known[v]) state_known[v] = 1'b1;
     foreach (count_m[v]) count_m[v] = 0;
     foreach (last_layer_m[v]) last_layer_m[v] = NO_LAYER;
     foreach (last_wb_cycle[v]) last_wb_cycle[v] = -10;
@@ -1503,6 +1632,7 @@ module tb_emem_vpu;
     last_popped_size = 0;
 
     sch_stall <= 1'b0;
+    sch_stopped <= 1'b0;
     sch_valid_dec <= 1'b0;
     sch_valid_pc <= 1'b0;
     sch_valid_hz <= 1'b0;
@@ -1511,8 +1641,11 @@ module tb_emem_vpu;
     sch_valid_out <= 1'b0;
     sch_valid_wx <= 1'b0;
     sch_valid_wb <= 1'b0;
+    osd_sweeping = 1'b0;
+    leg_osd_active <= 1'b0;
     leg_sweep_valid_sw0 <= 1'b0;
     leg_sweep_op_sw0 <= LBP_SWEEP_NONE;
+    osd_sweep_valid_sw0 <= 1'b0;
     sel_flip <= 1'b0;
     cmt_best_rd <= 1'b0;
   endtask
@@ -1616,7 +1749,7 @@ module tb_emem_vpu;
         fail($sformatf("sum D %s, variable %0d", when, v), $sformatf("%0d", sum_m[v]),
              $sformatf("%0d", seen_sum));
       end
-      if (peek_tag[v*2+:2] !== 2'(tag_m[v])) begin
+      if (state_known[v] && peek_tag[v*2+:2] !== 2'(tag_m[v])) begin
         fail($sformatf("iteration tag %s, variable %0d", when, v), $sformatf("%0d", tag_m[v]),
              $sformatf("%0d", peek_tag[v*2+:2]));
       end
@@ -1629,7 +1762,8 @@ module tb_emem_vpu;
              $sformatf("%0d", peek_count[v*4+:4]));
       end
       // OPEN is set exactly for the variables read by the layer last at HZ
-      if (peek_open[v] !== (last_layer_m[v] != NO_LAYER && last_layer_m[v] == hz_layer_m)) begin
+      if (state_known[v] &&
+          peek_open[v] !== (last_layer_m[v] != NO_LAYER && last_layer_m[v] == hz_layer_m)) begin
         fail($sformatf("open bit %s, variable %0d", when, v),
              $sformatf("%0d", last_layer_m[v] != NO_LAYER && last_layer_m[v] == hz_layer_m),
              $sformatf("%b", peek_open[v]));
@@ -1662,9 +1796,10 @@ module tb_emem_vpu;
   task automatic final_coverage();
     if (cov_same_cycle == 0) fail("same-cycle read and write", "at least one", "none");
     if (cov_masked == 0) fail("first-iteration masking of stored R", "at least one", "none");
-    if (cov_conflict_seen == 0 || cov_conflict_abort == 0) begin
-      fail("bank conflicts", "seen and aborted",
-           $sformatf("%0d seen, %0d aborted", cov_conflict_seen, cov_conflict_abort));
+    if (cov_conflict_seen == 0 || cov_conflict_abort == 0 || cov_abort_drain == 0) begin
+      fail("bank conflicts", "seen, aborted and drained",
+           $sformatf("%0d seen, %0d aborted, %0d drained", cov_conflict_seen, cov_conflict_abort,
+                     cov_abort_drain));
     end
     if (cov_stall == 0) fail("holds at HZ", "at least one", "none");
     if (cov_wrap_overlap == 0) fail("passes across the iteration wrap", "at least one", "none");
@@ -1704,6 +1839,8 @@ module tb_emem_vpu;
     $display("coverage: same-cycle %0d, masked %0d, conflicts %0d/%0d, holds %0d, wrap %0d",
              cov_same_cycle, cov_masked, cov_conflict_seen, cov_conflict_abort, cov_stall,
              cov_wrap_overlap);
+    $display("coverage: drained after a stop %0d, groups cut short %0d, folds beside a write %0d",
+             cov_abort_drain, cov_cut_group, cov_fold_write);
     $display("coverage: saturated reads %0d, OUT gaps %0d, flips %0d, cycles %0d", cov_post_sat,
              cov_out_gap, cov_flip, cycle);
     if (cov_share_before == 0 || cov_share_same == 0 || cov_share_after == 0) begin
@@ -2180,14 +2317,13 @@ module tb_emem_vpu;
     capture_cmd();
     cmd(CMD_KNOB, KNOB_SNAP, 0);
 
-    // A conflict stops a layered run in its second iteration, and a reset
+    // A conflict stops a layered run in its first iteration, and a reset
     // lands in the middle of another; INIT then starts a clean window
     cmd(CMD_PHASE, 0, 0, 0, "layered abort and reset");
     cmd(CMD_KNOB, KNOB_ABORT, 1);
-    // One-segment groups, because the testbench drops the conflicting
-    // segment and does not close a group cut short
+    // Groups of up to four segments, so that the stop can cut one short
     cmd(CMD_KNOB, KNOB_LAYER, 30);
-    table_cmd('{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}, 0, 100, 0);
+    table_cmd('{2, 1, 3, 2, 4}, 0, 100, 0);
     cmd(CMD_CONFLICTS, 0);
     sweep_cmd(OP_LEG_END);
     cmd(CMD_PASS, MODE_ITER, 1, 0);
@@ -2461,14 +2597,17 @@ module tb_emem_vpu;
 
   // MARK write-back: the mark bit of every valid slot whose lane carries
   // the row flag. COUNT does not move and the message store is not written.
+  // The shared bank of a conflicting segment marks an entry that is not
+  // modeled, so the bank is forgotten.
   task automatic osd_mark_write_back(input int id);
     logic [LBP_LANES-1:0] flags = osd_row_flags(id);
     int mark = seg_mode(id) == MODE_MARK_FAR ? LBP_D_FAR : LBP_D_NEAR;
     for (int pb = 0; pb < PBANKS; pb++) begin
-      if (seg_pb_en[id][pb]) last_wb_cycle[pb*LBP_ENTRIES+seg_pb_entry[id][pb]] = cycle;
+      if (seg_pb_multi[id][pb]) forget_bank(pb);
+      else if (seg_pb_en[id][pb]) last_wb_cycle[pb*LBP_ENTRIES+seg_pb_entry[id][pb]] = cycle;
     end
     for (int index = 0; index < SLOTS; index++) begin
-      if (seg_slot_valid[id][index] && flags[index/LBP_SLOTS]) begin
+      if (seg_slot_valid[id][index] && seg_slot_clean[id][index] && flags[index/LBP_SLOTS]) begin
         int v = var_id(index % LBP_SLOTS, seg_slot_bank[id][index], seg_slot_entry[id][index]);
         int bits = d_bits(v);
         if (((bits >> mark) & 1) != 0) cov_osd_mark_repeat++;

@@ -2,6 +2,7 @@
 +incdir+rtl/include/large
 +incdir+dv/tb
 rtl/core/lbp_sched.v
+rtl/core/lbp_stall.v
 rtl/core/lbp_synd_check.v
 rtl/core/lbp_lfsr_lanes.v
 rtl/core/lbp_leg_ctrl.v

@@ -169,7 +169,7 @@ module tb_engine_ctrl;
   logic                      host_cfg_osd_enable = 1'b0;
   wire  [               2:0] leg_win_osd;
   wire                       leg_osd_start;
-  wire                       leg_sel_osd;
+  wire                       leg_osd_active;
   logic                      osd_done = 1'b0;
   logic                      osd_abort = 1'b0;
   logic [               2:0] osd_code = '0;
@@ -207,12 +207,22 @@ module tb_engine_ctrl;
   wire  [LBP_CTL_MODE_W-1:0] sch_leg_mode;
   wire                       sch_leg_first;
   wire  [     LBP_CAP_W-1:0] sch_leg_cap;
+  wire                       sch_pass_req;
+  wire  [LBP_CTL_MODE_W-1:0] sch_pass_mode;
+  wire                       leg_req;
+  wire  [LBP_CTL_MODE_W-1:0] leg_mode;
 
+  wire                       sch_issue_free;
+  wire                       sch_issue_decide;
+  wire  [               1:0] sch_issue_id;
   wire                       sch_ctx_rd_tf;
   wire  [LBP_SEG_ADDR_W-1:0] sch_addr_tf;
+  wire                       sch_stall_iter;
+  wire                       sch_stall_scan;
   wire                       sch_stall;
   wire                       sch_pass_start;
   wire                       sch_valid_dec;
+  wire  [LBP_CTL_MODE_W-1:0] sch_mode_dec;
   wire  [         CTL_W-1:0] sch_ctl_dec;
   wire                       sch_valid_pc;
   wire  [         CTL_W-1:0] sch_ctl_pc;
@@ -253,18 +263,25 @@ module tb_engine_ctrl;
   wire  [         LANES-1:0] chk_row_flag;
   logic                      osd_hold_hz;
 
+  wire                       leg_take_ready;
+  wire                       leg_take_error;
   wire                       leg_win_take;
   wire                       leg_ctx_busy;
   wire                       leg_pass_req;
   wire  [LBP_CTL_MODE_W-1:0] leg_pass_mode;
   wire                       leg_pass_first_iter;
   wire  [     LBP_CAP_W-1:0] leg_pass_cap;
+  wire                       leg_capture_arm;
   wire                       leg_capture_snap;
   wire                       leg_sweep_valid_sw0;
   wire  [LBP_SWEEP_OP_W-1:0] leg_sweep_op_sw0;
   wire  [   LBP_SWEEP_W-1:0] leg_sweep_step_sw0;
   wire                       leg_sweep_mix_sw0;
   wire                       leg_sweep_last_sw0;
+  wire                       sweep_valid_sw0;
+  wire  [LBP_SWEEP_OP_W-1:0] sweep_op_sw0;
+  wire  [   LBP_SWEEP_W-1:0] sweep_step_sw0;
+  wire                       sweep_last_sw0;
   wire  [64*LBP_GAMMA_W-1:0] leg_gamma_sw1;
   wire                       leg_win_start;
   wire                       leg_sel_req;
@@ -295,6 +312,19 @@ module tb_engine_ctrl;
   assign sch_leg_first = tb_pass_req ? tb_pass_first : leg_pass_first_iter;
   assign sch_leg_cap   = tb_pass_req ? tb_pass_cap : leg_pass_cap;
 
+  // Requests and sweeps as the engine units merge them with those of the
+  // post-processor stand-in, for the monitors
+  assign sch_pass_req    = sch_leg_req | (leg_osd_active & osd_pass_req);
+  assign sch_pass_mode   = leg_osd_active ? osd_pass_mode : sch_leg_mode;
+  assign leg_req         = leg_pass_req | (leg_osd_active & osd_pass_req);
+  assign leg_mode        = leg_osd_active ? osd_pass_mode : leg_pass_mode;
+  assign sweep_valid_sw0 = leg_sweep_valid_sw0 | (leg_osd_active & osd_sweep_valid_sw0);
+  assign sweep_op_sw0    = leg_osd_active ?
+      (osd_sweep_valid_sw0 ? osd_sweep_op_sw0 : LBP_SWEEP_NONE) : leg_sweep_op_sw0;
+  assign sweep_step_sw0  = leg_osd_active ? osd_sweep_step_sw0 : leg_sweep_step_sw0;
+  assign sweep_last_sw0  = leg_sweep_last_sw0 |
+      (leg_osd_active & osd_sweep_valid_sw0 & osd_sweep_last_sw0);
+
   lbp_sched u_sched (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -305,6 +335,9 @@ module tb_engine_ctrl;
       .leg_pass_mode      (sch_leg_mode),
       .leg_pass_first_iter(sch_leg_first),
       .leg_pass_cap       (sch_leg_cap),
+      .leg_osd_active     (leg_osd_active),
+      .osd_pass_req       (osd_pass_req),
+      .osd_pass_mode      (osd_pass_mode),
       .cmt_pass_req       (cmt_pass_req),
       .ctx_desc_dec       (ctx_desc_dec),
       .emem_conflict      (emem_conflict),
@@ -312,12 +345,15 @@ module tb_engine_ctrl;
       .osd_hold_hz        (osd_hold_hz),
       .chk_iter_fail      (chk_iter_fail),
       .chk_iter_id        (chk_iter_id),
-      .sch_ctx_rd_tf      (sch_ctx_rd_tf),
+      .sch_issue_free     (sch_issue_free),
+      .sch_issue_decide   (sch_issue_decide),
+      .sch_issue_id       (sch_issue_id),
       .sch_addr_tf        (sch_addr_tf),
-      .sch_stall          (sch_stall),
+      .sch_stall_iter     (sch_stall_iter),
+      .sch_stall_scan     (sch_stall_scan),
       .sch_pass_start     (sch_pass_start),
       .sch_valid_dec      (sch_valid_dec),
-      .sch_ctl_dec        (sch_ctl_dec),
+      .sch_mode_dec       (sch_mode_dec),
       .sch_valid_pc       (sch_valid_pc),
       .sch_ctl_pc         (sch_ctl_pc),
       .sch_addr_pc        (sch_addr_pc),
@@ -348,6 +384,20 @@ module tb_engine_ctrl;
       .sch_hold_cycle     (sch_hold_cycle)
   );
 
+  // Stall and TF read as the context store and the other units form them.
+  // The monitors also take the full DEC control word from inside.
+  lbp_stall u_stall (
+      .stall_iter(sch_stall_iter),
+      .stall_scan(sch_stall_scan),
+      .hazard    (vpu_hazard_hz),
+      .scan_hold (osd_hold_hz),
+      .stall     (sch_stall)
+  );
+
+  assign sch_ctx_rd_tf = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
+      (chk_iter_id == sch_issue_id))) & ~sch_stall;
+  assign sch_ctl_dec = u_sched.sch_ctl_dec;
+
   // The scheduler keeps no HZ or WB address, so the testbench rebuilds them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,10 +412,13 @@ module tb_engine_ctrl;
   lbp_synd_check u_synd_check (
       .clk               (clk),
       .rst_n             (rst_n),
-      .sch_stall         (sch_stall),
+      .sch_stall_iter    (sch_stall_iter),
+      .sch_stall_scan    (sch_stall_scan),
+      .vpu_hazard_hz     (vpu_hazard_hz),
+      .osd_hold_hz       (osd_hold_hz),
       .sch_pass_start    (sch_pass_start),
       .sch_valid_dec     (sch_valid_dec),
-      .sch_ctl_dec       (sch_ctl_dec),
+      .sch_mode_dec      (sch_mode_dec),
       .sch_valid_rx      (sch_valid_rx),
       .sch_ctl_rx        (sch_ctl_rx),
       .ctx_seg_dec       (ctx_seg_dec),
@@ -392,12 +445,15 @@ module tb_engine_ctrl;
       .host_cfg_gamma_max (host_cfg_gamma_max),
       .host_cfg_caps      (host_cfg_caps),
       .host_cfg_osd_enable(host_cfg_osd_enable),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_req),
+      .host_job_running   (1'b0),
+      .ctx_geom_match     (1'b1),
       .ing_win_ready      (ing_win_ready),
       .ing_win_index      (ing_win_index),
       .ing_win_last       (ing_win_last),
       .ing_win_error      (ing_win_error),
-      .leg_win_take       (leg_win_take),
+      .leg_take_ready     (leg_take_ready),
+      .leg_take_error     (leg_take_error),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
@@ -416,7 +472,7 @@ module tb_engine_ctrl;
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
-      .leg_capture_snap   (leg_capture_snap),
+      .leg_capture_arm    (leg_capture_arm),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
@@ -434,19 +490,18 @@ module tb_engine_ctrl;
       .leg_win_iters      (leg_win_iters),
       .leg_win_osd        (leg_win_osd),
       .leg_osd_start      (leg_osd_start),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
       .osd_done           (osd_done),
       .osd_abort          (osd_abort),
-      .osd_code           (osd_code),
-      .osd_pass_req       (osd_pass_req),
-      .osd_pass_mode      (osd_pass_mode),
-      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
-      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
-      .osd_sweep_step_sw0 (osd_sweep_step_sw0),
-      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
-      .osd_sel_req        (osd_sel_req),
-      .osd_sel_unsat      (osd_sel_unsat)
+      .osd_code           (osd_code)
   );
+
+  // Take and snapshot capture as the ingest and posterior units form them.
+  // The swap request goes to the leg controller as a pending swap outside
+  // a running job.
+  assign leg_win_take = ~host_swap_req & ing_win_ready &
+      (leg_take_ready | (leg_take_error & ing_win_error));
+  assign leg_capture_snap = leg_capture_arm & ~host_cfg_flooding;
 
   lbp_sol_select u_sol_select (
       .clk                (clk),
@@ -460,7 +515,12 @@ module tb_engine_ctrl;
       .vpu_apply_sw3      (vpu_apply_sw3),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
+      .osd_sel_req        (osd_sel_req),
+      .osd_sel_unsat      (osd_sel_unsat),
+      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
+      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
       .sel_done           (sel_done),
       .sel_flip           (sel_flip),
       .sel_found          (sel_found),
@@ -489,14 +549,21 @@ module tb_engine_ctrl;
       .leg_pass_req  (leg_pass_req),
       .leg_pass_mode (leg_pass_mode),
       .leg_pass_cap  (leg_pass_cap),
+      .leg_osd_active(leg_osd_active),
+      .osd_pass_req  (osd_pass_req),
+      .osd_pass_mode (osd_pass_mode),
       .cmt_pass_req  (cmt_pass_req),
       .emem_conflict (emem_conflict),
       .vpu_hazard_hz (vpu_hazard_hz),
       .osd_hold_hz   (osd_hold_hz),
       .chk_iter_fail (chk_iter_fail),
       .chk_iter_id   (chk_iter_id),
-      .sch_ctx_rd_tf (sch_ctx_rd_tf),
+      .sch_issue_free(sch_issue_free),
+      .sch_issue_decide(sch_issue_decide),
+      .sch_issue_id  (sch_issue_id),
       .sch_addr_tf   (sch_addr_tf),
+      .sch_stall_iter(sch_stall_iter),
+      .sch_stall_scan(sch_stall_scan),
       .sch_stall     (sch_stall),
       .sch_pass_start(sch_pass_start),
       .sch_valid_dec (sch_valid_dec),
@@ -526,7 +593,11 @@ module tb_engine_ctrl;
       .sch_hold_cycle(sch_hold_cycle),
       .sch_aborting  (pass_abort_q | fatal_now),
       .hold_count_q  (hold_count_q),
-      .flight_full   (flight_full)
+      .flight_full   (flight_full),
+      .issue_go      (issue_go),
+      .pass_flood_q  (pass_flood_q),
+      .pass_mode_q   (pass_mode_q),
+      .pass_abort_q  (pass_abort_q)
   );
 
   bind lbp_synd_check lbp_synd_check_checker #(
@@ -545,7 +616,7 @@ module tb_engine_ctrl;
       .sch_stall         (sch_stall),
       .sch_pass_start    (sch_pass_start),
       .sch_valid_dec     (sch_valid_dec),
-      .sch_ctl_dec       (sch_ctl_dec),
+      .sch_mode_dec      (sch_mode_dec),
       .sch_valid_rx      (sch_valid_rx),
       .sch_ctl_rx        (sch_ctl_rx),
       .ctx_seg_dec       (ctx_seg_dec),
@@ -584,7 +655,10 @@ module tb_engine_ctrl;
       .host_cfg_gamma_min (host_cfg_gamma_min),
       .host_cfg_gamma_max (host_cfg_gamma_max),
       .ing_win_ready      (ing_win_ready),
+      .ing_win_error      (ing_win_error),
       .leg_win_take       (leg_win_take),
+      .leg_take_ready     (leg_take_ready),
+      .leg_take_error     (leg_take_error),
       .leg_ctx_busy       (leg_ctx_busy),
       .leg_pass_req       (leg_pass_req),
       .leg_pass_mode      (leg_pass_mode),
@@ -600,7 +674,7 @@ module tb_engine_ctrl;
       .leg_sweep_mix_sw0  (leg_sweep_mix_sw0),
       .leg_sweep_last_sw0 (leg_sweep_last_sw0),
       .leg_gamma_sw1      (leg_gamma_sw1),
-      .leg_capture_snap   (leg_capture_snap),
+      .leg_capture_arm    (leg_capture_arm),
       .leg_win_start      (leg_win_start),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
@@ -614,20 +688,11 @@ module tb_engine_ctrl;
       .host_cfg_osd_enable(host_cfg_osd_enable),
       .leg_pass_first_iter(leg_pass_first_iter),
       .leg_osd_start      (leg_osd_start),
-      .leg_sel_osd        (leg_sel_osd),
       .leg_win_osd        (leg_win_osd),
       .osd_active         (osd_active_q),
       .osd_done           (osd_done),
       .osd_abort          (osd_abort),
-      .osd_code           (osd_code),
-      .osd_pass_req       (osd_pass_req),
-      .osd_pass_mode      (osd_pass_mode),
-      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
-      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
-      .osd_sweep_step_sw0 (osd_sweep_step_sw0),
-      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
-      .osd_sel_req        (osd_sel_req),
-      .osd_sel_unsat      (osd_sel_unsat)
+      .osd_code           (osd_code)
   );
 
   bind lbp_sol_select lbp_sol_select_checker #(
@@ -652,7 +717,12 @@ module tb_engine_ctrl;
       .vpu_apply_sw3      (vpu_apply_sw3),
       .leg_sel_req        (leg_sel_req),
       .leg_sel_unsat      (leg_sel_unsat),
-      .leg_sel_osd        (leg_sel_osd),
+      .leg_osd_active     (leg_osd_active),
+      .osd_sel_req        (osd_sel_req),
+      .osd_sel_unsat      (osd_sel_unsat),
+      .osd_sweep_valid_sw0(osd_sweep_valid_sw0),
+      .osd_sweep_op_sw0   (osd_sweep_op_sw0),
+      .osd_sweep_last_sw0 (osd_sweep_last_sw0),
       .sel_done           (sel_done),
       .sel_flip           (sel_flip),
       .sel_found          (sel_found),
@@ -1357,10 +1427,10 @@ module tb_engine_ctrl;
 
   // Priors and candidate bits one cycle after SW0
   always @(posedge clk) begin
-    if (leg_sweep_valid_sw0) begin
+    if (sweep_valid_sw0) begin
       for (int position = 0; position < POSITIONS; position++) begin
         int id;
-        id = code_table::sweep_var(int'(leg_sweep_step_sw0), position);
+        id = code_table::sweep_var(int'(sweep_step_sw0), position);
         ctx_prior_sw1[position*8+:8] <= tbl.prior_mem[id];
         vpu_cand_sw1[position]       <= solution_bits[~best_select][id];
       end
@@ -1510,11 +1580,11 @@ module tb_engine_ctrl;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (sch_leg_req || cmt_pass_req) begin
+      if (sch_pass_req || cmt_pass_req) begin
         clear_stages();
         seen_req.push_back(cycle);
-        pass_kind   <= tb_pass_req ? KIND_TB : leg_pass_req ? KIND_LEG : KIND_CMT;
-        run_layered = sch_leg_req && sch_leg_mode == LBP_MODE_ITER && !host_cfg_flooding;
+        pass_kind   <= tb_pass_req ? KIND_TB : leg_req ? KIND_LEG : KIND_CMT;
+        run_layered = sch_pass_req && sch_pass_mode == LBP_MODE_ITER && !host_cfg_flooding;
         run_first   = sch_leg_first;
         run_cap     = (sch_leg_cap == 0) ? 1 : int'(sch_leg_cap);
       end
@@ -2680,13 +2750,13 @@ module tb_engine_ctrl;
         end
       end
       if (prep_is_open && sch_pass_done) prep_open.pass_end = cycle;
-      if (prep_is_open && leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_INIT &&
-          leg_sweep_step_sw0 == 0) begin
+      if (prep_is_open && sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_INIT &&
+          sweep_step_sw0 == 0) begin
         prep_open.init = cycle;
         prep_timings.push_back(prep_open);
         prep_is_open = 1'b0;
       end
-      if (leg_sweep_valid_sw0 && leg_sweep_last_sw0) last_step_cycle = cycle;
+      if (sweep_valid_sw0 && sweep_last_sw0) last_step_cycle = cycle;
       if (leg_win_done) report_cycle = cycle;
       if (cmt_win_release) release_cycle = cycle;
       leg_state_before = u_leg_ctrl.state_q;
@@ -2729,10 +2799,10 @@ module tb_engine_ctrl;
              "init in cycle %0d", last_init_cycle));
       end
 
-      if (leg_sweep_valid_sw0) begin
+      if (sweep_valid_sw0) begin
         int op;
-        op = int'(leg_sweep_op_sw0);
-        if (leg_sweep_step_sw0 == 0) begin
+        op = int'(sweep_op_sw0);
+        if (sweep_step_sw0 == 0) begin
           if (op == LBP_SWEEP_LEG_END) begin
             events.push_back($sformatf("LEG_END m=%0d", leg_sweep_mix_sw0));
           end else if (op == LBP_SWEEP_CAPTURE && !host_cfg_flooding) begin
@@ -2743,7 +2813,7 @@ module tb_engine_ctrl;
           if (op == LBP_SWEEP_INIT) last_init_cycle = cycle;
           if (op == LBP_SWEEP_CAPTURE && first_capture_cycle < 0) first_capture_cycle = cycle;
         end
-        if (leg_sweep_last_sw0 && vpu_window < plans.size()) begin
+        if (sweep_last_sw0 && vpu_window < plans.size()) begin
           case (op)
             LBP_SWEEP_INIT: begin
               vpu_leg       = 0;
@@ -2802,13 +2872,13 @@ module tb_engine_ctrl;
       end
 
       // The evaluation pass starts with the first step of the leg-end sweep
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL && !(leg_sweep_valid_sw0 &&
-          leg_sweep_op_sw0 == LBP_SWEEP_LEG_END && leg_sweep_step_sw0 == 0)) begin
+      if (leg_req && leg_mode == LBP_MODE_EVAL && !(sweep_valid_sw0 &&
+          sweep_op_sw0 == LBP_SWEEP_LEG_END && sweep_step_sw0 == 0)) begin
         fail("evaluation request", "with leg-end step 0", $sformatf(
-             "sweep valid %0b op %0d step %0d", leg_sweep_valid_sw0, leg_sweep_op_sw0,
-             leg_sweep_step_sw0));
+             "sweep valid %0b op %0d step %0d", sweep_valid_sw0, sweep_op_sw0,
+             sweep_step_sw0));
       end
-      if (leg_pass_req && leg_pass_mode == LBP_MODE_EVAL) eval_requests++;
+      if (leg_req && leg_mode == LBP_MODE_EVAL) eval_requests++;
 
       if (sel_flip) best_select <= ~best_select;
       if (sel_done) events.push_back($sformatf("SEL flip=%0d found=%0d", sel_flip, sel_found));
@@ -2817,7 +2887,7 @@ module tb_engine_ctrl;
       // Bank conflict in a chosen iteration of a chosen leg
       if (emem_conflict) begin
         conflict_armed <= 1'b0;
-      end else if (leg_pass_req && vpu_window < plans.size() && leg_pass_mode == LBP_MODE_ITER &&
+      end else if (leg_req && vpu_window < plans.size() && leg_mode == LBP_MODE_ITER &&
                    plans[vpu_window].abort_leg == vpu_leg &&
                    (!host_cfg_flooding || plans[vpu_window].abort_iter == vpu_iter)) begin
         conflict_addr  <= plans[vpu_window].abort_addr;
@@ -3430,7 +3500,7 @@ module tb_engine_ctrl;
                 tbl.make_plan(settings, '{-1, -1, -1}, '{0, 0, 0}),
                 tbl.make_plan(settings, '{-1, -1, -1}, '{0, 0, 0})
             });
-    if (sch_busy || leg_ctx_busy || chk_unsat != 0 || sel_found != 0 || leg_sweep_valid_sw0) begin
+    if (sch_busy || leg_ctx_busy || chk_unsat != 0 || sel_found != 0 || sweep_valid_sw0) begin
       fail("reset in mid-job", "idle units", "state left over");
     end
     settings = make_job("after_reset", 2, 2, 1, '{3, 3});
@@ -3552,9 +3622,10 @@ module tb_engine_ctrl;
   // one variable outside every row flipped (kind 0 lighter, kind 1
   // heavier) or the window's error pattern (kind 2, satisfying), asks for
   // a selection with that candidate's count, and hands the window back
-  // with the outcome of the selection. It makes no pass, so the forwarding of
-  // pass requests in ST_OSD is left to the checker. An abort is handed back
-  // without a pass, so its error record carries the code of no pass.
+  // with the outcome of the selection. It makes no pass, so the scheduler's
+  // merge of the pass requests of lbp_osd is not exercised here. An abort
+  // is handed back without a pass, so its error record carries the code of
+  // no pass.
   int osd_apply_step_sw1 = -1;
   int osd_apply_step_sw2 = -1;
 
@@ -3569,8 +3640,8 @@ module tb_engine_ctrl;
 
   // Written bits of an APPLY step at SW3
   always @(posedge clk) begin
-    osd_apply_step_sw1 <= (leg_sweep_valid_sw0 && leg_sweep_op_sw0 == LBP_SWEEP_APPLY) ?
-        int'(leg_sweep_step_sw0) : -1;
+    osd_apply_step_sw1 <= (sweep_valid_sw0 && sweep_op_sw0 == LBP_SWEEP_APPLY) ?
+        int'(sweep_step_sw0) : -1;
     osd_apply_step_sw2 <= osd_apply_step_sw1;
     if (osd_apply_step_sw2 >= 0 && osd_applied_bits.size() != 0) begin
       for (int position = 0; position < POSITIONS; position++) begin

@@ -133,7 +133,8 @@ module tb_host;
   logic         host_load_start;
   logic [ 31:0] host_load_addr;
   logic [ 19:0] host_load_words;
-  logic         host_swap_req;
+  logic         host_swap_pending;
+  logic         host_job_running;
 
   // Stand-in loader, context store and engine, plus direct injections
   logic         mdl_ldr_busy = 1'b0;
@@ -170,6 +171,21 @@ module tb_host;
   wire  [  3:0] ldr_error_kind = inj_ldr_error ? inj_ldr_kind : mdl_ldr_kind;
   wire          cmt_job_error = eng_job_error | inj_job_error;
   wire  [  3:0] cmt_job_err_code = inj_job_error ? inj_job_code : eng_job_code;
+
+  // The engine's stall terms reach the host as the ingest's registered
+  // flag and as the result-stream handshake, which runs through its three
+  // other states in turn while the output does not stall
+  logic         eng_in_stall_q;
+  wire          eng_res_tvalid = eng_out_stall | (cycle[1:0] == 2'd2);
+  wire          eng_res_tready = !eng_out_stall && cycle[1:0] != 2'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eng_in_stall_q <= 1'b0;
+    else eng_in_stall_q <= eng_in_stall;
+  end
+
+  // The context store forms the swap request
+  wire          host_swap_req = host_swap_pending & ~(host_job_running & ~cfg_geom_match);
 
   initial begin
     clk = 1'b0;
@@ -222,18 +238,18 @@ module tb_host;
       .host_load_start    (host_load_start),
       .host_load_addr     (host_load_addr),
       .host_load_words    (host_load_words),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .ldr_busy           (mdl_ldr_busy),
       .ldr_done           (mdl_ldr_done),
       .ldr_error          (ldr_error),
       .ldr_error_kind     (ldr_error_kind),
       .ctx_shadow_valid   (mdl_shadow_valid),
       .ctx_active_valid   (mdl_active_valid),
-      .ctx_geom_match     (cfg_geom_match),
       .ctx_swap_done      (mdl_swap_done),
       .ing_win_complete   (eng_win_complete),
       .ing_win_age        (eng_win_age),
-      .ing_in_stall       (eng_in_stall),
+      .ing_in_stall       (eng_in_stall_q),
       .ing_backlog        (cfg_backlog),
       .sch_hold_cycle     (eng_hold),
       .cmt_win_done       (eng_win_done),
@@ -245,7 +261,8 @@ module tb_host;
       .cmt_job_done       (eng_job_done),
       .cmt_job_error      (cmt_job_error),
       .cmt_job_err_code   (cmt_job_err_code),
-      .cmt_out_stall      (eng_out_stall)
+      .m_res_tvalid       (eng_res_tvalid),
+      .m_res_tready       (eng_res_tready)
   );
 
   bind lbp_host lbp_host_checker #(
@@ -287,12 +304,12 @@ module tb_host;
       .host_cfg_gamma_min (host_cfg_gamma_min),
       .host_cfg_gamma_max (host_cfg_gamma_max),
       .host_load_start    (host_load_start),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .ldr_busy           (ldr_busy),
       .ldr_done           (ldr_done),
       .ldr_error          (ldr_error),
       .ctx_active_valid   (ctx_active_valid),
-      .ctx_geom_match     (ctx_geom_match),
       .ctx_swap_done      (ctx_swap_done),
       .cmt_job_done       (cmt_job_done),
       .stat_latch         (job_end2_q),

@@ -105,6 +105,11 @@ module tb_ingest;
   logic [           7:0] ctx_w = '0;
   logic [           7:0] ctx_c = '0;
   logic                  leg_win_take = 1'b0;
+  logic                  leg_take_ready;
+  logic                  leg_take_error;
+  logic                  host_swap_pending;
+  logic                  host_job_running;
+  logic                  ctx_geom_match;
   logic                  cmt_win_release = 1'b0;
   logic                  cmt_fold_apply = 1'b0;
   logic [LBP_CHECKS-1:0] chk_fold = '0;
@@ -138,7 +143,11 @@ module tb_ingest;
       .ctx_r_d         (ctx_r_d),
       .ctx_w           (ctx_w),
       .ctx_c           (ctx_c),
-      .leg_win_take    (leg_win_take),
+      .leg_take_ready  (leg_take_ready),
+      .leg_take_error  (leg_take_error),
+      .host_swap_pending(host_swap_pending),
+      .host_job_running(host_job_running),
+      .ctx_geom_match  (ctx_geom_match),
       .cmt_win_release (cmt_win_release),
       .cmt_fold_apply  (cmt_fold_apply),
       .chk_fold        (chk_fold),
@@ -220,6 +229,17 @@ module tb_ingest;
   int                      age_min = 1_000_000;
   int                      ages_checked;
   int                      ages_waited;
+
+  // The ingest forms the take from the leg controller's state terms and the
+  // swap request. A clean window is taken through the READY term and one
+  // with a framing error through the PREP term. Between takes, even cycles
+  // hold both terms up against a swap request and odd cycles hold them low
+  // with the swap request off.
+  assign leg_take_ready    = leg_win_take ? !ing_win_error : !cycle[0];
+  assign leg_take_error    = leg_win_take ? ing_win_error : !cycle[0];
+  assign host_swap_pending = 1'b1;
+  assign host_job_running  = leg_win_take | cycle[0];
+  assign ctx_geom_match    = !(leg_win_take | cycle[0]);
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -538,8 +558,11 @@ module tb_ingest;
       end
     end
 
-    // Reset, with a beat offered during reset and in the first cycle after
+    // Reset, with a beat offered during reset and in the first cycle after.
+    // The reset clears a stall flag that the edge before it set, so that
+    // flag is counted here.
     @(negedge clk);
+    if (rst_n && ing_in_stall) stall_cycles++;
     rst_n = 1'b0;
     resets++;
     s_syn_tvalid = 1'b1;

@@ -5,6 +5,7 @@ rtl/common/lbp_ram_1p.v
 rtl/common/lbp_ram_2p.v
 rtl/core/lbp_crc32.v
 rtl/core/lbp_loader.v
+rtl/core/lbp_stall.v
 rtl/core/lbp_ctx_store.v
 dv/checkers/lbp_ram_1p_checker.sv
 dv/checkers/lbp_ram_2p_checker.sv

@@ -6,10 +6,12 @@
 
 module tb_loader;
 
-  // Build sizes only; every field position below is typed from the
-  // interface specification
+  // Build sizes, and the count of observable group RAMs that each take
+  // their own read request. Every field position below is typed from the
+  // interface specification.
   /* verilator lint_off UNUSEDPARAM */
 `include "lbp_build.vh"
+`include "lbp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // --------------------------------------------------------------------------
@@ -254,6 +256,8 @@ module tb_loader;
   logic [             511:0] ctx_prior_sw1;
   logic                      obs_rd = 1'b0;
   logic [   LBP_SWEEP_W-1:0] obs_step = '0;
+  logic                      obs_rd_q;
+  logic [   LBP_SWEEP_W-1:0] obs_step_q;
   logic [            4095:0] ctx_obs_mask;
   logic [              63:0] ctx_commit_flags;
 
@@ -280,6 +284,18 @@ module tb_loader;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Observable requests reach the store a cycle later, as from the sweep
+  // registers of the commit unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      obs_rd_q   <= 1'b0;
+      obs_step_q <= '0;
+    end else begin
+      obs_rd_q   <= obs_rd;
+      obs_step_q <= obs_step;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Designs under test
@@ -356,9 +372,11 @@ module tb_loader;
       .ldr_obs_step       (ldr_obs_step),
       .ldr_obs_pos        (ldr_obs_pos),
       .ldr_obs_data       (ldr_obs_data),
-      .host_swap_req      (swap_req),
+      .host_swap_pending  (swap_req),
+      .host_job_running   (1'b0),
       .leg_ctx_busy       (leg_busy),
       .cmt_ctx_busy       (cmt_busy),
+      .leg_win_done       (1'b0),
       .ctx_swap_done      (ctx_swap_done),
       .ctx_shadow_valid   (ctx_shadow_valid),
       .ctx_active_valid   (ctx_active_valid),
@@ -368,15 +386,26 @@ module tb_loader;
       .ctx_c              (ctx_c),
       .ctx_l_it           (ctx_l_it),
       .ctx_l_cm           (ctx_l_cm),
-      .sch_ctx_rd_tf      (seg_rd),
+      .sch_issue_free     (seg_rd),
+      .sch_issue_decide   (1'b0),
+      .sch_issue_id       ('0),
+      .chk_iter_fail      (1'b0),
+      .chk_iter_id        ('0),
+      .sch_stall_iter     (1'b0),
+      .sch_stall_scan     (1'b0),
+      .vpu_hazard_hz      ('0),
+      .osd_hold_hz        (1'b0),
       .sch_addr_tf        (seg_addr),
       .ctx_seg_dec        (ctx_seg_dec),
       .ctx_desc_dec       (ctx_desc_dec),
       .leg_sweep_valid_sw0(prior_rd),
       .leg_sweep_step_sw0 (prior_step),
+      .leg_osd_active     (1'b0),
+      .osd_sweep_valid_sw0(1'b0),
+      .osd_sweep_step_sw0 ('0),
       .ctx_prior_sw1      (ctx_prior_sw1),
-      .cmt_obs_rd         (obs_rd),
-      .cmt_obs_step       (obs_step),
+      .cmt_obs_rd         ({LBP_OBS_GROUPS{obs_rd_q}}),
+      .cmt_obs_step       ({LBP_OBS_GROUPS{obs_step_q}}),
       .ctx_obs_mask       (ctx_obs_mask),
       .ctx_commit_flags   (ctx_commit_flags)
   );
@@ -426,12 +455,13 @@ module tb_loader;
       .host_swap_req      (host_swap_req),
       .leg_ctx_busy       (leg_ctx_busy),
       .cmt_ctx_busy       (cmt_ctx_busy),
+      .leg_win_done       (leg_win_done),
       .ctx_swap_done      (ctx_swap_done),
       .ctx_shadow_valid   (ctx_shadow_valid),
       .ctx_active_valid   (ctx_active_valid),
       .sch_ctx_rd_tf      (sch_ctx_rd_tf),
-      .leg_sweep_valid_sw0(leg_sweep_valid_sw0),
-      .cmt_obs_rd         (cmt_obs_rd)
+      .sweep_valid_sw0    (sweep_valid_sw0),
+      .cmt_obs_rd         (|cmt_obs_rd)
   );
 
   bind lbp_ram_2p lbp_ram_2p_checker #(
@@ -703,7 +733,7 @@ module tb_loader;
       if (seen_prior !== img.prior[step]) begin
         fail($sformatf("priors of step %0d", step), "other priors");
       end
-      // The store registers the observable request and reads a cycle later
+      // The request reaches the store a cycle later, as from the commit unit
       @(posedge clk);
       for (int pos = 0; pos < 64; pos++) expected_mask[64*pos+:64] = img.obs[65*step+pos];
       if (seen_mask !== expected_mask) begin

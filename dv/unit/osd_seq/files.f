@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/include/small
 +incdir+dv/tb
+rtl/core/lbp_stall.v
 rtl/core/lbp_osd_select.v
 rtl/core/lbp_osd_index.v
 rtl/core/lbp_osd_collect.v

@@ -72,7 +72,8 @@ module tb_regmap;
   logic         host_load_start;
   logic [ 31:0] host_load_addr;
   logic [ 19:0] host_load_words;
-  logic         host_swap_req;
+  logic         host_swap_pending;
+  logic         host_job_running;
 
   logic         ldr_busy = 1'b0;
   logic         ldr_done = 1'b0;
@@ -134,14 +135,14 @@ module tb_regmap;
       .host_load_start    (host_load_start),
       .host_load_addr     (host_load_addr),
       .host_load_words    (host_load_words),
-      .host_swap_req      (host_swap_req),
+      .host_swap_pending  (host_swap_pending),
+      .host_job_running   (host_job_running),
       .ldr_busy           (ldr_busy),
       .ldr_done           (ldr_done),
       .ldr_error          (ldr_error),
       .ldr_error_kind     (ldr_error_kind),
       .ctx_shadow_valid   (ctx_shadow_valid),
       .ctx_active_valid   (ctx_active_valid),
-      .ctx_geom_match     (1'b1),
       .ctx_swap_done      (ctx_swap_done),
       .ing_win_complete   (1'b0),
       .ing_win_age        (32'd0),
@@ -157,7 +158,8 @@ module tb_regmap;
       .cmt_job_done       (cmt_job_done),
       .cmt_job_error      (cmt_job_error),
       .cmt_job_err_code   (cmt_job_err_code),
-      .cmt_out_stall      (1'b0)
+      .m_res_tvalid       (1'b0),
+      .m_res_tready       (1'b1)
   );
 
   // --------------------------------------------------------------------------
