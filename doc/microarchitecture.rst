@@ -41,7 +41,8 @@ elimination array, solver and metric are modules of their own
 (``lbp_osd_select`` to ``lbp_osd_metric``, section 8.12).
 
 The submodules of the units are listed in the following table. Units not
-listed have none besides the RAM wrappers.
+listed have none besides the RAM wrappers, and each of the six units that
+form the stall holds one ``lbp_stall`` (section 6.7).
 
 ==============  ====================================================================
 Unit            Submodules
@@ -78,7 +79,8 @@ segment issued at TF in cycle 0 and never held.
 =====  ========  ==========================================================================
 Stage  Cycle     Work
 =====  ========  ==========================================================================
-TF     0         Segment table and descriptor read (``sch_ctx_rd_tf``, ``sch_addr_tf``)
+TF     0         Segment table and descriptor read at ``sch_addr_tf``, enabled by the issue
+                 terms of section 6.7
 DEC    1         Segment words valid (``ctx_seg_dec``), bank routing, conflict check,
                  syndrome-bit lookup
 PC     2         Routing registered, conflict pulse, pending pre-check
@@ -96,17 +98,20 @@ WB     OUT+2     D += R' - R in the posterior bank, message store write
 ------------------------------
 
 The scheduler is the only owner of pipeline position. For each stage X
-from DEC to WB it drives ``sch_valid_X`` and ``sch_ctl_X``, the control
+from PC to WB it drives ``sch_valid_X`` and ``sch_ctl_X``, the control
 word of the segment in that stage, with the fields of ``lbp_defs.vh``: mode
 (ITER, EVAL, OUTPUT), FIRST_IT, GRP_FIRST, GRP_LAST, PASS_LAST, LAYER_END,
-FLOODING, ITER_START, ITER_END and LAYER_START. GRP_LAST is the
+FLOODING, ITER_START, ITER_END and LAYER_START. At DEC it drives
+``sch_valid_dec`` and ``sch_mode_dec``, the mode field of its DEC
+register. GRP_LAST is the
 descriptor's GROUP_LAST bit, and the last address of every walk carries it
 as well, so a table without a final GROUP_LAST still drains. LAYER_END is
 the descriptor's LAYER_LAST bit, taken only on an address whose descriptor
 also has GROUP_LAST. ITER_START and ITER_END mark addresses 0 and
 L_IT - 1 of an ITER pass, and LAYER_START marks ITER_START and every
-address after a LAYER_END (section 5.2). The group bits of
-``sch_ctl_dec`` are combinational copies of ``ctx_desc_dec``, and every
+address after a LAYER_END (section 5.2). The group bits of the DEC
+control word, which stays inside the scheduler, are combinational copies
+of ``ctx_desc_dec``, and every
 later control word is registered. In a layered run PASS_LAST is set on the ITER_END
 address of every iteration, so the units that count per pass count per
 iteration. ``sch_addr_pc`` and ``sch_addr_wx`` carry the
@@ -121,11 +126,12 @@ CN2, FN, OUT, WX and WB are raised for ITER and MARK segments only (MARK
 passes are those of section 8.3). Bit-mode segments (EVAL, OUTPUT and
 SCAN) end at RX, where the checker takes their bits.
 
-``sch_stall`` freezes TF, DEC, PC and HZ. The segment at HZ then makes no
-read and RX receives a bubble. Registers in those stages hold while it is
-high. The HZ reads happen in a cycle with ``sch_valid_hz`` high and
-``sch_stall`` low. In the flooding order the interlock never stalls, and
-only the collector hold of a SCAN pass can (section 8.3).
+The stall freezes TF, DEC, PC and HZ. Every unit that uses it forms it as
+a net of its own, ``sch_stall`` (section 6.7). The segment at HZ then
+makes no read and RX receives a bubble. Registers in those stages hold
+while it is high. The HZ reads happen in a cycle with ``sch_valid_hz``
+high and ``sch_stall`` low. In the flooding order the interlock never
+stalls, and only the collector hold of a SCAN pass can (section 8.3).
 
 ``sch_valid_fn`` is high in the cycle after CN2 of an ITER group's last
 segment. ``sch_valid_out`` pops the oldest segment from every OUT queue.
@@ -147,9 +153,10 @@ MARK, two cycles after RX for the bit modes) and issues none while 64 are
 counted. No more than 64 segments are therefore ever between HZ and WB, so
 every queue of section 2.5 is 64 entries deep.
 
-A pass starts on ``leg_pass_req`` (mode ITER, EVAL or one of section 8.3
-over the iteration section) or ``cmt_pass_req`` (mode OUTPUT over the
-commit section). ``sch_pass_start`` is high in the cycle the first address
+A pass starts on ``leg_pass_req``, or on ``osd_pass_req`` while
+``leg_osd_active`` is high (mode ITER, EVAL or one of section 8.3 over the
+iteration section), or on ``cmt_pass_req`` (mode OUTPUT over the commit
+section). ``sch_pass_start`` is high in the cycle the first address
 is at TF. ``sch_pass_done`` pulses once the pass has finished: for ITER and
 MARK one cycle after the last WB, and for bit modes three cycles after the
 last RX. A bank conflict (``emem_conflict``) or a watchdog stops the issue,
@@ -177,10 +184,12 @@ emem_conflict                  PC      The segment at PC breaks the bank rule
 emem_bank_rd_en/entry_pc       PC      Banks read by the segment at PC, with entries
 emem_bank_rd_en/entry_hz       HZ      Banks read by the segment at HZ, with entries
 vpu_hazard_hz                  HZ      Registered plane terms of the interlock (layered only)
-emem_slot_valid_rx, _bank_rx   RX      Slot valid and bank of every slot
+emem_slot_bank_hz              HZ      Bank of every slot, registered by lbp_vpu for RX
+emem_slot_valid_rx             RX      Slot valid of every slot
 emem_r_rx                      RX      Stored R of every slot, zero when FIRST_IT
 vpu_bit_rx                     RX      Snapshot (layered ITER), sign of P (flooding ITER),
-                                       candidate (EVAL) or best (OUTPUT) bit
+                                       candidate (EVAL) or best (OUTPUT) bit, defined only
+                                       where emem_slot_valid_rx is set
 chk_syn_bit_rx                 RX      Syndrome bit of each lane's row
 vpu_q8_cn1                     CN1     sat8(Q) of every slot, defined only while
                                        sch_valid_cn1 is high
@@ -212,14 +221,14 @@ segment at WB, and a MARK pass leaves the store as it was.
 
 The write routing of every ITER and MARK segment waits in a queue from HZ
 to OUT, read in the cycle its segment is popped and used at WX. The queue
-is one RAM per plane, and its enables come from registers of each plane, so
-that no single register drives the enable pins of every queue macro. The
-port nets ``sch_valid_hz`` and ``sch_stall`` load one gate per plane. The
-push moves the write pointer and the pop the read pointer, and both move
-the count. The enables are set as follows:
+is one RAM per plane, and its enables come from registers of each plane,
+so that no single register drives the enable pins of every queue macro.
+The port net ``sch_valid_hz`` and the unit's stall net load one gate per
+plane. The push moves the write pointer and the pop the read pointer, and
+both move the count. The enables are set as follows:
 
 * The write enable carries the write-back bit (ITER or MARK) of the segment
-  from ``sch_ctl_dec`` through PC to HZ and is gated with ``sch_valid_hz``
+  from ``sch_mode_dec`` through PC to HZ and is gated with ``sch_valid_hz``
   and ``sch_stall``. A push therefore happens exactly in an HZ cycle with
   ``sch_valid_hz`` high, ``sch_stall`` low and mode ITER, MARK_NEAR or
   MARK_FAR in ``sch_ctl_hz``.
@@ -338,8 +347,8 @@ The host starts a job with ``host_job_start`` and the settings it latched.
 The ingest latches the geometry and window count, and raises
 ``ing_win_ready`` when a window's syndrome is complete and, for a window
 after the first, its fold has been applied. The leg controller runs the
-INIT sweep ahead of the window, takes it with ``leg_win_take`` (ready
-falls the next cycle), runs the legs and selection, and reports
+INIT sweep ahead of the window, takes it in its ready state (ready falls
+the next cycle), runs the legs and selection, and reports
 ``leg_win_done`` with the window's summary. A window that the
 post-processor takes is reported when lbp_osd hands it back
 (section 8.1). The commit unit starts the
@@ -353,12 +362,12 @@ the next INIT sweep. The record leaves on the result stream, and
 ``cmt_win_done`` pulses in the cycle after its last beat is accepted.
 ``cmt_job_done`` ends the job after the last record.
 
-A window that arrives with ``ing_win_error`` is reported at once by an
-error record. A pass that ends with ``sch_pass_abort`` makes the leg
-controller report the window as an error. When the aborted pass is the
-commit unit's own OUTPUT pass, the commit unit turns the window's record
-into the error record itself, applies no fold and releases the window with
-the end of the job.
+A window that arrives with ``ing_win_error`` is taken in the preparation
+state as well and reported at once by an error record. A pass that ends
+with ``sch_pass_abort`` makes the leg controller report the window as an
+error. When the aborted pass is the commit unit's own OUTPUT pass, the
+commit unit turns the window's record into the error record itself,
+applies no fold and releases the window with the end of the job.
 
 Every ring slot keeps the cycle in which its beat was accepted on the
 port, and the ingest hands the stamp of a window's last beat to the
@@ -371,20 +380,23 @@ starts and idle time, and restarts the count when it latches the
 statistics. The latch comes four cycles after the port accepts the last
 beat of the job's last record (two cycles up to ``cmt_job_done`` in the
 commit unit and two in the host), so the stall term is delayed by four
-cycles before it is counted. A job's input stall count therefore closes
-exactly with that acceptance.
+cycles before it is counted, one in the ingest, which registers
+``ing_in_stall``, and three in the host. A job's input stall count
+therefore closes exactly with that acceptance.
 
 The leg controller and the commit unit raise ``leg_ctx_busy`` and
 ``cmt_ctx_busy`` in every cycle in which they, or a pass or sweep they
 started, may read the active context, from the cycle of the first read
-request, which for the observable table is a cycle ahead of the read.
-The context store swaps only in a cycle where ``host_swap_req`` is high,
-both are low and the shadow context is valid. The leg controller never
-starts an INIT sweep or takes a window while ``host_swap_req`` is high,
-and a request that arrives after the INIT sweep of a window not yet taken
-makes it run the sweep again. A CAPTURE waits while ``cmt_dump_busy`` is
-high, because the dump reads the array that the next capture would
-overwrite.
+request. The commit unit also reads L_CM in the cycle of ``leg_win_done``.
+The swap request is ``host_swap_pending``, held back while
+``host_job_running`` is high and ``ctx_geom_match`` is low. The context
+store swaps only in a cycle where the swap request is high,
+``leg_ctx_busy``, ``cmt_ctx_busy`` and ``leg_win_done`` are low and the
+shadow context is valid. The leg controller never starts an INIT sweep or
+takes a window while the swap request is high, and a request that arrives
+after the INIT sweep of a window not yet taken makes it run the sweep
+again. A CAPTURE waits while ``cmt_dump_busy`` is high, because the dump
+reads the array that the next capture would overwrite.
 
 4.1 Leg controller
 ------------------
@@ -454,8 +466,10 @@ starts two cycles after ``sch_pass_done``. The case fails if the window
 without a pass is held, if the other is not, or if a cycle count differs.
 The cover point c_prep_wait of the testbench counts the cycles in which
 the wait holds the sweep back. The checker's a_sweep_start_quiet checks in
-every simulation that each sweep starts LBP_SWEEP_LAT + 2 cycles or more
-after the previous step and with the scheduler idle. While the controller
+every simulation that each sweep of the controller starts
+LBP_SWEEP_LAT + 2 cycles or more after its previous step and with the
+scheduler idle. The APPLY sweeps of lbp_osd are not on the controller's
+ports, and the check does not see them. While the controller
 waits in the state for a swap, nothing starts a pass or a sweep, because
 the commit unit requests its pass only on a report.
 
@@ -484,6 +498,10 @@ Legs and iterations (proved)           At most LEGS selections a window, and at 
 Solution target (proved)               A ``sel_done`` that brings ``sel_found`` to
                                        SOL_TARGET is followed by the report in the next
                                        cycle. One below SOL_TARGET with legs left is not
+Window take (proved)                   The take that lbp_ingest forms from
+                                       ``leg_take_ready``, ``leg_take_error``, the
+                                       window flags and the swap request equals the
+                                       controller's own in every cycle
 Reports (proved)                       At most one ``leg_win_done`` for each take, none
                                        without one. While no pass, selection or dump is
                                        pending, an open window never goes more than
@@ -496,8 +514,8 @@ Converged request (proved)             A leg without an EVAL pass had its last I
                                        order, ``chk_unsat`` = 0 in flooding order), and
                                        requests selection with ``leg_sel_unsat`` = 0. A
                                        leg with an EVAL pass requests it with the count
-                                       of that pass. Only a converged layered leg raises
-                                       ``leg_capture_snap``
+                                       of that pass. In layered order only a converged
+                                       leg raises ``leg_capture_arm``
 Post-processor (assumed)               ``host_cfg_osd_enable`` low and every net from
                                        lbp_osd idle, except in the hand-over proof. There
                                        the enable holds for the job, the nets are free,
@@ -505,13 +523,14 @@ Post-processor (assumed)               ``host_cfg_osd_enable`` low and every net
                                        the window back only after it, and the selector
                                        never answers in the cycle of the request
 No hand-over (proved)                  With the post-processor disabled, no
-                                       ``leg_osd_start`` or ``leg_sel_osd``, and OSD code
-                                       0 in every report
+                                       ``leg_osd_start`` or ``leg_osd_active``, and OSD
+                                       code 0 in every report
 Hand-over (proved)                     ``leg_osd_start`` exactly after the last leg's
                                        selection with ``sel_found`` at 0 and the
                                        post-processor enabled. From then to the
-                                       hand-back the pass, sweep and selection requests
-                                       are lbp_osd's and ``leg_ctx_busy`` is high. The
+                                       hand-back ``leg_osd_active`` and ``leg_ctx_busy``
+                                       are high and the controller's own pass, sweep
+                                       and selection requests are idle. The
                                        report follows ``osd_done`` with its code, or
                                        ``osd_abort`` as an error record with OSD code 0,
                                        in the next cycle and at no other time. A window
@@ -527,7 +546,7 @@ one selection and makes no pass.
 -------------------------
 
 ``lbp_lfsr_lanes`` makes the draws of the Interface Specification, section
-4.6, for the 64 sweep positions. It is seeded by ``leg_win_take``, draws
+4.6, for the 64 sweep positions. It is seeded by the window take, draws
 in every step of a mixing LEG_END sweep, and registers the strengths,
 which reach the posterior unit on ``leg_gamma_sw1`` in the SW1 cycle of
 the step. Its registers are listed in the following table.
@@ -607,9 +626,11 @@ Large      c9b730f  47,064       2,692        5,786        568.6
 Large      c566c3d  24,910       720          3,125        596.7
 =========  =======  ===========  ===========  ===========  ==========
 
-The worst path of every run starts at ``host_swap_req`` and ends at
-``leg_win_take``, outside the lanes. The worst path into a strength
-register has 865.3 ps of slack in the small run on c566c3d.
+The worst path of every run starts at the swap request input and ends at
+the window take output of those commits, outside the lanes. Both are
+internal nets of the controller in the current RTL (section 6.7). The
+worst path into a strength register has 865.3 ps of slack in the small run
+on c566c3d.
 
 5. Layered Order
 ================
@@ -1054,8 +1075,10 @@ small build.
 
 The figures of this section come from the default ``make synth`` on
 commit 8f7d15c. Its RTL differs from the current RTL by a register slice
-module (``lbp_reg_slice``) that no unit instantiated, by the OUT pop and
-by the strength lanes of the leg controller (section 4.2). The pop has
+module (``lbp_reg_slice``) that no unit instantiated, by the OUT pop, by
+the strength lanes of the leg controller (section 4.2), by the
+post-processor's changes to the units (section 8.12) and by the unit port
+paths (section 6.7). The pop has
 since been moved onto registered copies, with one OUT queue per plane
 (sections 2.5 and 6.4), so the figures of this section for the OUT queue
 and the OUT and WX registers do not time the current RTL. The
@@ -1064,7 +1087,10 @@ lbp_leg_ctrl rows come from the unit runs
 commit c566c3d, in which the ports carry the budgets of section 6.1. The
 Whole and Sum rows were not rerun and still count the earlier leg
 controller, which had 46,543 cells (2,689 flip-flops, 5,730 um2) in the
-whole small build and 47,064 cells in the large unit run.
+whole small build and 47,064 cells in the large unit run. Every other
+commit named in this section also predates the last two changes, so no
+figure here times the terms that section 6.7 has each unit form from its
+neighbours' registers.
 
 The figures of the small build, synthesized whole, are listed in the
 following table. Slack is the worst setup slack of the paths that end in
@@ -1203,7 +1229,9 @@ the register they share a next state with carry the keep attribute.
 ==============  =============================================  ==================================
 Unit            Net                                            Copies
 ==============  =============================================  ==================================
-lbp_ctx_store   Observable read enable and address             One per group RAM (section 7.3)
+lbp_commit      Observable read enable and step                One per group RAM of lbp_ctx_store
+                                                               (section 7.3)
+lbp_ctx_store   Context flags of the observable reads          One per group RAM (section 7.3)
 lbp_ctx_store   Context select of the segment and prior RAMs   One per lane RAM and one for priors
 lbp_ctx_store   Segment write address and data                 One per pair of lanes
 lbp_edge_mem    Message store read and write address           One per lane (section 2.4)
@@ -1252,10 +1280,11 @@ The following loads keep the scheduler's net:
 * lbp_cnp takes ``sch_valid_out`` only for its bound checker, and
   lbp_cnp_array only to pass it on to lbp_cnp and to its own checker.
 
-``sch_stall``, ``sch_valid_hz`` and ``sch_valid_rx`` also load wide
-registers of lbp_vpu (the HZ read registers and the CN1 registers). They
-have not been changed, and their stages meet 450 MHz in the unit run of
-section 6.3.
+``sch_valid_hz``, ``sch_valid_rx`` and the stall also load wide
+registers of lbp_vpu (the HZ read registers and the CN1 registers). Their
+stages meet 450 MHz in the unit run of section 6.3, which took the stall
+at an input port. No synthesis run has timed the stall that lbp_vpu forms
+itself (section 6.7).
 
 The observable tables of both contexts sit in fakeregfile tiles (section
 7.1). With its observable masks in 130 flip-flop arrays of 1,024 bits,
@@ -1407,19 +1436,18 @@ One adder per bank     5,827     716
 
 Every unit run gives each port 30% of the period for the unit on its far
 side (section 6.1). That budget bounds a path only where the path crosses
-one unit port between two registers. No unit that ``lbp_top``
-instantiates therefore has a path from an input port to an output port,
-with one exception: ``rst_n`` reaches the ready outputs of the block's
-AXI ports (``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+one unit port between two registers. No unit that ``lbp_top`` instantiates
+therefore has a path from an input port to an output port, with one
+exception: ``rst_n`` reaches the ready outputs of the block's AXI ports
+(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``m_axi_rready`` and ``s_syn_tready``) through one gate, and lbp_rst_sync
-asserts its output from ``rst_n`` through the clear pins of its flip-flops.
-In the whole design that input is the output of the reset synchronizer's
-flip-flop and the ready is a port of the block, so such a path also has a
-register at each end and crosses no other unit. A term that one unit would form from
-another unit's output and pass on is instead formed in every unit that
-uses it, from the register outputs of the units that own its parts. Each
-such change keeps the value that every user sees in every cycle, so no
-cycle count, record or handshake of the block changes.
+asserts its output from ``rst_n`` through the clear pins of its
+flip-flops. In the whole design that input is the output of the reset
+synchronizer's flip-flop and the ready is a port of the block, so such a
+path also has a register at each end and crosses no other unit. A term
+that combines the outputs of other units is formed in every unit that uses
+it, from the register outputs of the units that own its parts, and every
+user sees the same value in the same cycle.
 
 The terms formed by their users are listed in the following table.
 
@@ -1462,25 +1490,23 @@ the old port net loaded. The issue terms are formed from scheduler registers onl
 ``issue_go = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
 (chk_iter_id == sch_issue_id))) & ~stall``.
 
-Four other paths are removed by moving or dropping one stage of logic.
-``sch_ctl_dec`` carried the descriptor's group bits combinationally, but
-lbp_edge_mem and lbp_synd_check read only its mode, so the scheduler sends
-``sch_mode_dec`` from its DEC register instead. lbp_edge_mem gated its PC,
-HZ and RX enables, its conflict flag and its RX slot valids with the
-scheduler's valids. Each of those registers is loaded under the same
-stall and from the same valid as the scheduler's own, and both reset to
-zero, so the gates are dropped and the edge memory checker asserts that
-each register is zero while its valid is low. The RX slot-bank register
-moves from lbp_edge_mem to lbp_vpu, which loads it from
-``emem_slot_bank_hz``, and the read slot no longer masks its hard-decision
-bit with the slot valid, because lbp_synd_check, its only user, masks it.
-lbp_commit sends its observable sweep registers instead of their next
-state, one kept copy for each observable group RAM (``LBP_OBS_GROUPS``), and
-the context store, which registered that next state once per group, reads
-each group from its own copy, with one-cycle copies of its active-context
-flags, so that no register still drives more than one RAM's address pins.
-lbp_ingest registers its input-stall flag, and lbp_host delays it by one
-stage less.
+The other outputs are registers or logic of the unit's own registers.
+The scheduler sends ``sch_mode_dec`` from its DEC register, because
+lbp_edge_mem and lbp_synd_check read only the mode at DEC, and the
+descriptor's group bits stay inside the scheduler. lbp_edge_mem sends its
+PC, HZ and RX enables, its conflict flag and its RX slot valids straight
+from their registers. Each of them is loaded under the same stall and
+from the same valid as the scheduler's own valid of that stage, and both
+reset to zero, so each is zero while that valid is low, which the edge
+memory checker asserts. lbp_vpu keeps its own RX slot-bank register,
+loaded from ``emem_slot_bank_hz``, and the read slot's hard-decision bit
+is not masked with the slot valid, because lbp_synd_check, its only user,
+masks it. lbp_commit sends its observable sweep registers, one kept copy
+for each observable group RAM (``LBP_OBS_GROUPS``), and each group of the
+context store reads from its own copy with one-cycle copies of the
+active-context flags, so that no register drives more than one RAM's
+address pins. lbp_ingest registers its input-stall flag, and lbp_host
+delays it three stages more.
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of
@@ -1541,20 +1567,24 @@ load that stops part way leaves at most a partly gathered group, which
 no write ever uses, and the next load starts again at position 0. The
 priors need no gather, because the loader delivers a whole step of 512
 bits in one write. Every group RAM has its own registered write enable
-and address, so no register drives more than seven macro address pins.
+and address, and its own copies of the read request and the context flags
+(section 7.3), so no register drives more than seven macro address pins.
 
 7.3 Observable reads
 --------------------
 
-``cmt_obs_rd`` and ``cmt_obs_step`` lead the read by one cycle. The store
-registers them, with one copy of the address for every group RAM, reads
-in the next cycle and returns ``ctx_obs_mask`` and ``ctx_commit_flags``
-in the cycle after that. The commit unit drives them from the next state
-of its sweep counter, so its best-bit read and the mask read are made in
-the same cycle and both words return together. The observable data is
-defined only in the cycle after the read. ``cmt_ctx_busy`` is high
-in the cycle of every request, so no swap can change the active context
-between a request and its read.
+``cmt_obs_rd`` and ``cmt_obs_step`` hold one copy of the commit unit's
+sweep valid and step registers for each group RAM (``LBP_OBS_GROUPS``).
+Group g is read in every cycle in which its copy of ``cmt_obs_rd`` is
+high, at its copy of the step, in the context that was active in the cycle
+before, which the store keeps in a one-cycle copy of ``ctx_active_valid``
+and of the context select for each group. ``ctx_obs_mask`` and
+``ctx_commit_flags`` return in the next cycle. The commit unit makes its
+best-bit read in the cycle of the mask read, so both words return
+together. The observable data is defined only in the cycle after the
+read. The cycle before the first read of a window has ``leg_win_done``
+high, and the cycle before every later read has ``cmt_ctx_busy`` high, so
+no swap falls between the context taken and the read (section 4).
 
 7.4 Plane placement
 -------------------
@@ -1681,12 +1711,11 @@ solver, so each of the two groups has one sequencer state.
 The leg controller hands a window over when ``sel_done`` ends its last leg
 with ``sel_found`` at 0 and the post-processor enabled. It enters a new
 state, ST_OSD, in place of the report, and pulses ``leg_osd_start``. While
-it is in ST_OSD, its pass request (``leg_pass_req``, ``leg_pass_mode``),
-its sweep outputs (``leg_sweep_*_sw0``) and its selection request
-(``leg_sel_req``, ``leg_sel_unsat``) are driven from the registers of
-lbp_osd (``osd_pass_req``, ``osd_pass_mode``, ``osd_sweep_*_sw0``,
-``osd_sel_req``, ``osd_sel_unsat``) through a
-select on the state. lbp_osd reads ``sel_best_unsat`` as \|U\|. When it
+it is in ST_OSD, it raises ``leg_osd_active`` and keeps its own pass
+request, sweep outputs and selection request idle, and the units that take
+them take those of lbp_osd instead (``osd_pass_req``, ``osd_pass_mode``,
+``osd_sweep_*_sw0``, ``osd_sel_req``, ``osd_sel_unsat``, section 6.7).
+lbp_osd reads ``sel_best_unsat`` as \|U\|. When it
 exceeds OSD_MAX_UNSAT, step 2 is not started, and lbp_osd hands the window
 back at once with the outcome "skipped" (OSD code 1). The leg controller
 reports the window in the cycle after ``osd_done``, with the selector's
@@ -1790,12 +1819,12 @@ MARK_FAR     4     DEC .. WB              NEAR               Row flag = OR of bi
 SCAN         5     DEC .. RX              Best               Count, r_c per row      None
 ===========  ====  =====================  =================  ======================  ====================
 
-All three new kinds walk the iteration section from address 0, one
-address a cycle, like an EVAL pass. None sets ITER_START, ITER_END or
-LAYER_START, and none is a run. No interlock applies, because the
-posterior unit forms its pre-check terms for layered ITER segments only,
-and the scheduler's stall term takes ``vpu_hazard_hz`` only in ITER. The bank
-conflict check still runs at PC.
+All three new kinds walk the iteration section from address 0, one address
+a cycle, like an EVAL pass. None sets ITER_START, ITER_END or LAYER_START,
+and none is a run. No interlock applies, because the posterior unit forms
+its pre-check terms for layered ITER segments only, and the stall takes
+``vpu_hazard_hz`` only with ``sch_stall_iter``, which is high only in a
+layered ITER pass. The bank conflict check still runs at PC.
 
 A MARK pass reuses the write path of an ITER pass. The scheduler raises
 CN1 to WB for MARK segments as for ITER (its ``rx_iter`` term becomes
@@ -1841,14 +1870,14 @@ A MARK_FAR pass neither clears nor counts it, because its bits are marks.
 
 SCAN has a hold cause of its own. The row collector registers its hold
 term (``col_hold_hz``, which lbp_osd drives out as ``osd_hold_hz``) at PC
-for the segment that will be at HZ in the next cycle,
-in the way the posterior unit registers ``vpu_hazard_hz``, and the
-scheduler stalls HZ on it in a SCAN pass. ``sch_stall`` is high for either
-cause, and the watchdog counts either as a hold. ``sch_hold_cycle``, which
-feeds the interlock hold statistic, stays the interlock stall alone. A
-collector hold lasts at most LANES - 1 cycles (31 in the large build, 7 in
-the small build, section 8.6), so the watchdog limit of 128 cycles is not
-reached on a legal table.
+for the segment that will be at HZ in the next cycle, in the way the
+posterior unit registers ``vpu_hazard_hz``, and the stall takes it with
+``sch_stall_scan``, which is high only in a SCAN pass. The stall is high
+for either cause, and the watchdog counts either as a hold.
+``sch_hold_cycle``, which feeds the interlock hold statistic, stays the
+interlock stall alone. A collector hold lasts at most LANES - 1 cycles (31
+in the large build, 7 in the small build, section 8.6), so the watchdog
+limit of 128 cycles is not reached on a legal table.
 
 A fatal error cannot start in these passes. They walk the iteration
 section that the legs walked without a bank conflict in the same context,
@@ -2210,7 +2239,7 @@ segment bits must be those of SCAN segments only.
 Port                     Dir    Use
 =======================  =====  ==========================================================
 ``col_start``            in     osd start, clears the collector
-``sch_stall``            in     HZ held in this cycle
+``sch_stall``            in     HZ held in this cycle, the stall formed in lbp_osd
 ``seg_valid_pc``         in     SCAN segment at PC
 ``seg_last_pc``          in     GRP_LAST of the segment at PC
 ``seg_valid_hz``         in     SCAN segment at HZ
@@ -2449,10 +2478,10 @@ Passes, sweeps and index writes   One at a time, each after the one before has e
                                   requested after the last index write has landed, and the EVAL
                                   pass after the last APPLY step, so its first HZ read comes after
                                   the last APPLY write
-Selection                         ``osd_sel_req`` is a selection with ``leg_sel_osd`` set. The
-                                  selector ranks it by (unsatisfied count, weight) as a leg, and
-                                  does not count it in ``sel_found``. SOLUTIONS still counts
-                                  satisfying legs
+Selection                         The selector ranks an ``osd_sel_req``, taken while
+                                  ``leg_osd_active`` is high, by (unsatisfied count, weight) as a
+                                  leg, and does not count it in ``sel_found``. SOLUTIONS still
+                                  counts satisfying legs
 Reset and start                   Every mark and index lives in D, which the next INIT clears.
                                   The sequencer, the valid bits of the collector's row registers
                                   and its count of waiting rows, the array's valid and occupied
@@ -2661,8 +2690,9 @@ The changes to the other units are listed in the following table.
 ==============  ====================================================================================
 Unit            Change
 ==============  ====================================================================================
-lbp_sched       Three-bit mode. MARK raises CN1 to WB. No interlock outside ITER. Stall on
-                ``osd_hold_hz`` in SCAN, counted by the watchdog, not by ``sch_hold_cycle``
+lbp_sched       Three-bit mode. MARK raises CN1 to WB. No interlock outside ITER.
+                ``sch_stall_scan`` for the stall on ``osd_hold_hz`` in SCAN, counted by the
+                watchdog, not by ``sch_hold_cycle``
 lbp_vpu         Plain reads and set-bit writes in MARK and SCAN. SCAN read of {LOCAL, INDEX, best}
                 into the CN1 registers. Mark step at OUT. Index write port. KEY and APPLY in the
                 sweep positions, candidate write at SW3
@@ -2670,9 +2700,9 @@ lbp_synd_check  Row flag per lane one cycle after RX (r_c, or the OR of NEAR bit
                 MARK_FAR leaves ``chk_unsat`` alone
 lbp_cnp_array   Row flag delayed to FN and carried in the row queue, ``cnp_mark_out`` at OUT
 lbp_edge_mem    Route queue pushes for MARK, message store written in ITER only
-lbp_leg_ctrl    ST_OSD, hand-over and hand-back, select of the pass, sweep and selection requests
-lbp_sol_select  APPLY steps summed from ``vpu_apply_sw3`` two stages later. ``leg_sel_osd`` ranks
-                without counting a solution
+lbp_leg_ctrl    ST_OSD, hand-over and hand-back, ``leg_osd_active``, own requests idle in ST_OSD
+lbp_sol_select  APPLY steps summed from ``vpu_apply_sw3`` two stages later. A selection of lbp_osd
+                ranks without counting a solution
 lbp_commit      OSD field of the record (beat 0, bits 39:37), outcome to the statistics
 lbp_host        DEC_OSD copied at job start, STAT_OSD_RUN and STAT_OSD_SAT
 lbp_top         lbp_osd instance and its nets
@@ -2808,17 +2838,15 @@ a_osd_apply_order            Sequencer                 APPLY requests steps 0 to
 a_osd_apply_d_stable         Sequencer                 ``osd_apply_d`` does not change while the sequencer is in APPLY
 a_osd_sel_state              Sequencer                 The selection request carries the count of the EVAL pass and
                                                        follows its end by one cycle
-a_osd_no_solution_count      Solution selector         A selection with ``leg_sel_osd`` leaves ``sel_found`` unchanged
+a_osd_no_solution_count      Solution selector         A selection of lbp_osd leaves ``sel_found`` unchanged
 a_apply_alone                Solution selector         No APPLY step reaches the group sums beside a LEG_END step
 a_osd_start_cause            Leg controller            ``leg_osd_start`` only after the last selection of a window with
                                                        ``sel_found`` at 0 and the post-processor enabled
 a_osd_start_taken            Leg controller            Every such selection is followed by ``leg_osd_start``
-a_osd_forward_pass           Leg controller            In ST_OSD the pass request and mode are lbp_osd's, with
-                                                       ``leg_pass_first_iter`` low
-a_osd_forward_sweep          Leg controller            In ST_OSD the sweep step, operation and last bit are lbp_osd's,
-                                                       with no mix
-a_osd_forward_sel            Leg controller            In ST_OSD the selection request and count are lbp_osd's, with
-                                                       ``leg_sel_osd``, and ``leg_sel_osd`` is never high outside it
+a_osd_quiet                  Leg controller            In ST_OSD its own pass request, sweep step and selection request
+                                                       are idle, with ``leg_pass_first_iter`` low and no mix. The
+                                                       checkers of the scheduler, lbp_vpu, the context store and the
+                                                       selector apply their rules to the merged requests
 a_osd_ctx_busy               Leg controller            ``leg_ctx_busy`` is high throughout ST_OSD
 a_osd_report_hand_back       Leg controller            ST_OSD ends only with ``osd_done`` or ``osd_abort``, and the
                                                        report follows in the next cycle
@@ -2869,10 +2897,11 @@ posteriors)                                      to T keeps 100. The quota Q kee
                                                  64 inserts in a cycle. The count sweep and the pick
                                                  give one insert a cycle, 64 cycles in all
 Satisfying correction counted by the selector    ``sel_found`` would rise and SOLUTIONS count it. The
-                                                 request carries ``leg_sel_osd`` and is not counted
+                                                 selector knows the request of lbp_osd by
+                                                 ``leg_osd_active`` and does not count it
 SCAN rows of U that touch no local column        Up to 63 all-zero rows join the 768 rows that
                                                  touch L, so R = 831
-Collector hold through ``sch_stall``             The interlock hold statistic would count it.
+Collector hold of a SCAN pass                    The interlock hold statistic would count it.
                                                  ``sch_hold_cycle`` stays the interlock stall, and
                                                  the watchdog counts both
 Chain c0 .. c3 of section 8.2                    v2 takes two NEAR writes and stays NEAR, so it is a

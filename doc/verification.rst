@@ -139,6 +139,18 @@ the preparation state waits from its first cycle and the INIT sweep
 starts two cycles after ``sch_pass_done``. Both jobs compare every window
 record with the testbench's model, and the second also the fold.
 
+The emem_vpu test drives lbp_edge_mem and lbp_vpu from a stand-in
+scheduler in the testbench. In its conflict abort and layered abort
+phases a bank conflict at PC stops the issue as lbp_sched does
+(Microarchitecture, section 2.2), and the issued segments, the conflicting
+one included, drain with no hold from the cycle after the stop to the next
+pass. The specification does not say which entry of its shared bank a
+conflicting segment reads and writes back, so the testbench's model drops
+the TAG, OPEN, SNAP, P and D of every entry of that bank until the next
+INIT sweep or reset, and skips only the checks of those entries and of the
+bank's write lane and entry at WX. The test fails unless a conflict is
+seen, stops a pass and has a segment read at HZ after the stop.
+
 The osd_core test runs the collector, the elimination array, the solver
 and the metric of the post-processor in the small build, with the seeds
 ``baseline``, ``larch`` and ``spruce``. Its ``generate.sh`` writes the
@@ -2215,16 +2227,21 @@ lbp_vpu_bank               A written posterior never takes -2,048           prov
 lbp_vpu_sweep_position     The swept posterior never takes -2,048           prove  4      1          a_post_range
 lbp_vpu_interlock          No read passes HZ while a write of its entry     prove  3      1          a_no_overtake, a_hazard_exact
                            from an earlier layer is pending
-lbp_ctx_store              A swap happens only on a request with both busy  prove  3      2          a_swap_cause, a_swap_pulse
-                           signals low, and swap_done marks it
+lbp_ctx_store              A swap happens only on a request with both busy  prove  3      2 (d)      a_swap_cause, a_swap_pulse
+                           signals and leg_win_done low, and swap_done
+                           marks it
 lbp_ctx_store              The loader's writes reach only the shadow        prove  3      2          a_write_invalid_shadow,
                            context (segment, descriptor, prior and                                   a_swap_no_load
                            observable RAMs, geometry)
-lbp_ctx_store              Engine and commit reads reach only the active    prove  3      2          a_read_valid, a_obs_no_swap
+lbp_ctx_store              Engine and commit reads reach only the active    prove  3      2          a_read_valid, a_obs_read_valid
                            context
 lbp_edge_mem               The route queue pushes exactly the ITER reads    prove  5      19         a_push_is_iter_read,
                            at HZ, and the write routing used at WX is the                            a_route_order
                            one pushed by the same segment
+lbp_edge_mem               The conflict flag, the bank read enables at PC   prove  5      19 (d)     a_conflict_reg_valid,
+                           and HZ and the RX slot valids are zero while                              a_bank_en_pc_reg_valid,
+                           the scheduler's valid of their stage is low                               a_bank_en_hz_reg_valid,
+                                                                                                     a_slot_valid_rx_reg_valid
 lbp_loader                 AR valid and fields held until ready, fixed      prove  4      1          a_ar_hold, a_ar_fixed, a_ar_page
                            size, burst and ID, no 4 KB crossing
 lbp_loader                 AR waits at most 3 cycles under fair arready,    prove  4      1          a_ar_hold, a_ar_bound,
@@ -2239,7 +2256,7 @@ lbp_host                   B within 4 cycles of AW and W, R within 3 of     prov
 lbp_host                   Every queued descriptor starts one job, in push  prove  4      4          a_job_order, a_start_pulse
                            order
 lbp_commit                 Result beat and TLAST held until TREADY, a wait  prove  4      2          a_out_hold, a_out_stable,
-                           of at most 3 cycles under fair TREADY                                     a_out_bound, a_stall_flag
+                           of at most 3 cycles under fair TREADY                                     a_out_bound
 lbp_commit                 No record beat is pushed into a full FIFO        prove  4      2          a_push_room
 lbp_ingest_prove           Ring never holds more than 64 beats, no beat     prove  4      19         a_backlog_range, a_no_overflow,
                            overwritten, TREADY rule, TREADY low in reset                             a_ready_rule, a_reset_ready
@@ -2262,6 +2279,10 @@ lbp_sched_prove            WB addresses and control words in read order     prov
 lbp_sched_prove            At most 64 segments between HZ and WB            prove  2      35         a_flight_bound
 lbp_sched_prove            An ITER pass writes as many segments as it       prove  2      35         a_written_once
                            reads
+lbp_sched_prove            sch_stall_iter and sch_stall_scan equal their    prove  2      35 (d)     a_stall_iter_term,
+                           terms of the pass and HZ registers, and the TF                            a_stall_scan_term, a_issue_terms
+                           read formed from the issue terms is the
+                           scheduler's issue
 lbp_sched_emem_store       The message store is never read at an address    prove  2      20         a_read_after_write
                            that holds an edge before the earlier write
                            there lands (a write in the same cycle counts
@@ -2316,6 +2337,10 @@ lbp_leg_ctrl_window        The report follows the decision that brings the  prov
                            below it while legs are left
 lbp_leg_ctrl_window        Exactly one report for every window taken, and   prove  3      2          a_done_in_window, a_pass_idle
                            passes only while the scheduler is idle
+lbp_leg_ctrl_window        The take that the ingest forms from              prove  3      2 (d)      a_take_terms
+                           leg_take_ready, leg_take_error, the window
+                           flags and the swap request is the controller's
+                           own
 lbp_leg_ctrl_window        The sweeper and the scheduler are idle in every  prove  3      2 (a)      a_sweep_start_quiet
                            cycle of the preparation state, under the
                            assumed commit term (the INIT sweep keeps its
@@ -2331,14 +2356,14 @@ lbp_leg_ctrl_converged     A selection request without an evaluation pass   prov
                            follows a converged run and carries 0                                     a_eval_not_converged,
                            unsatisfied checks, and an evaluation pass                                a_snap_converged
                            follows only a run that did not converge
-lbp_leg_ctrl_osd           The hand-over to the post-processor starts       prove  pdr    92 (c)     a_osd_start_cause,
-                           exactly after the last leg's selection with no                            a_osd_start_taken,
-                           solution and the post-processor enabled. Until                            a_osd_forward_pass,
-                           the hand-back the requests are lbp_osd's and                              a_osd_forward_sweep,
-                           the context is busy, and the report follows the                           a_osd_forward_sel,
-                           hand-back in the next cycle with its outcome,                             a_osd_report_hand_back,
-                           or OSD code 0 on an error record or a window                              a_osd_code_not_run
-                           not handed over
+lbp_leg_ctrl_osd           The hand-over to the post-processor starts       prove  pdr    92 (c, d)  a_osd_start_cause,
+                           exactly after the last leg's selection with no                            a_osd_start_taken, a_osd_quiet,
+                           solution and the post-processor enabled. Until                            a_osd_report_hand_back,
+                           the hand-back leg_osd_active and leg_ctx_busy                             a_osd_code_not_run
+                           are high and the controller's own requests are
+                           idle, and the report follows the hand-back in
+                           the next cycle with its outcome, or OSD code 0
+                           on an error record or a window not handed over
 lbp_lfsr_lanes_gamma_afte  The strength of lane 63 after a seed load is     bmc    5      232 (b)    p_gamma_spec, h_digits, h_bias
 r_load                     G_MIN + floor(u x span / 256) for every draw u
                            and every range
@@ -2358,7 +2383,9 @@ described below. The time of the row marked (c) is from a run of
 five tasks of the file passed. Its time is the window
 task's wall time in a run of ``dv/formal/run_formal.sh lbp_leg_ctrl`` on
 commit 9ee4f3f, on a shared machine, in which the four tasks of the file
-passed.
+passed. The rows marked (d) state properties that their harness did not
+hold in the run that gave their times, and every task that holds them
+passed in the run recorded in commit 91d0e70.
 
 The task lbp_lfsr_lanes_gamma_after_load checks lane 63's strength
 against G_MIN + floor(u x span / 256), computed in the harness from its
@@ -2460,6 +2487,9 @@ No evaluation pass aborts                  Argued in section 4.1 of the Lynton-B
 Host settings in range and held for a job  Assumed by the leg controller proofs
                                            (a_settings_range, a_settings_stable). The lbp_host
                                            proof does not state them
+Observable read copies of the commit unit  The lbp_commit harness reads the copy of the first
+                                           group RAM only. a_obs_copies checks every copy
+                                           against the sweep registers
 =========================================  ====================================================
 
 9. Gate-Level Simulation
@@ -3105,7 +3135,8 @@ Load cases on the large build              Run by ``make loads-large``, not by `
 Table words at window columns              Seen in the records only when the decoded solution
                                            sets the column (section 3.7)
 Formal proofs not closed                   The syndrome checker at 8 lanes, passes cut short by
-                                           a stop and the evaluation pass abort (section 8.3)
+                                           a stop, the evaluation pass abort and the commit
+                                           unit's observable read copies (section 8.3)
 Bounded waits in simulation                The checkers claim the fair-partner bounds of
                                            lbp_loader, lbp_host and lbp_commit only over waits
                                            in which the partner's READY stayed low for at most
