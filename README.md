@@ -359,8 +359,27 @@ of these is the logic of section 6 of the Lynton-BPD Microarchitecture
 with its small-build depth, and the reduced plane differs from the small
 one only in its entry select (2 to 1 instead of 16 to 1). In a unit run
 every port carries the SDC's 667 ps budget, so paths to and from ports
-are budgets. `syn/pnr_report.py` reads the flow's reports of every run
-and fails on a missing report or line, an unrouted net, a router DRC
+are budgets. A unit without a register (the read slot and the WX bank
+select) has no clock port and is timed against a virtual clock of the
+same period with the same port delays.
+
+The budgets hold because no unit that `lbp_top` instantiates has a path
+from an input port to an output port, except from `rst_n` to the ready
+outputs of the block's own AXI ports and through the reset synchronizer's
+clear pins (Lynton-BPD Microarchitecture, section 6.7). Every path between
+two units therefore crosses one unit port. After synthesis, each run reads
+its constraints into OpenSTA with `syn/port_paths.tcl`, which fails the run
+if the SDC does not read or, for a unit of `lbp_top`, lists every path
+from an input port to an output port and fails on any other than those.
+`make synth` runs the same check on every unit, so lbp_vpu and lbp_osd,
+which have no layout run of their own, are checked there. The submodules
+of lbp_vpu laid out alone are not checked for such paths, because lbp_vpu's
+wiring between them is timed only before placement. A path that leaves a
+unit through logic after its registers and enters the next through logic
+before its registers is checked on each side against the other side's
+30% share only, and no run checks that the other side keeps to it (Known
+issues). `syn/pnr_report.py` reads the flow's reports of every run and
+fails on a missing report or line, an unrouted net, a router DRC
 violation or negative slack.
 
 The runs that have reached sign-off are listed in the following table.
