@@ -82,9 +82,11 @@ if [[ ! -x $binary ]] || changed "$binary"; then
   echo "building $build testbench in $build_dir"
   rm -f "$binary" "$failed_stamp"
   printf '%s' "$flags" > "$flags_stamp"
+  make_args=()
+  [[ -n $make_flags ]] && make_args=(-MAKEFLAGS "$make_flags")
   if ! verilator --binary --timing --assert -Wall -Wno-fatal "${coverage_flags[@]}" \
       --x-assign unique --x-initial unique -j "${LBP_BUILD_JOBS:-$(nproc)}" \
-      --top-module tb_top -Mdir "$build_dir/obj" -MAKEFLAGS "$make_flags" \
+      --top-module tb_top -Mdir "$build_dir/obj" "${make_args[@]}" \
       -f "$file_list" > "$build_dir/build.log" 2>&1; then
     touch "$failed_stamp"
     tail -40 "$build_dir/build.log"
