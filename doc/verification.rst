@@ -252,6 +252,13 @@ running job.
    PYTHONPATH=. python3 -m dv.model.cases phenom_random_a:layered build/cases/phenom_random_a.layered
    bash dv/scripts/run_case.sh phenom_random_a:layered small
 
+With ``LBP_PORT_TRACE=DIR`` set, ``dv/scripts/run_top.sh`` passes
+``+port_trace=DIR/<case>.<build>.<seed>.trace`` to the testbench, which
+then writes a line for every cycle in which a port of lbp_top other than
+``clk`` changes, holding the cycle and every port value in hex as sampled
+at that cycle's rising edge, so that two versions of the RTL can be
+compared cycle by cycle with ``cmp`` or ``diff``.
+
 Every clean job ends with a poll of STATUS until the block is idle, reads of
 STAT_JOB, STAT_WINDOWS, STAT_ITERS, STAT_LEGS, STAT_SAT and STAT_FAIL
 against the model, the check of the timing statistics (section 2.2), and a

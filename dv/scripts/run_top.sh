@@ -10,7 +10,8 @@
 # carries line and user coverage unless LBP_COVERAGE=0, and each run writes
 # build/top_<build>/coverage/<case>.<seed_name>.dat.
 # The log of a case under build/ is written beside the case directory, and
-# the log of any other case under build/top_<build>/logs/.
+# the log of any other case under build/top_<build>/logs/. LBP_PORT_TRACE=DIR
+# writes the trace of the lbp_top ports to DIR/<case>.<build>.<seed_name>.trace.
 
 set -euo pipefail
 
@@ -123,9 +124,17 @@ if [[ ${#coverage_flags[@]} -gt 0 ]]; then
   coverage_args=("+verilator+coverage+file+$coverage_file")
 fi
 
+# Port trace
+trace_args=()
+if [[ -n ${LBP_PORT_TRACE:-} ]]; then
+  mkdir -p "$LBP_PORT_TRACE"
+  trace_args=("+port_trace=$LBP_PORT_TRACE/$case_name.$build.$seed_name.trace")
+fi
+
 status=0
 "$binary" "+case=$case_dir" "+seed_name=$seed_name" "+max_cycles=$max_cycles" \
-  "+verilator+seed+$random_seed" "+verilator+rand+reset+2" "${coverage_args[@]}" > "$log" 2>&1 || status=$?
+  "+verilator+seed+$random_seed" "+verilator+rand+reset+2" "${coverage_args[@]}" \
+  "${trace_args[@]}" > "$log" 2>&1 || status=$?
 
 if [[ $status -eq 0 ]] && grep -q '^TEST PASSED' "$log" &&
     ! grep -qE 'TEST FAILED|%Error|%Fatal|Assertion failed' "$log"; then

@@ -38,4 +38,5 @@ dv/tb/lbp_syn_source.sv
 dv/tb/lbp_res_sink.sv
 dv/tb/lbp_scoreboard.sv
 dv/tb/lbp_watchdog.sv
+dv/tb/lbp_port_trace.sv
 dv/tb/tb_top.sv

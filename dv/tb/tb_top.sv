@@ -185,7 +185,7 @@ module tb_top;
   );
 
   // --------------------------------------------------------------------------
-  // Bus-functional models, scoreboard and watchdog
+  // Bus-functional models, scoreboard, watchdog and port trace
   // --------------------------------------------------------------------------
   lbp_axil_master u_axil (
       .clk    (clk),
@@ -265,6 +265,52 @@ module tb_top;
   lbp_watchdog u_watchdog (
       .clk  (clk),
       .cycle(cycle)
+  );
+
+  lbp_port_trace u_port_trace (
+      .clk           (clk),
+      .cycle         (cycle),
+      .rst_n         (rst_n),
+      .s_syn_tvalid  (s_syn_tvalid),
+      .s_syn_tready  (s_syn_tready),
+      .s_syn_tdata   (s_syn_tdata),
+      .s_syn_tuser   (s_syn_tuser),
+      .s_syn_tlast   (s_syn_tlast),
+      .m_res_tvalid  (m_res_tvalid),
+      .m_res_tready  (m_res_tready),
+      .m_res_tdata   (m_res_tdata),
+      .m_res_tlast   (m_res_tlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rid     (m_axi_rid),
+      .irq           (irq)
   );
 
   // --------------------------------------------------------------------------
