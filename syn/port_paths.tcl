@@ -46,33 +46,48 @@ if {$mode eq "submodule"} {
 # ----------------------------------------------------------------------------
 # Input to output paths
 # ----------------------------------------------------------------------------
-# Every input, the clock excepted, is searched to every output. A path from
-# rst_n to a ready of the block's ports is permitted, any other fails.
-set inputs [all_inputs -no_clocks]
+# One search from every input but rst_n to every output, and one from
+# rst_n, each giving the worst path to every output it reaches. The names
+# are taken before the next search, which frees the paths of this one. A
+# path from rst_n to a ready of the block's ports is permitted, any other
+# fails.
+proc path_ends { from } {
+  set ends {}
+  foreach path [find_timing_paths -from $from -to [all_outputs] -path_delay max \
+                    -group_path_count 100000 -endpoint_path_count 1] {
+    lappend ends [list [get_full_name [get_property $path startpoint]] \
+                      [get_full_name [get_property $path endpoint]]]
+  }
+  return $ends
+}
+
+set inputs {}
+foreach port [get_ports [all_inputs -no_clocks]] {
+  if {[get_full_name $port] ne "rst_n"} {
+    lappend inputs [get_full_name $port]
+  }
+}
+set ends {}
+if {[llength $inputs] > 0} {
+  set ends [path_ends [get_ports $inputs]]
+}
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set ends [concat $ends [path_ends [get_ports rst_n]]]
+}
+
 set found 0
 set failed 0
-foreach port [get_ports [all_outputs]] {
-  set name [get_full_name $port]
-  set paths [find_timing_paths -from $inputs -to $port -path_delay max \
-                 -group_path_count 1000 -endpoint_path_count 1000]
-  set starts {}
-  foreach path $paths {
-    set start [get_full_name [get_property $path startpoint]]
-    if {[lsearch -exact $starts $start] < 0} {
-      lappend starts $start
-    }
-  }
-  foreach start [lsort $starts] {
-    incr found
-    set base [regsub {\[.*$} $name {}]
-    if {$start eq "rst_n" && [lsearch -exact $block_readys $base] >= 0} {
-      puts $report "permitted $start -> $name"
-    } else {
-      incr failed
-      puts $report "failed    $start -> $name"
-      report_checks -from [get_ports $start] -to $port -path_delay max \
-          -digits 1 >> $reports/port_paths_failed.txt
-    }
+foreach pair $ends {
+  lassign $pair start end
+  set base [regsub {\[.*$} $end {}]
+  incr found
+  if {$start eq "rst_n" && [lsearch -exact $block_readys $base] >= 0} {
+    puts $report "permitted $start -> $end"
+  } else {
+    incr failed
+    puts $report "failed    $start -> $end"
+    report_checks -from [get_ports $start] -to [get_ports $end] -path_delay max \
+        -digits 1 >> $reports/port_paths_failed.txt
   }
 }
 puts $report "paths $found, failed $failed"
