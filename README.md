@@ -334,8 +334,30 @@ with its seven modules added to the file lists. At 450 MHz and the slow
 corner it has 77,484 cells, 13,641 flip-flops and +263.5 ps of slack in
 the small build, and 102,012 cells, 17,315 flip-flops and +332.7 ps in
 the large build, over the specification's limit of 100,000 cells
-(Lynton-BPD Microarchitecture, section 8.11). lbp_vpu and lbp_sched have
-not been synthesized since the post-processor changed them.
+(Lynton-BPD Microarchitecture, section 8.11).
+
+Every unit run of `make synth` also runs `syn/port_paths.tcl` on its
+netlist, which fails the run on a path from an input port to an output
+port of a unit of `lbp_top` (see Layout). On commit 91d0e70, which forms
+every such term in the units that use it, the large units whose RTL that
+change touched were synthesized again with
+`make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"`
+(port check of lbp_vpu run again alone with the script of commit
+d174594, 6.5 minutes at 8.6 GB, after the earlier script was stopped).
+Each met 450 MHz at the slow corner before placement and had no
+input-to-output path, as listed in the following table.
+
+| Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Input-to-output paths |
+|---|---|---|---|---|---|---|---|
+| Large | lbp_vpu | 2,686,612 | 168,295 | 32 | 306,427 | 96.1 ps | 0 |
+| Large | lbp_edge_mem | 143,257 | 22,496 | 104 | 46,690 | 391.8 ps | 0 |
+| Large | lbp_ctx_store | 55,525 | 11,849 | 457 | 160,681 | 938.9 ps | 0 |
+| Large | lbp_osd | 101,739 | 17,315 | 0 | 15,349 | 206.7 ps | 0 |
+
+The worst path of lbp_vpu runs from the sweep step register to a
+posterior entry. The interlock terms at PC, which take the stall that
+lbp_vpu now forms itself, have 423.5 ps. The whole builds have not been
+synthesized on this RTL.
 
 ## Layout
 
@@ -577,10 +599,9 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   whose seed is zero. This was so before the lanes were shared, and the
   specification is unchanged.
 - lbp_osd misses the specification's limit of 100,000 cells in the large
-  build by 2.0 %, with 102,012 cells
-  (`make synth SYNTH_RUNS="large:lbp_osd:part"` on a copy of commit
-  af5b3af with its modules in the file list, Lynton-BPD Microarchitecture,
-  section 8.11).
+  build by 1.7 %, with 101,739 cells
+  (`make synth SYNTH_RUNS=large:lbp_osd` on commit 91d0e70, Lynton-BPD
+  Microarchitecture, section 8.11; 102,012 on a copy of commit af5b3af).
   This is the best figure after two reworks of the largest blocks, which
   took the four GF(2) blocks from 112,695 to 60,374 cells and the column
   selector from 90,355 to 43,345. The cells that the post-processor adds
@@ -617,3 +638,12 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   (Lynton-BPD Verification Plan, section 10.5).
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
+- No unit has a path from an input port to an output port (see Layout),
+  but many unit outputs are formed from the unit's own registers through
+  logic, and many inputs pass through logic before a register. A path with
+  logic on both sides of a port is checked by each unit run on its own
+  side only, against the 30% that the SDC leaves the other side, and no
+  unit run checks that the other side keeps to it. Only the whole-build
+  runs of `make synth` time such paths, before placement, and none has
+  been made on the current RTL (Lynton-BPD Microarchitecture, section
+  6.7).
