@@ -252,21 +252,26 @@ contains the post-processor, and the others before it was wired in.
 | `bash dv/scripts/run_unit.sh osd_seq` | d9ba71f | Passed |
 | `bash dv/scripts/run_unit.sh emem_vpu baseline marks` | d9ba71f | Passed: the marks variant, taken out of `dv/tests/known_failing.txt` |
 | `bash dv/scripts/run_case.sh NAME small` | d9ba71f | Passed, each run on a testbench built with `LBP_COVERAGE=0`, every record matched the bit-exact model: the 44 small cases of the post-processor, that is osd_solves, osd_chain_marks, osd_cheap_radius2, osd_uncovered_row, osd_weight_one_leg, osd_weight_two_legs, osd_equal_keys, osd_radius_one_two, osd_order_one, osd_inconsistent, osd_skipped, osd_zero_syndrome, osd_unsatisfiable, osd_row_weight_1_32, osd_backpressure_dump, osd_swap_running, osd_reset_steps, osd_bank_conflict, osd_framing and osd_settings_mid_job in both orders, and regress_small_flooding_osd_juniper, regress_small_flooding_osd_larch, regress_small_layered_osd_juniper and regress_small_layered_osd_larch. All 44 were taken out of `dv/tests/known_failing.txt` |
+| `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock of a unit without registers, which the port reference had stopped (see Layout, 6 minutes) |
+| `make mutants` | 3fe45fe | Passed on the RTL of the port-path change: 26 killed, M28 reported equivalent by eqy, 2 waived, none surviving (503 s, `LBP_JOBS=4`) |
+| `make test` | 3fe45fe | 183 passed and 15 failed with `LBP_JOBS=4` beside layout runs (1,136 s). The 13 large-build tests failed because the large testbench did not build on a machine without ccache (fixed in commit 520e83e), and two small cases because `run_top.sh` was edited while they ran. All 15 passed when run again alone on the same RTL (the 11 cases with `run_case.sh`, the four short performance runs with `dv.model.perf --form short`) |
+| Port traces of 35 top-level cases, `LBP_PORT_TRACE` | 96fcd6b and 91d0e70 | Identical, line for line, in every case (33 small cases in both orders, among them the stall-heavy layered, conflict, swap, load, reset, statistics and post-processor cases, and large_smoke in both orders): the port-path change moves no port event by a cycle |
+| `make perf` | 91d0e70 | Passed, every code in one run, with the same iteration and latency figures as release 1.0 and 1,466 cycles added by the post-processor on the current `osd` table (59 minutes beside layout runs) |
+| `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis) |
+| `make pnr` of lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl and the read slot | 91d0e70 | Met: signed off under the port reference, the read slot under the virtual clock, each after the port-path check passed (see Layout) |
 
 No other run on the RTL that contains the post-processor is recorded.
-In particular `make perf` with the codes other than `osd` (their short
-form runs in `make test`), `make accuracy-rtl`,
-`make regress-long`, the whole-build and other unit runs of `make synth` and `make gls`
-have not been run on it. The figures below are the requirements' targets and
+In particular `make accuracy-rtl`, `make regress-long`, the whole-build
+runs of `make synth` and `make gls` have not been run on it. The figures below are the requirements' targets and
 what was measured against them.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`) (random and `w32c12` again on the tables of the plane search, commit 1aa14ec), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each), 96 and 96 on the two-block code of large_phenom_qc compiled without hints (`qcnohint`, commit ed17a6c): met | `make perf` |
-| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c): met | `make perf` |
+| Throughput | one layered iteration in at most 128 cycles at large size | RTL, layered order, mean and worst over a 16-iteration leg: 120 and 120 cycles on a random code at the limits, 119 and 119 on weight-32 rows over 4,096 columns, 127 and 127 on weight-32 rows with column weight 12 over 2,048 columns (`w32c12`) (random and `w32c12` again on the tables of the plane search, commit 1aa14ec), 96 and 96 on a windowed two-block code and on a windowed hypergraph-product code (32 layers each), 96 and 96 on the two-block code of large_phenom_qc compiled without hints (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
+| Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
-| Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af): met. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis) | `make synth` |
+| Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on commit 91d0e70 96.1 ps (large lbp_vpu unit run) and at least 206.7 ps in every other large unit synthesized again: met. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis) | `make synth` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -407,47 +412,42 @@ violation or negative slack.
 The runs that have reached sign-off are listed in the following table.
 Slack is the worst over all paths at each corner, with extracted
 parasitics. The commit column gives the commit whose RTL the run was made
-on. The RTL of lbp_loader, lbp_ingest, the OUT queue and the WX bank
-select is that of the current commit. The post-processor has changed the
-RTL of every other unit in the table since its run: new pass kinds in
-lbp_sched, lbp_synd_check, lbp_cnp_array and lbp_edge_mem, the D-field
-writes, KEY and APPLY selects in the posterior plane, bank, sweep position
-and read slot, the hand-over in lbp_leg_ctrl, the APPLY weight in
-lbp_sol_select, the record field in lbp_commit and the DEC_OSD register
-and statistics in lbp_host. lbp_cnp_array had also moved its queue pop
-onto registered copies of the early OUT valid before that. These rows
-stand for the RTL of their commits, and those units have not been laid
-out again.
+on. The runs of commits 47bbb32 and 91d0e70 are on the RTL of the current
+commit, and so is the run of lbp_loader. The others stand for the RTL of
+their commits. Since then the post-processor has changed lbp_cnp_array
+(new pass kinds, and earlier its queue pop), the posterior plane, bank and
+sweep position (the D-field writes, KEY and APPLY selects), lbp_commit and
+lbp_host, the port-path change of commit 91d0e70 has changed lbp_ingest,
+lbp_commit and lbp_host (Lynton-BPD Microarchitecture, section 6.7), and
+those units have not been laid out again.
 
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
-| small lbp_sol_select | before 8f7d15c | 5,006 | 180 | 0 | 1,240 | 45.8% | 764.7 / 29.1 | 1190.7 / 27.5 | 0 | 5,261 of 5,261 |
+| small lbp_sol_select | 91d0e70 | 6,594 | 1,210 | 0 | 2,315 | 44.3% | 652.0 / 26.7 | 1140.3 / 25.2 | 0 | 6,764 of 6,764 |
 | small lbp_loader | before 8f7d15c | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
-| small lbp_sched | d0daae3 | 7,021 | 957 | 0 | 2,087 | 42.4% | 357.4 / 49.6 | 660.2 / 26.5 | 0 | 6,596 of 6,596 |
+| small lbp_sched | 91d0e70 | 7,522 | 1,033 | 0 | 2,266 | 42.0% | 559.6 / 38.8 | 1102.8 / 23.3 | 0 | 7,082 of 7,082 |
 | small lbp_host | 8f7d15c | 11,846 | 1,772 | 0 | 3,317 | 45.9% | 390.0 / 60.3 | 647.8 / 26.0 | 0 | 11,260 of 11,260 |
 | small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
-| small lbp_vpu_rx_slot | before 8f7d15c | 448 | 0 | 0 | 63 | 56.9% | 199.1 / 159.1 | 577.0 / 118.1 | 0 | 506 of 506 |
-| small lbp_vpu_wx_bank | before 8f7d15c | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
+| small lbp_vpu_rx_slot | 91d0e70 | 480 | 0 | 0 | 72 | 54.8% | 227.9 / 167.3 | 586.8 / 121.0 | 0 | 535 of 535 |
+| small lbp_vpu_wx_bank | 47bbb32 | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
 | small lbp_vpu_out_queue, one plane | edc4eab | 1,276 | 150 | 1 | 1,693 | 21.9% | 997.5 / 32.6 | 1248.7 / 3.4 | 0 | 1,011 of 1,011 |
 | reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
-| small lbp_synd_check | before 8f7d15c | 12,477 | 604 | 0 | 3,252 | 41.9% | 844.8 / 37.5 | 1214.4 / 25.6 | 0 | 12,281 of 12,281 |
+| small lbp_synd_check | 91d0e70 | 12,268 | 620 | 0 | 3,255 | 41.9% | 729.7 / 45.6 | 1159.5 / 29.4 | 0 | 12,081 of 12,081 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
 | small lbp_ingest | 8f7d15c | 21,737 | 3,205 | 1 | 7,488 | 42.0% | 519.9 / 17.0 | 814.5 / 8.4 | 0 | 20,951 of 20,951 |
-| small lbp_leg_ctrl | d0daae3 | 28,818 | 717 | 0 | 8,098 | 42.3% | 336.9 / 94.8 | 643.0 / 41.8 | 0 | 27,844 of 27,844 |
+| small lbp_leg_ctrl | 91d0e70 | 25,679 | 726 | 0 | 7,615 | 41.1% | 481.4 / 57.7 | 1118.6 / 37.0 | 0 | 24,753 of 24,753 |
 | small lbp_commit | 4b36b0e | 20,263 | 1,153 | 0 | 19,978 | 12.0% | 480.1 / 45.3 | 695.6 / 29.0 | 0 | 22,162 of 22,162 |
 
 Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
 summary, and the figures were read from the same reports by
-`syn/pnr_report.py`. lbp_sol_select took 30 minutes on 3 cores and
-lbp_loader 75 minutes on one core. lbp_host took 106 minutes on one core
-on commit 8f7d15c beside other runs, and lbp_sched 20 minutes on one core
-on commit d0daae3 (74 minutes on 8f7d15c). lbp_leg_ctrl, with its shared
-strength lanes, took 51 minutes on two cores at most 8.2 GB on commit
-d0daae3, whose RTL differs from the current one in a comment only. Its
-earlier attempts, before the lanes were shared (46,629 cells), were killed
-for memory or stopped in the detailed router, which needed about 13 GB. lbp_ingest took 109 minutes on two cores with the port reference
+`syn/pnr_report.py`. lbp_loader took 75 minutes on one core. lbp_host
+took 106 minutes on one core on commit 8f7d15c beside other runs.
+The earlier attempts of
+lbp_leg_ctrl, before its strength lanes were shared (46,629 cells), were
+killed for memory or stopped in the detailed router, which needed about
+13 GB. lbp_ingest took 109 minutes on two cores with the port reference
 of commit 9ca045a, after a first run on 8f7d15c without it had stopped in
 clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
 4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
@@ -459,7 +459,7 @@ top parameters, with its core sized for 20% because at 40% the tile did
 not fit it (MPL-0006). It took 6 minutes on one core. Before the OUT
 queue was split by plane, the whole queue (512 bits, 8 tiles) had been
 signed off in 82 minutes. The reduced plane took 50 minutes on one core at
-most 3.3 GB, and lbp_synd_check 67 minutes on two cores. lbp_commit
+most 3.3 GB. lbp_commit
 reached sign-off in its sixth attempt. Its core is sized for 10% because
 of its 4,447 port bits (PPL-0024 at 40%), and its fifth attempt (commit
 4b36b0e) had been stopped by hand in the first pass of the detailed router
@@ -474,19 +474,26 @@ of their own flip-flops (the port reference, `LBP_PORT_REFERENCE` in
 `syn/config.mk`), because timed from the clock port their inputs, which
 load registers directly, needed more hold buffers than the flow may insert.
 
-Every unit run now uses the port reference.
-In the whole design a unit's inputs come from flip-flops of other units on
-the same clock tree, so launch and capture across a unit port both sit at
-the tree's insertion delay. Timed from the clock port, an input path is
-launched about that delay (about 220 ps at WC) too early, which is
-optimistic for setup and pessimistic for hold, and an output path the
-reverse, so the reference is the better model for every unit. The runs of
-lbp_sol_select, lbp_loader, lbp_sched, lbp_host, the sweep position, read
-slot, WX bank select, reduced plane, lbp_synd_check and lbp_leg_ctrl in the
-table above were made from the clock port. Each of them has to be made
-again under the reference before the table holds one method, and those of
-the units that the post-processor changed have to be made again on its
-RTL in any case. None of them has been made again yet.
+Every unit run with a register now uses the port reference, and a unit
+without one uses the virtual clock. In the whole design a unit's inputs
+come from flip-flops of other units on the same clock tree, so launch and
+capture across a unit port both sit at the tree's insertion delay. Timed
+from the clock port, an input path is launched about that delay (about
+220 ps at WC) too early, which is optimistic for setup and pessimistic for
+hold, and an output path the reverse, so the reference is the better model
+for every unit. The runs of lbp_loader, lbp_host, the sweep position and
+the reduced plane in the table above were made from the clock port and
+have not been made again under the reference.
+
+The runs of commits 47bbb32 and 91d0e70 were made with
+`make pnr PNR_RUNS=...` on two cores each, beside other runs, after the
+port-path check had passed in each (for lbp_sched, no path, where the same
+check on commit 96fcd6b had found paths from `vpu_hazard_hz`,
+`osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec`). The WX
+bank select took 6 minutes, the read slot 2, lbp_sched 18, lbp_sol_select
+14, lbp_synd_check 25 and lbp_leg_ctrl 54. The WX bank select and the read slot had not
+read their constraints under the port reference before (OpenSTA Error 130
+on the empty register list), and read them with the virtual clock.
 
 The other runs have not reached sign-off. Each run below gives its
 attempts and where the last one stopped.
@@ -518,14 +525,21 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
 - Placement and routing have reached sign-off for fourteen runs (see
-  Layout). lbp_edge_mem has not reached it after five attempts, the last
-  two killed for memory or stopped in the second pass of the detailed
-  router with 6,000 violations left, its best figure. lbp_ctx_store has not
-  reached it after three attempts, the last of which passed global routing
-  and was killed for memory (13.5 GB) as the detailed router started. The units that the
-  post-processor changed have not been laid out again on its RTL, lbp_osd
-  has no layout run, and the runs made from the clock port have not been
-  made again under the port reference that is now the rule (see Layout).
+  Layout), six of them on the current RTL of their units after the
+  port-path change (lbp_sched, lbp_sol_select, lbp_synd_check,
+  lbp_leg_ctrl, the read slot and the WX bank select). lbp_edge_mem and lbp_ctx_store, whose RTL
+  that change touched, have not reached it: lbp_edge_mem after five
+  attempts on earlier RTL, the last two killed for memory or stopped in
+  the second pass of the detailed router with 6,000 violations left, its
+  best figure, and lbp_ctx_store after three, the last of which passed
+  global routing and was killed for memory (13.5 GB) as the detailed
+  router started. Neither has been attempted on the current RTL. lbp_host,
+  lbp_ingest and lbp_commit, which the change also touched, have not been
+  laid out again on it, and neither have the other units that the
+  post-processor changed. lbp_osd has no layout run, and the runs of
+  lbp_loader, lbp_host, the sweep position and the reduced plane were made
+  from the clock port, not under the port reference that is now the rule
+  (see Layout).
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
