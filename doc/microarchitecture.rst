@@ -1090,7 +1090,7 @@ controller, which had 46,543 cells (2,689 flip-flops, 5,730 um2) in the
 whole small build and 47,064 cells in the large unit run. Every other
 commit named in this section also predates the last two changes, so no
 figure here times the terms that section 6.7 has each unit form from its
-neighbours' registers.
+neighbours' registers. Those are timed by the unit runs of section 6.7.
 
 The figures of the small build, synthesized whole, are listed in the
 following table. Slack is the worst setup slack of the paths that end in
@@ -1281,10 +1281,11 @@ The following loads keep the scheduler's net:
   lbp_cnp_array only to pass it on to lbp_cnp and to its own checker.
 
 ``sch_valid_hz``, ``sch_valid_rx`` and the stall also load wide
-registers of lbp_vpu (the HZ read registers and the CN1 registers). Their
-stages meet 450 MHz in the unit run of section 6.3, which took the stall
-at an input port. No synthesis run has timed the stall that lbp_vpu forms
-itself (section 6.7).
+registers of lbp_vpu (the HZ read registers and the CN1 registers). In the
+unit run of the large lbp_vpu on commit 91d0e70, which forms the stall
+itself from its hazard register and two scheduler flip-flops (section
+6.7), the interlock terms at PC have 423.5 ps of setup slack and the unit
+96.1 ps, on the path from the sweep's step register to a posterior entry.
 
 The observable tables of both contexts sit in fakeregfile tiles (section
 7.1). With its observable masks in 130 flip-flop arrays of 1,024 bits,
@@ -1507,6 +1508,15 @@ context store reads from its own copy with one-cycle copies of the
 active-context flags, so that no register drives more than one RAM's
 address pins. lbp_ingest registers its input-stall flag, and lbp_host
 delays it three stages more.
+
+Every large unit whose RTL the change touched was synthesized on commit
+91d0e70 (``make synth`` with ``SYNTH_RUNS`` naming lbp_vpu, lbp_edge_mem,
+lbp_ctx_store, lbp_osd, lbp_sched, lbp_synd_check, lbp_leg_ctrl,
+lbp_sol_select, lbp_host, lbp_ingest and lbp_commit). Each meets 450 MHz
+at the slow corner before placement, with the ports at the budgets of
+section 6.1, and ``syn/port_paths.tcl`` finds no path from an input port
+to an output port in any of them. The smallest slack is 96.1 ps in
+lbp_vpu, and the others have 206.7 ps (lbp_osd) or more.
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of
