@@ -3083,6 +3083,16 @@ waived, of the 29 rows; section 10.5 explains why the eqy verdict is no
 proof). The run was not repeated on two cores. ``make test`` alone needs
 at least 55 minutes there by its CPU time.
 
+On the RTL in which every unit forms its terms from its neighbours'
+registers (Microarchitecture, section 6.7), ``bash .ci/run`` on a clean
+clone of commit 842487a with an empty HOME passed in 31.5 minutes on
+eight cores shared with two layout streams and other runs: lint and elab
+174 s, ``make test`` 1,309 s and 6,301 CPU seconds (199 tests passed and
+none failed), ``make coverage`` 4 s (99.8% of lines and branches),
+``make formal`` 230 s (every task passed) and ``make mutants`` 169 s (26
+killed, M28 reported equivalent by eqy, two waived). It was not run on two
+cores.
+
 12. Open Items
 ==============
 
