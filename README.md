@@ -258,7 +258,8 @@ contains the post-processor, and the others before it was wired in.
 | Port traces of 35 top-level cases, `LBP_PORT_TRACE` | 96fcd6b and 91d0e70 | Identical, line for line, in every case (33 small cases in both orders, among them the stall-heavy layered, conflict, swap, load, reset, statistics and post-processor cases, and large_smoke in both orders): the port-path change moves no port event by a cycle |
 | `make perf` | 91d0e70 | Passed, every code in one run, with the same iteration and latency figures as release 1.0 and 1,466 cycles added by the post-processor on the current `osd` table (59 minutes beside layout runs) |
 | `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis) |
-| `make pnr` of lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl and the read slot | 91d0e70 | Met: signed off under the port reference, the read slot under the virtual clock, each after the port-path check passed (see Layout) |
+| `make pnr` of lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host and the read slot | 91d0e70 | Met: signed off under the port reference, the read slot under the virtual clock, each after the port-path check passed (see Layout) |
+| `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole-build
@@ -416,17 +417,17 @@ on. The runs of commits 47bbb32 and 91d0e70 are on the RTL of the current
 commit, and so is the run of lbp_loader. The others stand for the RTL of
 their commits. Since then the post-processor has changed lbp_cnp_array
 (new pass kinds, and earlier its queue pop), the posterior plane, bank and
-sweep position (the D-field writes, KEY and APPLY selects), lbp_commit and
-lbp_host, the port-path change of commit 91d0e70 has changed lbp_ingest,
-lbp_commit and lbp_host (Lynton-BPD Microarchitecture, section 6.7), and
-those units have not been laid out again.
+sweep position (the D-field writes, KEY and APPLY selects) and
+lbp_commit, the port-path change of commit 91d0e70 has changed lbp_ingest
+and lbp_commit (Lynton-BPD Microarchitecture, section 6.7), and those
+units have not been laid out again.
 
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | 91d0e70 | 6,594 | 1,210 | 0 | 2,315 | 44.3% | 652.0 / 26.7 | 1140.3 / 25.2 | 0 | 6,764 of 6,764 |
 | small lbp_loader | before 8f7d15c | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
 | small lbp_sched | 91d0e70 | 7,522 | 1,033 | 0 | 2,266 | 42.0% | 559.6 / 38.8 | 1102.8 / 23.3 | 0 | 7,082 of 7,082 |
-| small lbp_host | 8f7d15c | 11,846 | 1,772 | 0 | 3,317 | 45.9% | 390.0 / 60.3 | 647.8 / 26.0 | 0 | 11,260 of 11,260 |
+| small lbp_host | 91d0e70 | 11,800 | 1,927 | 0 | 3,596 | 43.9% | 536.1 / 32.2 | 731.9 / 29.7 | 0 | 11,181 of 11,181 |
 | small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
 | small lbp_vpu_rx_slot | 91d0e70 | 480 | 0 | 0 | 72 | 54.8% | 227.9 / 167.3 | 586.8 / 121.0 | 0 | 535 of 535 |
 | small lbp_vpu_wx_bank | 47bbb32 | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
@@ -442,8 +443,7 @@ Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
 run), and each meets every sign-off condition. For lbp_loader the script
 was edited while the flow ran, so it stopped after the flow without its
 summary, and the figures were read from the same reports by
-`syn/pnr_report.py`. lbp_loader took 75 minutes on one core. lbp_host
-took 106 minutes on one core on commit 8f7d15c beside other runs.
+`syn/pnr_report.py`. lbp_loader took 75 minutes on one core.
 The earlier attempts of
 lbp_leg_ctrl, before its strength lanes were shared (46,629 cells), were
 killed for memory or stopped in the detailed router, which needed about
@@ -481,9 +481,9 @@ capture across a unit port both sit at the tree's insertion delay. Timed
 from the clock port, an input path is launched about that delay (about
 220 ps at WC) too early, which is optimistic for setup and pessimistic for
 hold, and an output path the reverse, so the reference is the better model
-for every unit. The runs of lbp_loader, lbp_host, the sweep position and
-the reduced plane in the table above were made from the clock port and
-have not been made again under the reference.
+for every unit. The runs of lbp_loader, the sweep position and the
+reduced plane in the table above were made from the clock port and have
+not been made again under the reference.
 
 The runs of commits 47bbb32 and 91d0e70 were made with
 `make pnr PNR_RUNS=...` on two cores each, beside other runs, after the
@@ -491,7 +491,7 @@ port-path check had passed in each (for lbp_sched, no path, where the same
 check on commit 96fcd6b had found paths from `vpu_hazard_hz`,
 `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec`). The WX
 bank select took 6 minutes, the read slot 2, lbp_sched 18, lbp_sol_select
-14, lbp_synd_check 25 and lbp_leg_ctrl 54. The WX bank select and the read slot had not
+14, lbp_synd_check 25, lbp_leg_ctrl 54 and lbp_host 31. The WX bank select and the read slot had not
 read their constraints under the port reference before (OpenSTA Error 130
 on the empty register list), and read them with the virtual clock.
 
@@ -525,21 +525,22 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
 - Placement and routing have reached sign-off for fourteen runs (see
-  Layout), six of them on the current RTL of their units after the
+  Layout), seven of them on the current RTL of their units after the
   port-path change (lbp_sched, lbp_sol_select, lbp_synd_check,
-  lbp_leg_ctrl, the read slot and the WX bank select). lbp_edge_mem and lbp_ctx_store, whose RTL
+  lbp_leg_ctrl, lbp_host, the read slot and the WX bank select). lbp_edge_mem and lbp_ctx_store, whose RTL
   that change touched, have not reached it: lbp_edge_mem after five
   attempts on earlier RTL, the last two killed for memory or stopped in
   the second pass of the detailed router with 6,000 violations left, its
   best figure, and lbp_ctx_store after three, the last of which passed
   global routing and was killed for memory (13.5 GB) as the detailed
-  router started. Neither has been attempted on the current RTL. lbp_host,
+  router started. Neither has been attempted on the current RTL.
   lbp_ingest and lbp_commit, which the change also touched, have not been
-  laid out again on it, and neither have the other units that the
-  post-processor changed. lbp_osd has no layout run, and the runs of
-  lbp_loader, lbp_host, the sweep position and the reduced plane were made
-  from the clock port, not under the port reference that is now the rule
-  (see Layout).
+  laid out again on it (runs of both were started and stopped unfinished
+  at the end of the time, in placement and global routing), and neither
+  have the other units that the post-processor changed. lbp_osd has no
+  layout run, and the runs of lbp_loader, the sweep position and the
+  reduced plane were made from the clock port, not under the port
+  reference that is now the rule (see Layout).
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
