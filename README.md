@@ -215,8 +215,11 @@ lbp_sched have lost their unused ports and registers, the memory-strength
 lanes share their LFSRs, the compiler places circulant codes evenly and
 spreads the rows of other codes by a tabu search, and the
 post-processor has been specified, modelled, written and wired into
-lbp_top in both builds. The runs made since are listed in the following
-table. Those of commits fd03235 and d9ba71f were made on the RTL that
+lbp_top in both builds, and every unit forms the terms that it takes from
+other units from their registers, so that no unit has a path from an
+input port to an output port (Lynton-BPD Microarchitecture, section 6.7).
+The runs made since are listed in the following table. Those of commit
+fd03235 and later, in the order of the table, were made on the RTL that
 contains the post-processor, and the others before it was wired in.
 
 | Make target | Commit | Result |
