@@ -218,9 +218,9 @@ post-processor has been specified, modelled, written and wired into
 lbp_top in both builds, and every unit forms the terms that it takes from
 other units from their registers, so that no unit has a path from an
 input port to an output port (Lynton-BPD Microarchitecture, section 6.7).
-The runs made since are listed in the following table. Those of commit
-fd03235 and later, in the order of the table, were made on the RTL that
-contains the post-processor, and the others before it was wired in.
+The runs made since are listed in the following table. Each names its
+commit. The post-processor was wired into lbp_top at commit 2e9a623, and
+the port-path change is commit 91d0e70.
 
 | Make target | Commit | Result |
 |---|---|---|
