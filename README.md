@@ -538,8 +538,11 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   global routing and was killed for memory (13.5 GB) as the detailed
   router started. Neither has been attempted on the current RTL.
   lbp_ingest and lbp_commit, which the change also touched, have not been
-  laid out again on it (runs of both were started and stopped unfinished
-  at the end of the time, in placement and global routing), and neither
+  laid out again on it (a run of each on commit 91d0e70 passed the
+  port-path check, placement, clock-tree synthesis and global routing and
+  was stopped by hand for time in the first optimization pass of the
+  detailed router, lbp_ingest with 3,388 violations at 30% and lbp_commit
+  with 1,817 at 90%), and neither
   have the other units that the post-processor changed. lbp_osd has no
   layout run, and the runs of lbp_loader, the sweep position and the
   reduced plane were made from the clock port, not under the port
