@@ -137,11 +137,13 @@ synth:
 # Layout and gate-level simulation, outside CI
 # ----------------------------------------------------------------------------
 # PNR_RUNS picks the layout runs, for example PNR_RUNS="small:lbp_loader",
-# and PNR_CORES the cores of each. gls needs the netlist of
+# and PNR_CORES the cores of each. PNR_STEP=ports stops every run after
+# its port-path check. gls needs the netlist of
 # make synth SYNTH_RUNS=small:lbp_top.
 PNR_CORES ?= 3
+PNR_STEP  ?=
 pnr:
-	@PNR_CORES=$(PNR_CORES) bash syn/run_pnr.sh $(PNR_RUNS)
+	@PNR_CORES=$(PNR_CORES) PNR_STEP=$(PNR_STEP) bash syn/run_pnr.sh $(PNR_RUNS)
 
 gls:
 	@bash dv/scripts/run_gls.sh all

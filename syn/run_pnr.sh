@@ -7,7 +7,8 @@
 # PNR_RUNS_DEFAULT is made, one after another. Each run goes from
 # synthesis to the final report in build/pnr/BUILD, and the summary of
 # syn/pnr_report.py is written to build/pnr/summary.txt. PNR_CORES sets
-# the flow's NUM_CORES (default 3).
+# the flow's NUM_CORES (default 3). With PNR_STEP=ports each run stops
+# after its port-path check, and no summary is written.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -100,6 +101,10 @@ for run in "${runs[@]}"; do
     failed=1
     continue
   fi
+  echo "port paths of $build $top passed"
+  if [[ "${PNR_STEP:-}" == ports ]]; then
+    continue
+  fi
   if ! "${flow[@]}" finish >> "$log" 2>&1; then
     echo "run_pnr: layout of $build $top failed, see $log" >&2
     failed=1
@@ -110,6 +115,9 @@ done
 # Summary
 # ----------------------------------------------------------------------------
 # A failed run has missing reports, so the summary fails on it too
+if [[ "${PNR_STEP:-}" == ports ]]; then
+  exit $failed
+fi
 python3 syn/pnr_report.py "${report_args[@]}" | tee "$repo/build/pnr/summary.txt"
 status=${PIPESTATUS[0]}
 if [[ $failed -ne 0 || $status -ne 0 ]]; then

@@ -165,6 +165,7 @@ machine.
 | `SYNTH_JOBS`, `PNR_CORES` | 1 and 3 | Flows run at once by `make synth`, and cores of each `make pnr` run |
 | `PERF_CODES` | `random,qc,w32,hgp,w32c12,qcnohint,osd` | Codes of `make perf`, `make perf-short` and `make perf-model` |
 | `SYNTH_RUNS`, `PNR_RUNS` | the runs of Synthesis and Layout below | Runs of `make synth` and `make pnr`, for example `small:lbp_loader` |
+| `PNR_STEP` | empty | `ports` stops every `make pnr` run after synthesis and its port-path check (see Layout) |
 | `REGRESS_OSD_SEEDS`, `ACCURACY_OSD` | 40 and 1 | Seeds with the post-processor in `make regress-long`, and whether `make accuracy-rtl` runs its chunks with the post-processor as well (0 leaves either out) |
 
 The test command used by continuous integration is `bash .ci/run`. It
