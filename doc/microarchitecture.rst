@@ -1486,8 +1486,8 @@ of the pass and HZ registers, so in every cycle
 ~pass_abort_q``. ``lbp_stall`` forms ``(sch_stall_iter & (|vpu_hazard_hz))
 | (sch_stall_scan & osd_hold_hz)``, which is the stall of section 2.2. The
 scheduler's checker compares both flip-flops with their terms in every
-cycle. Each unit forms the stall once, and its net loads the gates that
-the old port net loaded. The issue terms are formed from scheduler registers only, so that
+cycle. Each unit forms the stall once. The issue terms are formed from
+scheduler registers only, so that
 ``issue_go = (sch_issue_free | (sch_issue_decide & chk_iter_fail &
 (chk_iter_id == sch_issue_id))) & ~stall``.
 
@@ -1509,14 +1509,14 @@ active-context flags, so that no register drives more than one RAM's
 address pins. lbp_ingest registers its input-stall flag, and lbp_host
 delays it three stages more.
 
-Every large unit whose RTL the change touched was synthesized on commit
-91d0e70 (``make synth`` with ``SYNTH_RUNS`` naming lbp_vpu, lbp_edge_mem,
-lbp_ctx_store, lbp_osd, lbp_sched, lbp_synd_check, lbp_leg_ctrl,
-lbp_sol_select, lbp_host, lbp_ingest and lbp_commit). Each meets 450 MHz
-at the slow corner before placement, with the ports at the budgets of
-section 6.1, and ``syn/port_paths.tcl`` finds no path from an input port
-to an output port in any of them. The smallest slack is 96.1 ps in
-lbp_vpu, and the others have 206.7 ps (lbp_osd) or more.
+In the large build lbp_vpu, lbp_edge_mem, lbp_ctx_store, lbp_osd,
+lbp_sched, lbp_synd_check, lbp_leg_ctrl, lbp_sol_select, lbp_host,
+lbp_ingest and lbp_commit meet 450 MHz at the slow corner before
+placement, with the ports at the budgets of section 6.1 (``make synth``
+with ``SYNTH_RUNS`` naming them, commit 91d0e70).
+``syn/port_paths.tcl`` finds no path from an input port to an output port
+in any of them. The smallest slack is 96.1 ps in lbp_vpu, and the others
+have 206.7 ps (lbp_osd) or more.
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of

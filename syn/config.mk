@@ -111,11 +111,9 @@ ifeq ($(LBP_FLOW),pnr)
   # sit at the tree's insertion delay. Timed from the clock port, an input
   # path would be launched that delay (about 220 ps at WC) too early, which
   # is optimistic for setup and pessimistic for hold, and an output path
-  # the reverse. The rule was first set for the units whose hold repair ran
-  # out of buffers from the clock port (RSZ-0060): the OUT queue (1,083 hold
-  # endpoints on register-file write pins), lbp_cnp_array, lbp_commit (1,191
-  # endpoints, -169 ps), lbp_edge_mem (5,460 endpoints, -244 ps) and
-  # lbp_ingest (-74 ps after 4,333 hold buffers).
+  # the reverse. From the clock port, the hold repair of the OUT queue,
+  # lbp_cnp_array, lbp_commit, lbp_edge_mem and lbp_ingest runs out of
+  # buffers (RSZ-0060).
   export LBP_PORT_REFERENCE = 1
 
   # lbp_commit has 4,447 port bits and about 2,000 um2 of cells. At 40%
@@ -136,7 +134,7 @@ ifeq ($(LBP_FLOW),pnr)
 
   # The 24 register-file macros of lbp_edge_mem are placed side by side.
   # With a 2 um halo the gaps between them are rows too short for tap
-  # cells, and detailed placement failed there (DPL-0036). An 8 um
+  # cells, and detailed placement fails there (DPL-0036). An 8 um
   # horizontal halo keeps every gap at 16 um or more. The halos then take
   # about 22,000 um2, more than the 40% core has room for beside the cells
   # (MPL-0065 with a 15 um halo), so the core is sized for 30%.
@@ -146,7 +144,7 @@ ifeq ($(LBP_FLOW),pnr)
   endif
 
   # lbp_ctx_store has 199 macros (96 RAMs of 256 x 32 and 103 register
-  # files of 32 x 46). With a 2 um halo the power grid could not strap a
+  # files of 32 x 46). With a 2 um halo the power grid cannot strap the
   # 1 um channel left between two of them (PDN-0179). A 3 um halo keeps
   # every channel wide enough, and the core is sized for 25% to hold the
   # halos.

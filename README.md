@@ -203,8 +203,8 @@ passed) and the documents.
 | `make accuracy` | 8f7d15c | Passed in both orders, counts below. Run as its command with `--workers 3` instead of every core, which does not change the counts (36 minutes) |
 | `make accuracy-rtl` | 8f7d15c | Passed, 12 of 12 cases in both orders, every record matched the model (flooding 9, 42 and 102 failed jobs, layered 7, 30 and 76) (23 minutes) |
 | `make regress-long` | 8f7d15c | Failed: 199 of 200 cases passed over 4,985 windows (54 minutes). Seed long_small_flooding_038 failed in its generator, which is fixed since, and the seed now passes as a named case of `make test` (Known issues) |
-| `make synth` | 8f7d15c | Missed: every path of the small build meets 450 MHz (worst 224.4 ps), and every large unit but lbp_vpu, whose unit run misses by 204.7 ps on a path from an input port (see Synthesis) |
-| `make pnr` | several, see Layout | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (see Layout; lbp_leg_ctrl has been signed off since) |
+| `make synth` | 8f7d15c | Missed: every path of the small build meets 450 MHz (worst 224.4 ps), and every large unit but lbp_vpu, whose unit run misses by 204.7 ps on the path from its input port `sch_valid_out` through the OUT queue's read enable to the queue's bypass flip-flops (2,049 failing endpoints, the 2,048 bypass data bits and the bypass hit flag). A whole large-build run, which would have timed this path in context, did not finish (see Synthesis, 2 hours 23 minutes with `SYNTH_JOBS=1`) |
+| `make pnr` | several | Missed: twelve runs signed off, and lbp_leg_ctrl, lbp_commit, lbp_edge_mem and lbp_ctx_store not (each run is in the table of `make pnr` runs below) |
 | `make gls` | 8f7d15c | Passed on the netlist of this `make synth` run: from X, every control output known out of reset; fold_job's 8 records matched the model (38 minutes, at most 7.9 GB) |
 
 The times are wall times on a shared machine of 8 cores.
@@ -236,11 +236,6 @@ the port-path change is commit 91d0e70.
 | `make synth SYNTH_RUNS="small:lbp_leg_ctrl large:lbp_leg_ctrl"` | c566c3d | Met 450 MHz with 619.4 ps (small) and 596.7 ps (large): 25,036 cells small and 24,910 large, down from 46,325 and 47,064 on commit c9b730f (Lynton-BPD Microarchitecture, section 6.3) |
 | `make accuracy` (its command with `--workers 2`) | 1d3a1eb | Passed in both orders, for BP alone and for BP with the post-processor, counts below (43 minutes) |
 | `make perf` with `PERF_CODES=qcnohint` | ed17a6c | Passed: the table of large_phenom_qc, compiled without hints, in both orders, figures below (13 minutes, of which 9 for the build of the large testbench) |
-| `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue signed off (see Layout, 6 minutes) |
-| `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met: signed off again on the current scheduler (see Layout, 20 minutes) |
-| `make pnr PNR_RUNS=small:lbp_leg_ctrl` | d0daae3 | Met: signed off with the shared strength lanes (see Layout, 51 minutes) |
-| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met: signed off, resumed from the global routing of its fifth attempt (see Layout, 50 minutes in the detailed router) |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished: resumed from global routing, killed for memory at 16.3 GB in the second pass of the detailed router (6,000 violations) beside test runs (see Layout) |
 | `make perf-model` | 7683d05 | Passed, with the tabu plane search: model periods of 120 (random), 96 (qc), 119 (w32), 96 (hgp), 127 (w32c12) and 96 (qcnohint) cycles, L_IT 113, 96, 113, 96, 120 and 96, the same as before it. Rows above ceil(w / 8) fell from 80 to 68 in the random code and stayed at 535 (w32) and 754 (w32c12) (Verification Plan, section 6.4) |
 | `make perf` with `PERF_CODES=random,w32c12` | 1aa14ec | Passed on the tables of the plane search, both orders, 16 iterations: layered mean and worst 120 and 120 cycles, latency 2,209 (random), 127 and 127, latency 2,333 (w32c12), flooding 151 and 158 cycles, latency 2,674 and 2,798, the same figures as on the earlier tables (22 minutes with the build of the large testbench). The w32 table compiles word for word as before, so it was not run |
 | `make test-model` | 7683d05, 1aa14ec, 11ba314 | Passed: 33 self-checks, among them general_window_placed_evenly |
@@ -250,19 +245,53 @@ the port-path change is commit 91d0e70.
 | `bash dv/scripts/run_case.sh NAME large` | 11ba314 | Passed on the testbench of the `make perf` run above: large_phenom_random:layered and large_smoke:layered |
 | `make perf PERF_CODES=osd` | d9ba71f | Passed in both orders: 1,475 cycles added by the post-processor (bound 2,048), and the same latency for a converging window with ENABLE clear and set (17 minutes with the build of the large testbench) |
 | `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_sched small:lbp_sched"` | a8b3a17 | Met 450 MHz at the slow corner before placement: large lbp_vpu 2,707,037 cells, 167,015 flip-flops, 32 macros, 309,449 um2, +131.6 ps; lbp_sched 6,932 cells, +453.7 ps in both builds (40 minutes, at most 8.9 GB) |
+| `make synth SYNTH_RUNS="small:lbp_osd:part"` and `SYNTH_RUNS="large:lbp_osd:part"` | copy of af5b3af, with the seven modules of lbp_osd added to the file lists | Met 450 MHz at the slow corner: 77,484 cells, 13,641 flip-flops and +263.5 ps (small), 102,012 cells, 17,315 flip-flops and +332.7 ps (large), over the specification's limit of 100,000 cells (Lynton-BPD Microarchitecture, section 8.11) |
 | `bash dv/scripts/run_case.sh osd_large large` | a8b3a17 | Passed on a testbench built with `LBP_COVERAGE=0`, every record matched the model (RTL of d9ba71f) |
 | `bash dv/scripts/run_unit.sh engine_ctrl` | fd03235 | Passed on the baseline seed |
 | `bash dv/scripts/run_unit.sh osd_seq` | d9ba71f | Passed |
 | `bash dv/scripts/run_unit.sh emem_vpu baseline marks` | d9ba71f | Passed: the marks variant, taken out of `dv/tests/known_failing.txt` |
 | `bash dv/scripts/run_case.sh NAME small` | d9ba71f | Passed, each run on a testbench built with `LBP_COVERAGE=0`, every record matched the bit-exact model: the 44 small cases of the post-processor, that is osd_solves, osd_chain_marks, osd_cheap_radius2, osd_uncovered_row, osd_weight_one_leg, osd_weight_two_legs, osd_equal_keys, osd_radius_one_two, osd_order_one, osd_inconsistent, osd_skipped, osd_zero_syndrome, osd_unsatisfiable, osd_row_weight_1_32, osd_backpressure_dump, osd_swap_running, osd_reset_steps, osd_bank_conflict, osd_framing and osd_settings_mid_job in both orders, and regress_small_flooding_osd_juniper, regress_small_flooding_osd_larch, regress_small_layered_osd_juniper and regress_small_layered_osd_larch. All 44 were taken out of `dv/tests/known_failing.txt` |
-| `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock of a unit without registers, which the port reference had stopped (see Layout, 6 minutes) |
 | `make mutants` | 3fe45fe | Passed on the RTL of the port-path change: 26 killed, M28 reported equivalent by eqy, 2 waived, none surviving (503 s, `LBP_JOBS=4`) |
 | `make test` | 3fe45fe | 183 passed and 15 failed with `LBP_JOBS=4` beside layout runs (1,136 s). The 13 large-build tests failed because the large testbench did not build on a machine without ccache (fixed in commit 520e83e), and two small cases because `run_top.sh` was edited while they ran. All 15 passed when run again alone on the same RTL (the 11 cases with `run_case.sh`, the four short performance runs with `dv.model.perf --form short`) |
 | Port traces of 35 top-level cases, `LBP_PORT_TRACE` | 96fcd6b and 91d0e70 | Identical, line for line, in every case (33 small cases in both orders, among them the stall-heavy layered, conflict, swap, load, reset, statistics and post-processor cases, and large_smoke in both orders): the port-path change moves no port event by a cycle |
 | `make perf` | 91d0e70 | Passed, every code in one run, with the same iteration and latency figures as release 1.0 and 1,466 cycles added by the post-processor on the current `osd` table (59 minutes beside layout runs) |
-| `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis) |
-| `make pnr` of lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host and the read slot | 91d0e70 | Met: signed off under the port reference, the read slot under the virtual clock, each after the port-path check passed (see Layout) |
+| `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis). The port check of lbp_vpu, stopped with the earlier script, was run again alone with the script of commit d174594 (6.5 minutes at 8.6 GB) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
+
+The runs of `make pnr` are listed in the following table, by unit, with
+the commit whose RTL each was made on. Earlier attempts whose commit is
+not recorded are marked "earlier". The times are wall times.
+
+| Make target | Commit | Result |
+|---|---|---|
+| `make pnr PNR_RUNS=small:lbp_sol_select` | 91d0e70 | Met under the port reference, after the port-path check passed (14 minutes on two cores, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_loader` | before 8f7d15c | Met from the clock port (75 minutes on one core, see Layout). The script was edited while the flow ran, so it stopped after the flow without its summary, and the figures were read from the same reports by `syn/pnr_report.py` |
+| Port-path check of small lbp_sched | 96fcd6b | Failed: paths from `vpu_hazard_hz`, `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec` |
+| `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met (20 minutes) |
+| `make pnr PNR_RUNS=small:lbp_sched` | 91d0e70 | Met under the port reference, after the port-path check found no path (18 minutes on two cores, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_host` | 91d0e70 | Met under the port reference, after the port-path check passed (31 minutes on two cores, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_vpu_sweep_position` | before 8f7d15c | Met from the clock port (see Layout) |
+| `make pnr PNR_RUNS=small:lbp_vpu_rx_slot` | 91d0e70 | Met under the virtual clock, after the port-path check passed (2 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
+| `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock, after the port-path check passed (6 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
+| `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | earlier | Met for the whole queue (512 bits, 8 tiles), before the queue was split by plane (82 minutes). An attempt from the clock port ran out of hold buffers (RSZ-0060, 1,083 hold endpoints on register-file write pins) |
+| `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue under the port reference (6 minutes on one core, see Layout) |
+| `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | before 8f7d15c | Met from the clock port (50 minutes on one core, at most 3.3 GB, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_synd_check` | 91d0e70 | Met under the port reference, after the port-path check passed (25 minutes on two cores, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_cnp_array` | earlier | Stopped: from the clock port its hold repair ran out of buffers (RSZ-0060) |
+| `make pnr PNR_RUNS=small:lbp_cnp_array` | e39a7d4 | Met under the port reference (see Layout), resumed from the global routing of an earlier attempt whose detailed router was killed for memory. The detailed router then took 104 minutes on two cores, at most 7.3 GB |
+| `make pnr PNR_RUNS=small:lbp_ingest` | 8f7d15c | Met with the port reference of commit 9ca045a (109 minutes on two cores, see Layout). A first run from the clock port stopped in clock-tree synthesis, its hold repair out of buffers (RSZ-0060, -74 ps after 4,333 hold buffers) |
+| `make pnr PNR_RUNS=small:lbp_ingest` | 91d0e70 | Not finished: through the port-path check, placement, clock-tree synthesis and global routing, then stopped by hand for time in the first optimization pass of the detailed router with 3,388 violations at 30% |
+| `make pnr PNR_RUNS=small:lbp_leg_ctrl` | earlier | Not finished: the attempts before the strength lanes were shared (46,629 cells) were killed for memory or stopped in the detailed router, which needed about 13 GB |
+| `make pnr PNR_RUNS=small:lbp_leg_ctrl` | d0daae3 | Met with the shared strength lanes (51 minutes) |
+| `make pnr PNR_RUNS=small:lbp_leg_ctrl` | 91d0e70 | Met under the port reference, after the port-path check passed (54 minutes on two cores, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_commit` | earlier | Four attempts stopped: in pin placement, in the hold repair of clock-tree synthesis from the clock port (RSZ-0060, 1,191 endpoints, -169 ps), and twice in the detailed router, killed for memory or stopped for time |
+| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met in the sixth attempt (see Layout). The fifth was stopped by hand in the first pass of the detailed router with 2,845 violations. The sixth resumed from its global routing on four cores, and the detailed router took 50 minutes at most 12.9 GB and left no violation after its fifth pass |
+| `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Not finished: through the port-path check, placement, clock-tree synthesis and global routing, then stopped by hand for time in the first optimization pass of the detailed router with 1,817 violations at 90% |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | earlier | Three attempts from the clock port stopped: in detailed placement beside its register files (DPL-0036, 2 um halo), in macro placement with a 15 um halo (MPL-0065, the halos did not fit the core), and, with an 8 um halo and a 30% core, in the hold repair of clock-tree synthesis (RSZ-0060, 5,460 endpoints, worst -244 ps) |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one only in the route queue push and store write gate of the MARK passes |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), by hand in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole-build
@@ -305,56 +334,41 @@ the reset values of DEC_OSD. The layered order uses one layer a row group.
 unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
 times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
-fakeregfile macros. The figures below come from the release run of
-`make synth` on commit 8f7d15c (2 hours 23 minutes with `SYNTH_JOBS=1` on a
-shared machine), except the last two rows.
+fakeregfile macros. In a unit run every port carries the SDC's 667 ps
+input and output budget. Every unit run also runs `syn/port_paths.tcl` on
+its netlist, which fails the run on a path from an input port to an output
+port of a unit of `lbp_top` (see Layout). The check takes 6.5 minutes at
+8.6 GB on the large lbp_vpu. The default runs took 2 hours 23 minutes
+with `SYNTH_JOBS=1` on a shared machine (commit 8f7d15c), and the whole
+large build takes about 60 minutes.
 
-| Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
-|---|---|---|---|---|---|---|
-| Small | whole | 804,239 | 68,946 | 238 | 148,213 | 224.4 ps |
-| Large | sum of the 12 unit runs | 3,036,018 | 223,918 | 615 | 542,291 | -204.7 ps |
-| Large | lbp_vpu, the largest unit | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
-| Large | whole (`SYNTH_RUNS=large:lbp_top`), commit 955809e | 3,009,636 | 222,174 | 615 | 539,860 | 176.2 ps |
-| Large | lbp_vpu (`SYNTH_RUNS=large:lbp_vpu`), commit 955809e | 2,489,640 | 166,058 | 32 | 288,547 | 206.3 ps |
+The results of `make synth` are listed in the following table. The rows
+of commit 8f7d15c come from the release run of the default runs, and
+those of commit 955809e from the runs that `SYNTH_RUNS` names.
 
-In that run every path of the small build meets 450 MHz before placement,
-and so does every large unit but lbp_vpu. The unit run of lbp_vpu misses by 204.7 ps
-on the path from its input port `sch_valid_out` through the OUT queue's
-read enable to the queue's bypass flip-flops (2,049 failing endpoints,
-the 2,048 bypass data bits and the bypass hit flag). In a unit run every port carries the SDC's 667 ps input
-and output budget. In the whole design `sch_valid_out` is a flip-flop
-output of lbp_sched. A whole large-build run on commit 8f7d15c, which
-would have timed this path in context, did not finish.
+| Build | Run | Commit | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|---|---|
+| Small | whole | 8f7d15c | 804,239 | 68,946 | 238 | 148,213 | 224.4 ps |
+| Large | sum of the 12 unit runs | 8f7d15c | 3,036,018 | 223,918 | 615 | 542,291 | -204.7 ps |
+| Large | lbp_vpu, the largest unit | 8f7d15c | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
+| Large | whole (`SYNTH_RUNS=large:lbp_top`) | 955809e | 3,009,636 | 222,174 | 615 | 539,860 | 176.2 ps |
+| Large | lbp_vpu (`SYNTH_RUNS=large:lbp_vpu`) | 955809e | 2,489,640 | 166,058 | 32 | 288,547 | 206.3 ps |
 
-Since that run the OUT pop of lbp_vpu, lbp_edge_mem and lbp_cnp_array has
-moved onto registered plane and lane copies of an early OUT valid, so no
-unit has the `sch_valid_out` port any more. On that RTL (commit 955809e,
-the last two rows) the whole large build meets 450 MHz before placement
-with 176.2 ps, on a path from the sweep step register of lbp_vpu to the
-SW2 register of lbp_sol_select, and the lbp_vpu unit run with 206.3 ps.
-The OUT queue paths have 1,208.4 ps in the whole build. Per-unit figures
-and the slack of every pipeline stage are in the Lynton-BPD
-Microarchitecture, section 6.
+The negative slack of commit 8f7d15c is on a path from the lbp_vpu input
+port `sch_valid_out` (see Measured results). The OUT pop of lbp_vpu,
+lbp_edge_mem and lbp_cnp_array takes registered plane and lane copies of
+an early OUT valid, and no unit has the `sch_valid_out` port. On commit
+955809e the whole large build meets 450 MHz before placement with
+176.2 ps, on a path from the sweep step register of lbp_vpu to the SW2
+register of lbp_sol_select, and the OUT queue paths have 1,208.4 ps.
+Per-unit figures and the slack of every pipeline stage are in the
+Lynton-BPD Microarchitecture, section 6.
 
-lbp_osd was synthesized as a unit with
-`make synth SYNTH_RUNS="small:lbp_osd:part"` and
-`make synth SYNTH_RUNS="large:lbp_osd:part"` on a copy of commit af5b3af
-with its seven modules added to the file lists. At 450 MHz and the slow
-corner it has 77,484 cells, 13,641 flip-flops and +263.5 ps of slack in
-the small build, and 102,012 cells, 17,315 flip-flops and +332.7 ps in
-the large build, over the specification's limit of 100,000 cells
-(Lynton-BPD Microarchitecture, section 8.11).
-
-Every unit run of `make synth` also runs `syn/port_paths.tcl` on its
-netlist, which fails the run on a path from an input port to an output
-port of a unit of `lbp_top` (see Layout). On commit 91d0e70, which forms
-every such term in the units that use it, the large units whose RTL that
-change touched were synthesized again with
+The results of
 `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"`
-(port check of lbp_vpu run again alone with the script of commit
-d174594, 6.5 minutes at 8.6 GB, after the earlier script was stopped).
-Each met 450 MHz at the slow corner before placement and had no
-input-to-output path, as listed in the following table.
+on commit 91d0e70 are listed in the following table. Each unit meets
+450 MHz at the slow corner before placement and has no input-to-output
+path.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Input-to-output paths |
 |---|---|---|---|---|---|---|---|
@@ -365,8 +379,9 @@ input-to-output path, as listed in the following table.
 
 The worst path of lbp_vpu runs from the sweep step register to a
 posterior entry. The interlock terms at PC, which take the stall that
-lbp_vpu now forms itself, have 423.5 ps. The whole builds have not been
-synthesized on this RTL.
+lbp_vpu forms itself, have 423.5 ps. lbp_osd is over the specification's
+limit of 100,000 cells (Lynton-BPD Microarchitecture, section 8.11). The
+whole builds have not been synthesized on this RTL.
 
 ## Layout
 
@@ -377,22 +392,39 @@ and `syn/constraint.sdc` as `make synth`, to the final report at the slow
 cells, far past the 40,000 that a whole run may have, so it is laid out
 unit by unit. Every unit but lbp_vpu is under 47,000 cells and is laid
 out as its own top at the small build's sizes, which are those of the
-test chip. lbp_vpu
-cannot be reduced below 40,000 cells without changing its structure.
-With two posterior entries a bank instead of 16 (the reduced build,
-`rtl/lbp_reduced.f`) it still has 187,743 cells, because its 64-position
-sweep alone has 97,087 (`make synth SYNTH_RUNS="reduced:lbp_vpu
-small:lbp_vpu_sweep"`). It is therefore laid out by its submodules: the
+test chip. lbp_vpu cannot be reduced below 40,000 cells without changing
+its structure. With two posterior entries a bank instead of 16 (the
+reduced build, `rtl/lbp_reduced.f`) it still has 187,743 cells, because
+its 64-position sweep alone has 97,087
+(`make synth SYNTH_RUNS="reduced:lbp_vpu small:lbp_vpu_sweep"`). It is
+therefore laid out by its submodules: the
 posterior plane at the reduced size (8 banks of 2 entries, with the bank
 ports, write-back and sweep read of the small build), one sweep position,
 the OUT queue, one read slot and one write select at the small size. Each
 of these is the logic of section 6 of the Lynton-BPD Microarchitecture
 with its small-build depth, and the reduced plane differs from the small
-one only in its entry select (2 to 1 instead of 16 to 1). In a unit run
-every port carries the SDC's 667 ps budget, so paths to and from ports
-are budgets. A unit without a register (the read slot and the WX bank
+one only in its entry select (2 to 1 instead of 16 to 1). The OUT queue
+is laid out at the width of one plane's queue inside lbp_vpu (64 bits,
+one register-file tile), which `syn/config.mk` passes as its top
+parameters.
+
+In a unit run every port carries the SDC's 667 ps budget, so paths to and
+from ports are budgets. A unit run with a register times its port delays
+from the clock pin of one of its own flip-flops (the port reference,
+`LBP_PORT_REFERENCE` in `syn/config.mk`). In the whole design a unit's
+inputs come from flip-flops of other units on the same clock tree, so
+launch and capture across a unit port both sit at the tree's insertion
+delay. Timed from the clock port, an input path is launched about that
+delay (about 220 ps at WC) too early, which is optimistic for setup and
+pessimistic for hold, and an output path the reverse, so the reference is
+the better model for every unit. From the clock port, the inputs of the
+OUT queue, lbp_cnp_array, lbp_commit, lbp_edge_mem and lbp_ingest, which
+load registers directly, need more hold buffers than the flow may insert
+(RSZ-0060). A unit without a register (the read slot and the WX bank
 select) has no clock port and is timed against a virtual clock of the
-same period with the same port delays.
+same period with the same port delays. The runs of lbp_loader, the sweep
+position and the reduced plane were made from the clock port and have not
+been made under the reference.
 
 The budgets hold because no unit that `lbp_top` instantiates has a path
 from an input port to an output port, except from `rst_n` to the ready
@@ -413,17 +445,22 @@ issues). `syn/pnr_report.py` reads the flow's reports of every run and
 fails on a missing report or line, an unrouted net, a router DRC
 violation or negative slack.
 
+Every run has a 40% core and a 2 um macro halo, except the four runs
+listed in the following table, whose settings `syn/config.mk` gives.
+
+| Run | Core utilization | Macro halo | Reason |
+|---|---|---|---|
+| small lbp_vpu_out_queue | 20% | 2 um | At 40% the core is too small for the register-file tile and its halo (MPL-0006) |
+| small lbp_commit | 10% | 2 um | Its 4,447 port bits need more pin positions than a 40% die has (PPL-0024) |
+| small lbp_edge_mem | 30% | 8 um by 2 um | With a 2 um halo the gaps between its register files are rows too short for tap cells (DPL-0036). The wider halos need more room than a 40% core has beside the cells (MPL-0065 with a 15 um halo) |
+| small lbp_ctx_store | 25% (a 442 um die) | 3 um | With a 2 um halo the power grid cannot strap a 1 um channel between two of its 199 macros (PDN-0179). The core is sized to hold the wider halos |
+
 The runs that have reached sign-off are listed in the following table.
-Slack is the worst over all paths at each corner, with extracted
-parasitics. The commit column gives the commit whose RTL the run was made
-on. The runs of commits 47bbb32 and 91d0e70 are on the RTL of the current
-commit, and so is the run of lbp_loader. The others stand for the RTL of
-their commits. Since then the post-processor has changed lbp_cnp_array
-(new pass kinds, and earlier its queue pop), the posterior plane, bank and
-sweep position (the D-field writes, KEY and APPLY selects) and
-lbp_commit, the port-path change of commit 91d0e70 has changed lbp_ingest
-and lbp_commit (Lynton-BPD Microarchitecture, section 6.7), and those
-units have not been laid out again.
+Each was started by `make pnr` (`PNR_RUNS` naming the run) and meets
+every sign-off condition. Slack is the worst over all paths at each
+corner, with extracted parasitics. The commit column gives the commit
+whose RTL the run was made on. Every run of each unit is listed with its
+time in Measured results.
 
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -442,69 +479,30 @@ units have not been laid out again.
 | small lbp_leg_ctrl | 91d0e70 | 25,679 | 726 | 0 | 7,615 | 41.1% | 481.4 / 57.7 | 1118.6 / 37.0 | 0 | 24,753 of 24,753 |
 | small lbp_commit | 4b36b0e | 20,263 | 1,153 | 0 | 19,978 | 12.0% | 480.1 / 45.3 | 695.6 / 29.0 | 0 | 22,162 of 22,162 |
 
-Every run in this table was started by `make pnr` (`PNR_RUNS` naming the
-run), and each meets every sign-off condition. For lbp_loader the script
-was edited while the flow ran, so it stopped after the flow without its
-summary, and the figures were read from the same reports by
-`syn/pnr_report.py`. lbp_loader took 75 minutes on one core.
-The earlier attempts of
-lbp_leg_ctrl, before its strength lanes were shared (46,629 cells), were
-killed for memory or stopped in the detailed router, which needed about
-13 GB. lbp_ingest took 109 minutes on two cores with the port reference
-of commit 9ca045a, after a first run on 8f7d15c without it had stopped in
-clock-tree synthesis (hold repair from the ports, RSZ-0060, -74 ps after
-4,333 hold buffers). lbp_cnp_array was resumed from the global routing of its earlier
-attempt after its detailed router had been killed for memory, and the
-detailed router then took 104 minutes on two cores at most 7.3 GB. The
-OUT queue is laid out at the width of one plane's queue inside lbp_vpu
-(64 bits, one register-file tile), which `syn/config.mk` passes as its
-top parameters, with its core sized for 20% because at 40% the tile did
-not fit it (MPL-0006). It took 6 minutes on one core. Before the OUT
-queue was split by plane, the whole queue (512 bits, 8 tiles) had been
-signed off in 82 minutes. The reduced plane took 50 minutes on one core at
-most 3.3 GB. lbp_commit
-reached sign-off in its sixth attempt. Its core is sized for 10% because
-of its 4,447 port bits (PPL-0024 at 40%), and its fifth attempt (commit
-4b36b0e) had been stopped by hand in the first pass of the detailed router
-with 2,845 violations. The sixth resumed from that attempt's global
-routing on four cores, and the detailed router took 50 minutes at most
-12.9 GB and left no violation after its fifth pass. The attempts before
-had stopped in pin placement, in the hold repair of clock-tree synthesis
-(before the port reference), and twice in the detailed router, killed
-for memory or stopped for time. The runs of the OUT queue, lbp_cnp_array,
-lbp_commit and lbp_ingest time their port delays from the clock pin of one
-of their own flip-flops (the port reference, `LBP_PORT_REFERENCE` in
-`syn/config.mk`), because timed from the clock port their inputs, which
-load registers directly, needed more hold buffers than the flow may insert.
+The runs of commits 47bbb32 and 91d0e70 are on the RTL of the current
+commit, and so is the run of lbp_loader. The others stand for the RTL of
+their commits. The current RTL of lbp_cnp_array differs from that of its
+run in the post-processor's pass kinds and its queue pop, that of the
+posterior plane, bank and sweep position in the post-processor's D-field
+writes and KEY and APPLY selects, that of lbp_commit in the
+post-processor and the port-path rule (Lynton-BPD Microarchitecture,
+section 6.7), and that of lbp_ingest in the port-path rule. These units
+have not been laid out to sign-off on their current RTL.
 
-Every unit run with a register now uses the port reference, and a unit
-without one uses the virtual clock. In the whole design a unit's inputs
-come from flip-flops of other units on the same clock tree, so launch and
-capture across a unit port both sit at the tree's insertion delay. Timed
-from the clock port, an input path is launched about that delay (about
-220 ps at WC) too early, which is optimistic for setup and pessimistic for
-hold, and an output path the reverse, so the reference is the better model
-for every unit. The runs of lbp_loader, the sweep position and the
-reduced plane in the table above were made from the clock port and have
-not been made again under the reference.
+The detailed router of lbp_commit needs about 13 GB (12.9 GB at most, on
+four cores), and that of lbp_cnp_array 7.3 GB at most (on two cores).
 
-The runs of commits 47bbb32 and 91d0e70 were made with
-`make pnr PNR_RUNS=...` on two cores each, beside other runs, after the
-port-path check had passed in each (for lbp_sched, no path, where the same
-check on commit 96fcd6b had found paths from `vpu_hazard_hz`,
-`osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec`). The WX
-bank select took 6 minutes, the read slot 2, lbp_sched 18, lbp_sol_select
-14, lbp_synd_check 25, lbp_leg_ctrl 54 and lbp_host 31. The WX bank select and the read slot had not
-read their constraints under the port reference before (OpenSTA Error 130
-on the empty register list), and read them with the virtual clock.
-
-The other runs have not reached sign-off. Each run below gives its
-attempts and where the last one stopped.
-
-| Run | Cells (synthesis) | Attempts and where each stopped |
-|---|---|---|
-| small lbp_edge_mem | 23,690 | Detailed placement beside its register files (DPL-0036, 2 um halo). With a 15 um halo: macro placement (MPL-0065, the halos did not fit the core). With an 8 um halo and a 30% core: through placement, then clock-tree synthesis, hold repair from the ports (RSZ-0060, 5,460 endpoints, worst -244 ps). With the port reference as well (commit 8f7d15c): through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time. Again on the same RTL (commit c9b730f), on four cores: killed for memory in the detailed router at 15.8 GB beside other runs, then resumed from global routing on two cores; its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores (commit c9b730f, whose lbp_edge_mem RTL differs from the current one only in the route queue push and store write gate of the MARK passes), the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. |
-| small lbp_ctx_store | 28,020 | Power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo). With a 3 um halo and a 25% core (a 442 um die): through macro placement (50 minutes) and the power grid, stopped by hand in global placement because it could not finish in the time left. Third attempt on commit a8b3a17, with the port reference, on two cores: through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
+lbp_edge_mem (23,690 cells after synthesis) and lbp_ctx_store (28,020)
+have not reached sign-off, and neither has been laid out on its current
+RTL. The furthest run of lbp_edge_mem (commit c9b730f) reaches the second
+pass of the detailed router with 6,000 violations, and needs more than
+16.3 GB there. The furthest run of lbp_ctx_store (commit a8b3a17) passes
+clock-tree synthesis with no setup violation and global routing in about
+80 minutes on two cores, and needs more than 13.5 GB at the start of the
+detailed router. The runs of lbp_ingest and lbp_commit on their current
+RTL (commit 91d0e70) reach the first optimization pass of the detailed
+router, lbp_ingest with 3,388 violations at 30% and lbp_commit with 1,817
+at 90%.
 
 ## Gate-level simulation
 
@@ -527,26 +525,24 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- Placement and routing have reached sign-off for fourteen runs (see
-  Layout), seven of them on the current RTL of their units after the
-  port-path change (lbp_sched, lbp_sol_select, lbp_synd_check,
-  lbp_leg_ctrl, lbp_host, the read slot and the WX bank select). lbp_edge_mem and lbp_ctx_store, whose RTL
-  that change touched, have not reached it: lbp_edge_mem after five
-  attempts on earlier RTL, the last two killed for memory or stopped in
-  the second pass of the detailed router with 6,000 violations left, its
-  best figure, and lbp_ctx_store after three, the last of which passed
-  global routing and was killed for memory (13.5 GB) as the detailed
-  router started. Neither has been attempted on the current RTL.
-  lbp_ingest and lbp_commit, which the change also touched, have not been
-  laid out again on it (a run of each on commit 91d0e70 passed the
-  port-path check, placement, clock-tree synthesis and global routing and
-  was stopped by hand for time in the first optimization pass of the
-  detailed router, lbp_ingest with 3,388 violations at 30% and lbp_commit
-  with 1,817 at 90%), and neither
-  have the other units that the post-processor changed. lbp_osd has no
-  layout run, and the runs of lbp_loader, the sweep position and the
-  reduced plane were made from the clock port, not under the port
-  reference that is now the rule (see Layout).
+- lbp_edge_mem and lbp_ctx_store have not reached sign-off in layout,
+  because their detailed routers need more than 16.3 GB (lbp_edge_mem)
+  and 13.5 GB (lbp_ctx_store). Their furthest runs, both on earlier RTL,
+  reach the second pass of the detailed router with 6,000 violations
+  (lbp_edge_mem, commit c9b730f) and the start of the detailed router
+  (lbp_ctx_store, commit a8b3a17) (see Layout). Fourteen runs have
+  reached sign-off, seven of them on the current RTL of their units
+  (lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host, the
+  read slot and the WX bank select).
+- lbp_ingest and lbp_commit have not reached sign-off on their current
+  RTL (commit 91d0e70), because their runs were stopped for time in the
+  first optimization pass of the detailed router, lbp_ingest with 3,388
+  violations at 30% and lbp_commit with 1,817 at 90%. The other units that
+  the post-processor changed have not been laid out again, and lbp_osd
+  has no layout run.
+- The layout runs of lbp_loader, the sweep position and the reduced plane
+  were made from the clock port and have not been made again under the
+  port reference that the other runs use (see Layout).
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
@@ -621,14 +617,12 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   specification is unchanged.
 - lbp_osd misses the specification's limit of 100,000 cells in the large
   build by 1.7 %, with 101,739 cells
-  (`make synth SYNTH_RUNS=large:lbp_osd` on commit 91d0e70, Lynton-BPD
-  Microarchitecture, section 8.11; 102,012 on a copy of commit af5b3af).
-  This is the best figure after two reworks of the largest blocks, which
-  took the four GF(2) blocks from 112,695 to 60,374 cells and the column
-  selector from 90,355 to 43,345. The cells that the post-processor adds
+  (`make synth SYNTH_RUNS=large:lbp_osd` on commit 91d0e70), the best
+  figure after two reworks of its largest blocks (Lynton-BPD
+  Microarchitecture, section 8.11). The cells that the post-processor adds
   to lbp_vpu came to 217,397 in the large build, about five times the
-  estimate, for a reason not traced (Lynton-BPD Microarchitecture, section
-  8.11). Those added to lbp_sol_select were not measured.
+  estimate, for a reason not traced. Those added to lbp_sol_select were
+  not measured.
 - By the post-processor's design, a window with more than 64 radius-1
   variables can leave an unsatisfied row without a local column, and it
   then ends as inconsistent (Lynton-BPD Design Review, section 10).
