@@ -1334,13 +1334,13 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
                                when they choose a tile
 ``GDS_ALLOW_EMPTY``            ``fake.*``, because the fakeram and fakeregfile macros have no
                                GDS
-``LBP_PORT_REFERENCE``         1 for lbp_vpu_out_queue, lbp_cnp_array, lbp_commit,
-                               lbp_edge_mem and lbp_ingest, whose inputs mostly load their own registers
-                               directly. Their port delays are timed from the clock pin of
-                               one of their own registers, so that the neighbouring
-                               registers launch at the clock tree's insertion delay as in
-                               the whole design. Timed from the clock port, their hold
-                               repair ran out of buffers
+``LBP_PORT_REFERENCE``         1. The port delays of a unit with a register are timed from
+                               the clock pin of one of its own registers, so that the
+                               neighbouring registers launch at the clock tree's insertion
+                               delay as in the whole design. Timed from the clock port, the
+                               hold repair of lbp_vpu_out_queue, lbp_cnp_array, lbp_commit,
+                               lbp_edge_mem and lbp_ingest runs out of buffers. A unit with
+                               no register is timed against a virtual clock
 ``CORE_UTILIZATION`` per run   10% for lbp_commit, whose 4,447 port bits need more pin
                                positions than a 40% die has. 30% for lbp_edge_mem and 25%
                                for lbp_ctx_store, to hold the wider macro halos
@@ -1353,8 +1353,8 @@ Reset port of a unit run       Timed with the port delays of section 6.1, becaus
 The small build is laid out unit by unit. lbp_vpu is laid out by its
 submodules, with the posterior plane at the reduced size of
 ``rtl/lbp_reduced.f`` (two entries a bank), because its 64-position sweep
-alone has 97,087 cells (``make synth SYNTH_RUNS=small:lbp_vpu_sweep``, an
-earlier run recorded in commit a971d82).
+alone has 97,087 cells (``make synth SYNTH_RUNS=small:lbp_vpu_sweep``,
+recorded in commit a971d82).
 A unit run places its ports around the die, and every port carries the
 delays of section 6.1. A path from or to a port is therefore a budget,
 as in synthesis. The flow's final report extracts the parasitics with

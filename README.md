@@ -266,31 +266,33 @@ not recorded are marked "earlier". The times are wall times.
 | Make target | Commit | Result |
 |---|---|---|
 | `make pnr PNR_RUNS=small:lbp_sol_select` | 91d0e70 | Met under the port reference, after the port-path check passed (14 minutes on two cores, see Layout) |
-| `make pnr PNR_RUNS=small:lbp_loader` | before 8f7d15c | Met from the clock port (75 minutes on one core, see Layout). The script was edited while the flow ran, so it stopped after the flow without its summary, and the figures were read from the same reports by `syn/pnr_report.py` |
+| `make pnr PNR_RUNS=small:lbp_loader` | before 8f7d15c | Met from the clock port (75 minutes on one core). The script was edited while the flow ran, so it stopped after the flow without its summary, and the figures were read from the same reports by `syn/pnr_report.py` |
+| `make pnr PNR_RUNS=small:lbp_loader` | a07a765 | Met under the port reference, after the port-path check passed (20 minutes on one core, see Layout) |
 | Port-path check of small lbp_sched | 96fcd6b | Failed: paths from `vpu_hazard_hz`, `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec` |
 | `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met (20 minutes) |
 | `make pnr PNR_RUNS=small:lbp_sched` | 91d0e70 | Met under the port reference, after the port-path check found no path (18 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_host` | 91d0e70 | Met under the port reference, after the port-path check passed (31 minutes on two cores, see Layout) |
-| `make pnr PNR_RUNS=small:lbp_vpu_sweep_position` | before 8f7d15c | Met from the clock port (see Layout) |
-| `make pnr PNR_RUNS=small:lbp_vpu_rx_slot` | 91d0e70 | Met under the virtual clock, after the port-path check passed (2 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
-| `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock, after the port-path check passed (6 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
+| `make pnr PNR_RUNS=small:lbp_vpu_sweep_position` | before 8f7d15c | Met from the clock port |
+| `make pnr PNR_RUNS=small:lbp_vpu_sweep_position` | a07a765 | Met under the port reference, after its constraints read (6 minutes on one core, see Layout) |
+| `make pnr PNR_RUNS=small:lbp_vpu_rx_slot` | 91d0e70 | Met under the virtual clock, after its constraints read (2 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
+| `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock, after its constraints read (6 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | earlier | Met for the whole queue (512 bits, 8 tiles), before the queue was split by plane (82 minutes). An attempt from the clock port ran out of hold buffers (RSZ-0060, 1,083 hold endpoints on register-file write pins) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue under the port reference (6 minutes on one core, see Layout) |
 | `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | before 8f7d15c | Met from the clock port (50 minutes on one core, at most 3.3 GB, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_synd_check` | 91d0e70 | Met under the port reference, after the port-path check passed (25 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | earlier | Stopped: from the clock port its hold repair ran out of buffers (RSZ-0060) |
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | e39a7d4 | Met under the port reference (see Layout), resumed from the global routing of an earlier attempt whose detailed router was killed for memory. The detailed router then took 104 minutes on two cores, at most 7.3 GB |
-| `make pnr PNR_RUNS=small:lbp_ingest` | 8f7d15c | Met with the port reference of commit 9ca045a (109 minutes on two cores, see Layout). A first run from the clock port stopped in clock-tree synthesis, its hold repair out of buffers (RSZ-0060, -74 ps after 4,333 hold buffers) |
-| `make pnr PNR_RUNS=small:lbp_ingest` | 91d0e70 | Not finished: through the port-path check, placement, clock-tree synthesis and global routing, then stopped by hand for time in the first optimization pass of the detailed router with 3,388 violations at 30% |
+| `make pnr PNR_RUNS=small:lbp_ingest` | 8f7d15c | Met with the port reference of commit 9ca045a (109 minutes on two cores). A first run from the clock port stopped in clock-tree synthesis, its hold repair out of buffers (RSZ-0060, -74 ps after 4,333 hold buffers) |
+| `make pnr PNR_RUNS=small:lbp_ingest` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 7 minutes and was stopped by hand for time in the first optimization pass of the detailed router (3,388 violations at 30%). The second resumed from that global routing on three cores, and its detailed router took 18 minutes at most 7.2 GB and left no violation |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | earlier | Not finished: the attempts before the strength lanes were shared (46,629 cells) were killed for memory or stopped in the detailed router, which needed about 13 GB |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | d0daae3 | Met with the shared strength lanes (51 minutes) |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | 91d0e70 | Met under the port reference, after the port-path check passed (54 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_commit` | earlier | Four attempts stopped: in pin placement, in the hold repair of clock-tree synthesis from the clock port (RSZ-0060, 1,191 endpoints, -169 ps), and twice in the detailed router, killed for memory or stopped for time |
-| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met in the sixth attempt (see Layout). The fifth was stopped by hand in the first pass of the detailed router with 2,845 violations. The sixth resumed from its global routing on four cores, and the detailed router took 50 minutes at most 12.9 GB and left no violation after its fifth pass |
-| `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Not finished: through the port-path check, placement, clock-tree synthesis and global routing, then stopped by hand for time in the first optimization pass of the detailed router with 1,817 violations at 90% |
+| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met in the sixth attempt. The fifth was stopped by hand in the first pass of the detailed router with 2,845 violations. The sixth resumed from its global routing on four cores, and the detailed router took 50 minutes at most 12.9 GB and left no violation after its fifth pass |
+| `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 14 minutes and was stopped by hand for time in the first optimization pass of the detailed router (1,817 violations at 90%). The second resumed from that global routing on three cores, and its detailed router took 22 minutes at most 12.7 GB and left no violation |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | earlier | Three attempts from the clock port stopped: in detailed placement beside its register files (DPL-0036, 2 um halo), in macro placement with a 15 um halo (MPL-0065, the halos did not fit the core), and, with an 8 um halo and a 30% core, in the hold repair of clock-tree synthesis (RSZ-0060, 5,460 endpoints, worst -244 ps) |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one only in the route queue push and store write gate of the MARK passes |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one in the route queue push and store write gate of the MARK passes and in the port-path change |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), by hand in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
@@ -423,9 +425,8 @@ OUT queue, lbp_cnp_array, lbp_commit, lbp_edge_mem and lbp_ingest, which
 load registers directly, need more hold buffers than the flow may insert
 (RSZ-0060). A unit without a register (the read slot and the WX bank
 select) has no clock port and is timed against a virtual clock of the
-same period with the same port delays. The runs of lbp_loader, the sweep
-position and the reduced plane were made from the clock port and have not
-been made under the reference.
+same period with the same port delays. The run of the reduced plane was
+made from the clock port and has not been made under the reference.
 
 The budgets hold because no unit that `lbp_top` instantiates has a path
 from an input port to an output port, except from `rst_n` to the ready
@@ -466,32 +467,31 @@ time in Measured results.
 | Run | Commit | Cells | Flip-flops | Macros | Core area (um2) | Utilization | WC setup / hold slack (ps) | BC setup / hold slack (ps) | Router DRC | Routed nets |
 |---|---|---|---|---|---|---|---|---|---|---|
 | small lbp_sol_select | 91d0e70 | 6,594 | 1,210 | 0 | 2,315 | 44.3% | 652.0 / 26.7 | 1140.3 / 25.2 | 0 | 6,764 of 6,764 |
-| small lbp_loader | before 8f7d15c | 7,817 | 1,482 | 0 | 2,425 | 47.1% | 691.3 / 56.0 | 795.3 / 30.0 | 0 | 7,409 of 7,409 |
+| small lbp_loader | a07a765 | 7,120 | 1,482 | 0 | 2,425 | 45.0% | 738.8 / 30.7 | 801.8 / 29.5 | 0 | 6,712 of 6,712 |
 | small lbp_sched | 91d0e70 | 7,522 | 1,033 | 0 | 2,266 | 42.0% | 559.6 / 38.8 | 1102.8 / 23.3 | 0 | 7,082 of 7,082 |
 | small lbp_host | 91d0e70 | 11,800 | 1,927 | 0 | 3,596 | 43.9% | 536.1 / 32.2 | 731.9 / 29.7 | 0 | 11,181 of 11,181 |
-| small lbp_vpu_sweep_position | before 8f7d15c | 1,880 | 58 | 0 | 426 | 44.7% | 464.2 / 27.7 | 696.9 / 31.9 | 0 | 1,953 of 1,953 |
+| small lbp_vpu_sweep_position | a07a765 | 2,651 | 67 | 0 | 545 | 46.4% | 303.5 / 76.7 | 617.1 / 51.2 | 0 | 2,931 of 2,931 |
 | small lbp_vpu_rx_slot | 91d0e70 | 480 | 0 | 0 | 72 | 54.8% | 227.9 / 167.3 | 586.8 / 121.0 | 0 | 535 of 535 |
 | small lbp_vpu_wx_bank | 47bbb32 | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
 | small lbp_vpu_out_queue, one plane | edc4eab | 1,276 | 150 | 1 | 1,693 | 21.9% | 997.5 / 32.6 | 1248.7 / 3.4 | 0 | 1,011 of 1,011 |
 | reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
 | small lbp_synd_check | 91d0e70 | 12,268 | 620 | 0 | 3,255 | 41.9% | 729.7 / 45.6 | 1159.5 / 29.4 | 0 | 12,081 of 12,081 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
-| small lbp_ingest | 8f7d15c | 21,737 | 3,205 | 1 | 7,488 | 42.0% | 519.9 / 17.0 | 814.5 / 8.4 | 0 | 20,951 of 20,951 |
+| small lbp_ingest | 91d0e70 | 21,632 | 3,206 | 1 | 7,474 | 41.9% | 449.6 / 29.6 | 808.4 / 31.9 | 0 | 20,849 of 20,849 |
 | small lbp_leg_ctrl | 91d0e70 | 25,679 | 726 | 0 | 7,615 | 41.1% | 481.4 / 57.7 | 1118.6 / 37.0 | 0 | 24,753 of 24,753 |
-| small lbp_commit | 4b36b0e | 20,263 | 1,153 | 0 | 19,978 | 12.0% | 480.1 / 45.3 | 695.6 / 29.0 | 0 | 22,162 of 22,162 |
+| small lbp_commit | 91d0e70 | 20,366 | 1,210 | 0 | 20,254 | 11.9% | 882.4 / 27.2 | 1214.5 / 32.3 | 0 | 22,249 of 22,249 |
 
-The runs of commits 47bbb32 and 91d0e70 are on the RTL of the current
-commit, and so is the run of lbp_loader. The others stand for the RTL of
-their commits. The current RTL of lbp_cnp_array differs from that of its
-run in the post-processor's pass kinds and its queue pop, that of the
-posterior plane, bank and sweep position in the post-processor's D-field
-writes and KEY and APPLY selects, that of lbp_commit in the
-post-processor and the port-path rule (Lynton-BPD Microarchitecture,
-section 6.7), and that of lbp_ingest in the port-path rule. These units
-have not been laid out to sign-off on their current RTL.
+The runs of commits 47bbb32, 91d0e70 and a07a765 are on the RTL of the
+current commit. The others stand for the RTL of their commits. The
+current RTL of lbp_cnp_array differs from that of its run in the
+post-processor's pass kinds and its queue pop, and that of the posterior
+plane and bank in the post-processor's D-field writes and KEY and APPLY
+selects. These units have not been laid out to sign-off on their current
+RTL.
 
-The detailed router of lbp_commit needs about 13 GB (12.9 GB at most, on
-four cores), and that of lbp_cnp_array 7.3 GB at most (on two cores).
+The detailed router of lbp_commit needs about 13 GB (12.7 GB at most on
+three cores), that of lbp_ingest 7.2 GB (three cores) and that of
+lbp_cnp_array 7.3 GB (two cores).
 
 lbp_edge_mem (23,690 cells after synthesis) and lbp_ctx_store (28,020)
 have not reached sign-off, and neither has been laid out on its current
@@ -500,10 +500,7 @@ pass of the detailed router with 6,000 violations, and needs more than
 16.3 GB there. The furthest run of lbp_ctx_store (commit a8b3a17) passes
 clock-tree synthesis with no setup violation and global routing in about
 80 minutes on two cores, and needs more than 13.5 GB at the start of the
-detailed router. The runs of lbp_ingest and lbp_commit on their current
-RTL (commit 91d0e70) reach the first optimization pass of the detailed
-router, lbp_ingest with 3,388 violations at 30% and lbp_commit with 1,817
-at 90%.
+detailed router.
 
 ## Gate-level simulation
 
@@ -532,18 +529,16 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reach the second pass of the detailed router with 6,000 violations
   (lbp_edge_mem, commit c9b730f) and the start of the detailed router
   (lbp_ctx_store, commit a8b3a17) (see Layout). Fourteen runs have
-  reached sign-off, seven of them on the current RTL of their units
-  (lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host, the
-  read slot and the WX bank select).
-- lbp_ingest and lbp_commit have not reached sign-off on their current
-  RTL (commit 91d0e70), because their runs were stopped for time in the
-  first optimization pass of the detailed router, lbp_ingest with 3,388
-  violations at 30% and lbp_commit with 1,817 at 90%. The other units that
-  the post-processor changed have not been laid out again, and lbp_osd
+  reached sign-off, eleven of them on the current RTL of their units
+  (lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host,
+  lbp_ingest, lbp_commit, lbp_loader, the sweep position, the read slot
+  and the WX bank select).
+- lbp_cnp_array and the posterior plane, which the post-processor
+  changed, have not been laid out again on their current RTL, and lbp_osd
   has no layout run.
-- The layout runs of lbp_loader, the sweep position and the reduced plane
-  were made from the clock port and have not been made again under the
-  port reference that the other runs use (see Layout).
+- The layout run of the reduced plane was made from the clock port and
+  has not been made again under the port reference that the other runs
+  use (see Layout).
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
