@@ -28,6 +28,12 @@ if {[catch {read_sdc $sdc} message]} {
   puts "port_paths: $top: the SDC did not read: $message"
   exit 1
 }
+if {[llength [get_ports -quiet rst_n]] > 0 &&
+    !([info exists ::env(LBP_TIME_RESETS)] && $::env(LBP_TIME_RESETS) &&
+      [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq $top)} {
+  puts "port_paths: $top: rst_n is a false path unless DESIGN_NAME is the unit and LBP_TIME_RESETS is 1"
+  exit 1
+}
 if {[llength [all_clocks]] != 1} {
   puts "port_paths: $top: expected one clock, found [llength [all_clocks]]"
   exit 1

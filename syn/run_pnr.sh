@@ -18,7 +18,7 @@ if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
   echo "run_pnr: FLOW_HOME does not point to an OpenROAD flow" >&2
   exit 1
 fi
-for tool in yosys openroad python3; do
+for tool in yosys openroad sta python3; do
   if ! command -v "$tool" > /dev/null; then
     echo "run_pnr: $tool not found" >&2
     exit 1
@@ -88,7 +88,6 @@ for run in "${runs[@]}"; do
         DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
         LBP_REPO="$repo" LBP_BUILD="$build" LBP_TOP="$top" LBP_FLOW=pnr
         NUM_CORES="${PNR_CORES:-3}")
-  report_args+=("$build:$top:$work/reports/$base:$work/logs/$base")
 
   echo "pnr $build $top ($(date -u +%H:%M))"
   if ! "${flow[@]}" synth > "$log" 2>&1; then
@@ -108,18 +107,26 @@ for run in "${runs[@]}"; do
   if ! "${flow[@]}" finish >> "$log" 2>&1; then
     echo "run_pnr: layout of $build $top failed, see $log" >&2
     failed=1
+    continue
   fi
+  report_args+=("$build:$top:$work/reports/$base:$work/logs/$base")
 done
 
 # ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
-# A failed run has missing reports, so the summary fails on it too
+# Only the runs whose flow finished here are summarized, because a failed
+# run can leave the reports of an earlier one
 if [[ "${PNR_STEP:-}" == ports ]]; then
   exit $failed
 fi
-python3 syn/pnr_report.py "${report_args[@]}" | tee "$repo/build/pnr/summary.txt"
-status=${PIPESTATUS[0]}
+status=0
+if [[ ${#report_args[@]} -gt 0 ]]; then
+  python3 syn/pnr_report.py "${report_args[@]}" | tee "$repo/build/pnr/summary.txt"
+  status=${PIPESTATUS[0]}
+else
+  : > "$repo/build/pnr/summary.txt"
+fi
 if [[ $failed -ne 0 || $status -ne 0 ]]; then
   exit 1
 fi

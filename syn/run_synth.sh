@@ -90,9 +90,11 @@ run_one() {
   fi
 
   # A unit of lbp_top has no path from an input port to an output port
-  # (syn/port_paths.tcl)
+  # (syn/port_paths.tcl). The reset is timed here, as in make pnr, so that
+  # the search from rst_n sees its paths.
   if [[ " $(echo $units) " == *" $top "* ]]; then
-    if ! LBP_RESULTS_DIR="$results" LBP_REPORTS_DIR="$reports" LBP_TOP="$top" \
+    if ! DESIGN_NAME="$top" LBP_TIME_RESETS=1 \
+        LBP_RESULTS_DIR="$results" LBP_REPORTS_DIR="$reports" LBP_TOP="$top" \
         LBP_NETLIST=1_2_yosys.v LBP_LIB_FILES="$lib_files" LBP_PORT_PATHS=unit \
         LBP_SDC_FILE="$repo/syn/constraint.sdc" \
         sta -no_init -no_splash -exit syn/port_paths.tcl > "$log.ports.log" 2>&1; then
