@@ -104,8 +104,8 @@ ifeq ($(LBP_FLOW),pnr)
   # Sign-off figures per corner, read by syn/pnr_report.py
   export POST_FINAL_REPORT_TCL = $(LBP_REPO)/syn/pnr_signoff.tcl
 
-  # Every unit run times its port delays from the clock pin of one of its
-  # own flip-flops (constraint.sdc). In the whole design a unit's inputs
+  # A unit run with a register times its port delays from the clock pin of
+  # one of its own flip-flops (constraint.sdc). In the whole design a unit's inputs
   # come from flip-flops of other units on the same clock tree, and its
   # outputs go to such flip-flops, so launch and capture across a port both
   # sit at the tree's insertion delay. Timed from the clock port, an input

@@ -22,8 +22,9 @@ if {[llength $clk_port] > 0} {
 # The maximum delays leave the unit on the far side of each port 30% of
 # the period, and the minimum delays one clock-to-Q and a short wire. No
 # unit of lbp_top has a path from an input port to an output port, except
-# from rst_n to a ready output of the block's own ports, so every path
-# between units crosses one port (syn/port_paths.tcl checks this).
+# from rst_n to a ready output of the block's own ports and through the
+# reset synchronizer's clear pins, so every path between units crosses one
+# port (syn/port_paths.tcl checks this).
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 40
 

@@ -283,17 +283,17 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | earlier | Stopped: from the clock port its hold repair ran out of buffers (RSZ-0060) |
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | e39a7d4 | Met under the port reference (see Layout), resumed from the global routing of an earlier attempt whose detailed router was killed for memory. The detailed router then took 104 minutes on two cores, at most 7.3 GB |
 | `make pnr PNR_RUNS=small:lbp_ingest` | 8f7d15c | Met with the port reference of commit 9ca045a (109 minutes on two cores). A first run from the clock port stopped in clock-tree synthesis, its hold repair out of buffers (RSZ-0060, -74 ps after 4,333 hold buffers) |
-| `make pnr PNR_RUNS=small:lbp_ingest` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 7 minutes and was stopped by hand for time in the first optimization pass of the detailed router (3,388 violations at 30%). The second resumed from that global routing on three cores, and its detailed router took 18 minutes at most 7.2 GB and left no violation |
+| `make pnr PNR_RUNS=small:lbp_ingest` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 7 minutes and was stopped for time in the first optimization pass of the detailed router (3,388 violations at 30%). The second resumed from that global routing on three cores, and its detailed router took 18 minutes at most 7.2 GB and left no violation |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | earlier | Not finished: the attempts before the strength lanes were shared (46,629 cells) were killed for memory or stopped in the detailed router, which needed about 13 GB |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | d0daae3 | Met with the shared strength lanes (51 minutes) |
 | `make pnr PNR_RUNS=small:lbp_leg_ctrl` | 91d0e70 | Met under the port reference, after the port-path check passed (54 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_commit` | earlier | Four attempts stopped: in pin placement, in the hold repair of clock-tree synthesis from the clock port (RSZ-0060, 1,191 endpoints, -169 ps), and twice in the detailed router, killed for memory or stopped for time |
-| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met in the sixth attempt. The fifth was stopped by hand in the first pass of the detailed router with 2,845 violations. The sixth resumed from its global routing on four cores, and the detailed router took 50 minutes at most 12.9 GB and left no violation after its fifth pass |
-| `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 14 minutes and was stopped by hand for time in the first optimization pass of the detailed router (1,817 violations at 90%). The second resumed from that global routing on three cores, and its detailed router took 22 minutes at most 12.7 GB and left no violation |
+| `make pnr PNR_RUNS=small:lbp_commit` | 4b36b0e | Met in the sixth attempt. The fifth was stopped in the first pass of the detailed router with 2,845 violations. The sixth resumed from its global routing on four cores, and the detailed router took 50 minutes at most 12.9 GB and left no violation after its fifth pass |
+| `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 14 minutes and was stopped for time in the first optimization pass of the detailed router (1,817 violations at 90%). The second resumed from that global routing on three cores, and its detailed router took 22 minutes at most 12.7 GB and left no violation |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | earlier | Three attempts from the clock port stopped: in detailed placement beside its register files (DPL-0036, 2 um halo), in macro placement with a 15 um halo (MPL-0065, the halos did not fit the core), and, with an 8 um halo and a 30% core, in the hold repair of clock-tree synthesis (RSZ-0060, 5,460 endpoints, worst -244 ps) |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped by hand in the detailed router for time |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped by hand in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one in the route queue push and store write gate of the MARK passes and in the port-path change |
-| `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), by hand in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped in the detailed router for time |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one in the route queue push and store write gate of the MARK passes and in the port-path change |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
 No other run on the RTL that contains the post-processor is recorded.
@@ -343,7 +343,7 @@ its netlist, which fails the run on a path from an input port to an output
 port of a unit of `lbp_top` (see Layout). The check takes 6.5 minutes at
 8.6 GB on the large lbp_vpu. The default runs took 2 hours 23 minutes
 with `SYNTH_JOBS=1` on a shared machine (commit 8f7d15c), and the whole
-large build takes about 60 minutes.
+large build about 60 minutes (commit 955809e).
 
 The results of `make synth` are listed in the following table. The rows
 of commit 8f7d15c come from the release run of the default runs, and
@@ -393,14 +393,17 @@ unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
 and `syn/constraint.sdc` as `make synth`, to the final report at the slow
 (WC) and fast (BC) corners and 450 MHz. The whole small build has 804,239
 cells, far past the 40,000 that a whole run may have, so it is laid out
-unit by unit. Every unit but lbp_vpu is under 47,000 cells and is laid
-out as its own top at the small build's sizes, which are those of the
-test chip. lbp_vpu cannot be reduced below 40,000 cells without changing
-its structure. With two posterior entries a bank instead of 16 (the
-reduced build, `rtl/lbp_reduced.f`) it still has 187,743 cells, because
-its 64-position sweep alone has 97,087
-(`make synth SYNTH_RUNS="reduced:lbp_vpu small:lbp_vpu_sweep"`). It is
-therefore laid out by its submodules: the
+unit by unit. Every unit but lbp_vpu and lbp_osd is under 40,000 cells
+(see the tables below) and is laid out as its own top at the small
+build's sizes, which are those of the test chip. lbp_osd has 77,484
+cells in the small build (see Measured results), and the default runs of
+`make pnr` leave it out, because no reduced size or submodule runs of it
+exist (Known issues). lbp_vpu cannot be reduced below 40,000 cells
+without changing its structure. With two posterior entries a bank instead
+of 16 (the reduced build, `rtl/lbp_reduced.f`) it still has 187,743
+cells, because its 64-position sweep alone has 97,087
+(`make synth SYNTH_RUNS="reduced:lbp_vpu small:lbp_vpu_sweep"`, recorded
+in commit a971d82). It is therefore laid out by its submodules: the
 posterior plane at the reduced size (8 banks of 2 entries, with the bank
 ports, write-back and sweep read of the small build), one sweep position,
 the OUT queue, one read slot and one write select at the small size. Each
@@ -428,18 +431,21 @@ select) has no clock port and is timed against a virtual clock of the
 same period with the same port delays. The run of the reduced plane was
 made from the clock port and has not been made under the reference.
 
-The budgets hold because no unit that `lbp_top` instantiates has a path
-from an input port to an output port, except from `rst_n` to the ready
-outputs of the block's own AXI ports and through the reset synchronizer's
-clear pins (Lynton-BPD Microarchitecture, section 6.7). Every path between
-two units therefore crosses one unit port. After synthesis, each run reads
+No unit that `lbp_top` instantiates has a path from an input port to an
+output port, except from `rst_n` to the ready outputs of the block's own
+AXI ports and through the reset synchronizer's clear pins (Lynton-BPD
+Microarchitecture, section 6.7), so every path between two units crosses
+exactly one unit port. After synthesis, each run reads
 its constraints into OpenSTA with `syn/port_paths.tcl`, which fails the run
 if the SDC does not read or, for a unit of `lbp_top`, lists every path
 from an input port to an output port and fails on any other than those.
 `make synth` runs the same check on every unit, so lbp_vpu and lbp_osd,
-which have no layout run of their own, are checked there. The submodules
-of lbp_vpu laid out alone are not checked for such paths, because lbp_vpu's
-wiring between them is timed only before placement. A path that leaves a
+which have no layout run of their own, are checked there. For the check,
+`make synth` times `rst_n` as `make pnr` does, and the check fails where
+`rst_n` is left a false path. The submodules of lbp_vpu laid out alone
+are not checked for such paths, because their ports are nets inside
+lbp_vpu, whose paths through them the lbp_vpu run of `make synth` times
+whole, before placement only. A path that leaves a
 unit through logic after its registers and enters the next through logic
 before its registers is checked on each side against the other side's
 30% share only, and no run checks that the other side keeps to it (Known
