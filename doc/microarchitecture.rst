@@ -1513,10 +1513,19 @@ In the large build lbp_vpu, lbp_edge_mem, lbp_ctx_store, lbp_osd,
 lbp_sched, lbp_synd_check, lbp_leg_ctrl, lbp_sol_select, lbp_host,
 lbp_ingest and lbp_commit meet 450 MHz at the slow corner before
 placement, with the ports at the budgets of section 6.1 (``make synth``
-with ``SYNTH_RUNS`` naming them, commit 91d0e70).
+with ``SYNTH_RUNS`` naming them, commit 91d0e70). The smallest slack is
+96.1 ps in lbp_vpu, and the others have 206.7 ps (lbp_osd) or more. The
+whole small build on the same RTL meets it with 177.6 ps
+(``make synth SYNTH_RUNS=small:lbp_top``, commit 9fde80e).
+
 ``syn/port_paths.tcl`` finds no path from an input port to an output port
-in any of them. The smallest slack is 96.1 ps in lbp_vpu, and the others
-have 206.7 ps (lbp_osd) or more.
+but the permitted ones from ``rst_n`` in every unit of the small build:
+in the layout runs (``make pnr PNR_STEP=ports``, commit 06fa0be) for
+every unit but lbp_vpu and lbp_osd, and in the unit runs of
+``make synth`` for those two and lbp_cnp_array (commit 85dee7e), with
+``rst_n`` timed in both. In the large build it finds none in the eleven
+units above, but there it left ``rst_n`` a false path and did not search
+from it.
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of

@@ -257,6 +257,8 @@ the port-path change is commit 91d0e70.
 | Port traces of 35 top-level cases, `LBP_PORT_TRACE` | 96fcd6b and 91d0e70 | Identical, line for line, in every case (33 small cases in both orders, among them the stall-heavy layered, conflict, swap, load, reset, statistics and post-processor cases, and large_smoke in both orders): the port-path change moves no port event by a cycle |
 | `make perf` | 91d0e70 | Passed, every code in one run, with the same iteration and latency figures as release 1.0 and 1,466 cycles added by the post-processor on the current `osd` table (59 minutes beside layout runs) |
 | `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis). The port check of lbp_vpu, stopped with the earlier script, was run again alone with the script of commit d174594 (6.5 minutes at 8.6 GB) |
+| `make synth SYNTH_RUNS=small:lbp_top` | 9fde80e | Met 450 MHz at the slow corner before placement, the whole small build on the RTL of the port-path change: 912,594 cells, 82,889 flip-flops, 238 macros, 162,727 um2, worst setup slack 177.6 ps (see Synthesis, 20 minutes at most 3.3 GB) |
+| `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"` | 85dee7e | Met 450 MHz at the slow corner before placement, with 607.2, 370.3 and 331.1 ps, and no input-to-output path, `rst_n` timed for the check (see Synthesis, 16 minutes) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
 
 The runs of `make pnr` are listed in the following table, by unit, with
@@ -269,6 +271,8 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_loader` | before 8f7d15c | Met from the clock port (75 minutes on one core). The script was edited while the flow ran, so it stopped after the flow without its summary, and the figures were read from the same reports by `syn/pnr_report.py` |
 | `make pnr PNR_RUNS=small:lbp_loader` | a07a765 | Met under the port reference, after the port-path check passed (20 minutes on one core, see Layout) |
 | Port-path check of small lbp_sched | 96fcd6b | Failed: paths from `vpu_hazard_hz`, `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec` |
+| `make pnr PNR_STEP=ports PNR_RUNS=small:lbp_sched` | RTL of 96fcd6b, scripts of 3694976 | Failed, as it should before the port-path change: 5 paths, from `vpu_hazard_hz` to `sch_stall` and `sch_ctx_rd_tf` and from `ctx_desc_dec` to `sch_ctl_dec` (the worst path to each output) |
+| `make pnr PNR_STEP=ports` | 06fa0be | Passed: every one of the 16 default runs read its constraints, and the 11 units of `lbp_top` among them had no input-to-output path but the 5 permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader). The 5 submodules of lbp_vpu are not searched (6 minutes on one core) |
 | `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met (20 minutes) |
 | `make pnr PNR_RUNS=small:lbp_sched` | 91d0e70 | Met under the port reference, after the port-path check found no path (18 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_host` | 91d0e70 | Met under the port reference, after the port-path check passed (31 minutes on two cores, see Layout) |
@@ -297,8 +301,8 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
 No other run on the RTL that contains the post-processor is recorded.
-In particular `make accuracy-rtl`, `make regress-long`, the whole-build
-runs of `make synth` and `make gls` have not been run on it. The figures below are the requirements' targets and
+In particular `make accuracy-rtl`, `make regress-long`, the whole large
+build of `make synth` and `make gls` have not been run on it. The figures below are the requirements' targets and
 what was measured against them.
 
 | Target | Requirement | Measured | Make target |
@@ -307,7 +311,7 @@ what was measured against them.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
 | Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on commit 91d0e70 96.1 ps (large lbp_vpu unit run) and at least 206.7 ps in every other large unit synthesized again: met. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis) | `make synth` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_edge_mem, lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -338,16 +342,18 @@ unit with the OpenROAD flow on ASAP7 (Yosys with the slang front end), and
 times the netlists with OpenSTA at the slow corner and 450 MHz (2,222 ps).
 Arrays of 4,096 bits or more map to the platform's fakeram and
 fakeregfile macros. In a unit run every port carries the SDC's 667 ps
-input and output budget. Every unit run also runs `syn/port_paths.tcl` on
-its netlist, which fails the run on a path from an input port to an output
-port of a unit of `lbp_top` (see Layout). The check takes 6.5 minutes at
-8.6 GB on the large lbp_vpu. The default runs took 2 hours 23 minutes
-with `SYNTH_JOBS=1` on a shared machine (commit 8f7d15c), and the whole
-large build about 60 minutes (commit 955809e).
+input and output budget, and a whole run times every path between units
+in context. Every unit run also runs `syn/port_paths.tcl` on its netlist,
+which fails the run on a path from an input port to an output port of a
+unit of `lbp_top` (see Layout). The default runs took 2 hours 23 minutes
+with `SYNTH_JOBS=1` on a shared machine (commit 8f7d15c), the whole large
+build about 60 minutes (commit 955809e) and the whole small build 20
+minutes at most 3.3 GB (commit 9fde80e).
 
 The results of `make synth` are listed in the following table. The rows
-of commit 8f7d15c come from the release run of the default runs, and
-those of commit 955809e from the runs that `SYNTH_RUNS` names.
+of commit 8f7d15c come from the release run of the default runs, and the
+others from runs that `SYNTH_RUNS` names. The RTL of commits 9fde80e and
+85dee7e is that of commit 91d0e70, the current RTL.
 
 | Build | Run | Commit | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|---|---|
@@ -356,35 +362,67 @@ those of commit 955809e from the runs that `SYNTH_RUNS` names.
 | Large | lbp_vpu, the largest unit | 8f7d15c | 2,478,769 | 165,888 | 32 | 286,496 | -204.7 ps |
 | Large | whole (`SYNTH_RUNS=large:lbp_top`) | 955809e | 3,009,636 | 222,174 | 615 | 539,860 | 176.2 ps |
 | Large | lbp_vpu (`SYNTH_RUNS=large:lbp_vpu`) | 955809e | 2,489,640 | 166,058 | 32 | 288,547 | 206.3 ps |
+| Small | whole (`SYNTH_RUNS=small:lbp_top`) | 9fde80e | 912,594 | 82,889 | 238 | 162,727 | 177.6 ps |
 
-The negative slack of commit 8f7d15c is on a path from the lbp_vpu input
-port `sch_valid_out` (see Measured results). The OUT pop of lbp_vpu,
-lbp_edge_mem and lbp_cnp_array takes registered plane and lane copies of
-an early OUT valid, and no unit has the `sch_valid_out` port. On commit
-955809e the whole large build meets 450 MHz before placement with
-176.2 ps, on a path from the sweep step register of lbp_vpu to the SW2
-register of lbp_sol_select, and the OUT queue paths have 1,208.4 ps.
-Per-unit figures and the slack of every pipeline stage are in the
-Lynton-BPD Microarchitecture, section 6.
+The negative slack of commit 8f7d15c is on a path from an input port of
+lbp_vpu, `sch_valid_out`, that lbp_vpu no longer has (see Measured
+results). In the whole large build of commit 955809e the worst path runs
+from the sweep step register of lbp_vpu to the SW2 register of
+lbp_sol_select, and the OUT queue paths have 1,208.4 ps. Per-unit figures
+and the slack of every pipeline stage are in the Lynton-BPD
+Microarchitecture, section 6.
 
-The results of
+The whole small build on the current RTL meets 450 MHz at the slow corner
+before placement. Its worst path runs from a sweep register of lbp_vpu
+(`upd_entry_sw1`) to the SW2 register of lbp_sol_select (177.6 ps), and
+the worst within lbp_vpu ends at a posterior entry (282.6 ps). Its units
+are listed in the following table, with the worst slack at the unit's
+own endpoints.
+
+| Unit | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|
+| lbp_host | 9,619 | 1,927 | 0 | 1,438 | 901.8 ps |
+| lbp_loader | 5,649 | 1,482 | 0 | 973 | 846.0 ps |
+| lbp_ctx_store | 28,010 | 5,679 | 199 | 45,654 | 1065.2 ps |
+| lbp_ingest | 20,337 | 3,206 | 1 | 2,984 | 868.3 ps |
+| lbp_sched | 6,890 | 1,033 | 0 | 905 | 1246.6 ps |
+| lbp_edge_mem | 22,874 | 4,904 | 24 | 9,688 | 1302.0 ps |
+| lbp_vpu | 663,531 | 45,471 | 8 | 77,721 | 282.6 ps |
+| lbp_cnp_array | 21,775 | 1,778 | 6 | 4,037 | 1020.0 ps |
+| lbp_synd_check | 11,218 | 620 | 0 | 1,298 | 1348.8 ps |
+| lbp_leg_ctrl | 25,374 | 726 | 0 | 3,182 | 805.7 ps |
+| lbp_sol_select | 5,493 | 1,210 | 0 | 937 | 177.6 ps |
+| lbp_commit | 14,314 | 1,210 | 0 | 2,028 | 1287.5 ps |
+| lbp_osd | 77,505 | 13,641 | 0 | 11,882 | 327.4 ps |
+
+The unit runs on the current RTL are listed in the following table. The
+large runs are those of
 `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"`
-on commit 91d0e70 are listed in the following table. Each unit meets
-450 MHz at the slow corner before placement and has no input-to-output
-path.
+on commit 91d0e70, and the small ones those of
+`make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"`
+on commit 85dee7e. The last column gives the paths from an input port to
+an output port that `syn/port_paths.tcl` found. In the large runs the
+check left `rst_n` a false path and so did not search from it, and the
+check of the large lbp_vpu stopped under `make synth` and was run again
+alone with the script of commit d174594 (6.5 minutes at 8.6 GB). The
+small runs time `rst_n` for the check.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Input-to-output paths |
 |---|---|---|---|---|---|---|---|
-| Large | lbp_vpu | 2,686,612 | 168,295 | 32 | 306,427 | 96.1 ps | 0 |
-| Large | lbp_edge_mem | 143,257 | 22,496 | 104 | 46,690 | 391.8 ps | 0 |
-| Large | lbp_ctx_store | 55,525 | 11,849 | 457 | 160,681 | 938.9 ps | 0 |
-| Large | lbp_osd | 101,739 | 17,315 | 0 | 15,349 | 206.7 ps | 0 |
+| Large | lbp_vpu | 2,686,612 | 168,295 | 32 | 306,427 | 96.1 ps | 0, not searched from `rst_n` |
+| Large | lbp_edge_mem | 143,257 | 22,496 | 104 | 46,690 | 391.8 ps | 0, not searched from `rst_n` |
+| Large | lbp_ctx_store | 55,525 | 11,849 | 457 | 160,681 | 938.9 ps | 0, not searched from `rst_n` |
+| Large | lbp_osd | 101,739 | 17,315 | 0 | 15,349 | 206.7 ps | 0, not searched from `rst_n` |
+| Small | lbp_vpu | 674,739 | 45,471 | 8 | 79,013 | 331.1 ps | 0 |
+| Small | lbp_cnp_array | 22,424 | 1,778 | 6 | 4,112 | 607.2 ps | 0 |
+| Small | lbp_osd | 77,987 | 13,641 | 0 | 11,913 | 370.3 ps | 0 |
 
-The worst path of lbp_vpu runs from the sweep step register to a
-posterior entry. The interlock terms at PC, which take the stall that
+The worst path of the large lbp_vpu runs from the sweep step register to
+a posterior entry. The interlock terms at PC, which take the stall that
 lbp_vpu forms itself, have 423.5 ps. lbp_osd is over the specification's
-limit of 100,000 cells (Lynton-BPD Microarchitecture, section 8.11). The
-whole builds have not been synthesized on this RTL.
+limit of 100,000 cells in the large build (Lynton-BPD Microarchitecture,
+section 8.11). The whole large build has not been synthesized on the
+current RTL.
 
 ## Layout
 
@@ -395,8 +433,8 @@ and `syn/constraint.sdc` as `make synth`, to the final report at the slow
 cells, far past the 40,000 that a whole run may have, so it is laid out
 unit by unit. Every unit but lbp_vpu and lbp_osd is under 40,000 cells
 (see the tables below) and is laid out as its own top at the small
-build's sizes, which are those of the test chip. lbp_osd has 77,484
-cells in the small build (see Measured results), and the default runs of
+build's sizes, which are those of the test chip. lbp_osd has 77,505
+cells in the whole small build (see Synthesis), and the default runs of
 `make pnr` leave it out, because no reduced size or submodule runs of it
 exist (Known issues). lbp_vpu cannot be reduced below 40,000 cells
 without changing its structure. With two posterior entries a bank instead
@@ -661,6 +699,7 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   logic on both sides of a port is checked by each unit run on its own
   side only, against the 30% that the SDC leaves the other side, and no
   unit run checks that the other side keeps to it. Only the whole-build
-  runs of `make synth` time such paths, before placement, and none has
-  been made on the current RTL (Lynton-BPD Microarchitecture, section
-  6.7).
+  runs of `make synth` time such paths, before placement only. On the
+  current RTL the whole small build meets 450 MHz with 177.6 ps, and the
+  whole large build has not been run (see Synthesis; Lynton-BPD
+  Microarchitecture, section 6.7).
