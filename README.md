@@ -297,6 +297,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | earlier | Three attempts from the clock port stopped: in detailed placement beside its register files (DPL-0036, 2 um halo), in macro placement with a 15 um halo (MPL-0065, the halos did not fit the core), and, with an 8 um halo and a 30% core, in the hold repair of clock-tree synthesis (RSZ-0060, 5,460 endpoints, worst -244 ps) |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped in the detailed router for time |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one in the route queue push and store write gate of the MARK passes and in the port-path change |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | 06fa0be | Met under the port reference, after the port-path check passed (see Layout): 55 minutes on three cores, of which 38 in the detailed router at most 16.4 GB, whose passes left 8,122, 1,119, 794, 23, 1 and 0 violations |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
@@ -523,28 +524,26 @@ time in Measured results.
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
 | small lbp_ingest | 91d0e70 | 21,632 | 3,206 | 1 | 7,474 | 41.9% | 449.6 / 29.6 | 808.4 / 31.9 | 0 | 20,849 of 20,849 |
 | small lbp_leg_ctrl | 91d0e70 | 25,679 | 726 | 0 | 7,615 | 41.1% | 481.4 / 57.7 | 1118.6 / 37.0 | 0 | 24,753 of 24,753 |
+| small lbp_edge_mem | 06fa0be | 37,659 | 4,904 | 24 | 32,676 | 32.5% | 514.9 / 43.5 | 1034.6 / 32.0 | 0 | 31,549 of 31,549 |
 | small lbp_commit | 91d0e70 | 20,366 | 1,210 | 0 | 20,254 | 11.9% | 882.4 / 27.2 | 1214.5 / 32.3 | 0 | 22,249 of 22,249 |
 
-The runs of commits 47bbb32, 91d0e70 and a07a765 are on the RTL of the
-current commit. The others stand for the RTL of their commits. The
-current RTL of lbp_cnp_array differs from that of its run in the
+The runs of commits edc4eab, 47bbb32, 91d0e70, a07a765 and 06fa0be are
+on the RTL of the current commit. The others stand for the RTL of their
+commits. The current RTL of lbp_cnp_array differs from that of its run in the
 post-processor's pass kinds and its queue pop, and that of the posterior
 plane and bank in the post-processor's D-field writes and KEY and APPLY
 selects. These units have not been laid out to sign-off on their current
 RTL.
 
-The detailed router of lbp_commit needs about 13 GB (12.7 GB at most on
-three cores), that of lbp_ingest 7.2 GB (three cores) and that of
-lbp_cnp_array 7.3 GB (two cores).
+The detailed router of lbp_edge_mem needs about 16.4 GB on three cores,
+that of lbp_commit 12.7 GB (three cores), that of lbp_ingest 7.2 GB
+(three cores) and that of lbp_cnp_array 7.3 GB (two cores).
 
-lbp_edge_mem (23,690 cells after synthesis) and lbp_ctx_store (28,020)
-have not reached sign-off, and neither has been laid out on its current
-RTL. The furthest run of lbp_edge_mem (commit c9b730f) reaches the second
-pass of the detailed router with 6,000 violations, and needs more than
-16.3 GB there. The furthest run of lbp_ctx_store (commit a8b3a17) passes
-clock-tree synthesis with no setup violation and global routing in about
-80 minutes on two cores, and needs more than 13.5 GB at the start of the
-detailed router.
+lbp_ctx_store (28,020 cells after synthesis) has not reached sign-off.
+Its furthest run (commit a8b3a17) passes clock-tree synthesis with no
+setup violation and global routing in about 80 minutes on two cores, and
+was killed for memory at 13.5 GB beside other runs as its detailed router
+started.
 
 ## Gate-level simulation
 
@@ -567,16 +566,14 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- lbp_edge_mem and lbp_ctx_store have not reached sign-off in layout,
-  because their detailed routers need more than 16.3 GB (lbp_edge_mem)
-  and 13.5 GB (lbp_ctx_store). Their furthest runs, both on earlier RTL,
-  reach the second pass of the detailed router with 6,000 violations
-  (lbp_edge_mem, commit c9b730f) and the start of the detailed router
-  (lbp_ctx_store, commit a8b3a17) (see Layout). Fourteen runs have
-  reached sign-off, eleven of them on the current RTL of their units
-  (lbp_sched, lbp_sol_select, lbp_synd_check, lbp_leg_ctrl, lbp_host,
-  lbp_ingest, lbp_commit, lbp_loader, the sweep position, the read slot
-  and the WX bank select).
+- lbp_ctx_store has not reached sign-off in layout. Its furthest run, on
+  earlier RTL (commit a8b3a17), passes global routing and was killed for
+  memory at 13.5 GB beside other runs as its detailed router started (see
+  Layout). Fifteen runs have reached sign-off, thirteen of them on the
+  current RTL of their units (lbp_sched, lbp_sol_select, lbp_synd_check,
+  lbp_leg_ctrl, lbp_host, lbp_ingest, lbp_commit, lbp_loader,
+  lbp_edge_mem, the sweep position, the OUT queue, the read slot and the
+  WX bank select).
 - lbp_cnp_array and the posterior plane, which the post-processor
   changed, have not been laid out again on their current RTL, and lbp_osd
   has no layout run.
