@@ -312,7 +312,7 @@ what was measured against them.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
 | Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_edge_mem, lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, nor lbp_cnp_array and the posterior plane on theirs, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
