@@ -1523,9 +1523,9 @@ but the permitted ones from ``rst_n`` in every unit of the small build:
 in the layout runs (``make pnr PNR_STEP=ports``, commit 06fa0be) for
 every unit but lbp_vpu and lbp_osd, and in the unit runs of
 ``make synth`` for those two and lbp_cnp_array (commit 85dee7e), with
-``rst_n`` timed in both. In the large build it finds none in the eleven
-units above, but there it left ``rst_n`` a false path and did not search
-from it.
+``rst_n`` timed in both. In the large build it finds none in the same
+units (``make synth``, commit 83b070d), except lbp_vpu, whose check of
+commit 91d0e70 left ``rst_n`` a false path and did not search from it.
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of
