@@ -1303,13 +1303,17 @@ them they have 953.6 ps and 387.2 ps (``make synth`` on commit 8f7d15c).
 the stock OpenROAD flow on ASAP7, from synthesis to the final report, with
 the ``syn/config.mk`` and ``syn/constraint.sdc`` of section 6.1. The
 synthesis settings are those of ``make synth``. Each run works in
-``build/pnr/BUILD`` and runs on ``PNR_CORES`` cores (default 3).
+``build/pnr/BUILD`` and runs on ``PNR_CORES`` cores (default 3). After
+synthesis ``syn/port_paths.tcl`` reads the run's constraints and, for a
+unit of lbp_top, fails the run on a path from an input port to an output
+port that section 6.7 does not permit, and nothing is laid out then.
+``PNR_STEP=ports`` stops every run after this check.
 ``syn/pnr_signoff.tcl`` runs at the end of the final report, after
 extraction, and writes the timing of both corners, the routed nets, the
 cell counts and the area to ``6_lbp_signoff.txt`` in the run's report
 folder. ``syn/pnr_report.py`` reads that file and the detailed router's
-log of every run, prints the summary table to ``build/pnr/summary.txt``
-and fails on a missing report or line, an unrouted net, a router DRC
+log of every run whose flow finished, prints the summary table to
+``build/pnr/summary.txt`` and fails on a missing report or line, an unrouted net, a router DRC
 violation or negative slack.
 
 The settings that ``LBP_FLOW = pnr`` adds are listed in the following
