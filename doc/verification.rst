@@ -2649,10 +2649,10 @@ come from the ``make coverage`` of the release CI run on commit 9ca045a
 10.2 Results
 ------------
 
-The figures of the following table come from ``make coverage`` in the
-release CI run of section 11 (commit 9ca045a), which merged the 169 data
-files of its ``make test``. Lines and branches are counted as
-hit over total, after the exclusions of section 10.3.
+The figures of the following table come from the ``make coverage`` of
+``bash .ci/run`` on a clean clone of commit a372d1a (section 11), which
+merged the data files of its ``make test``. Lines and branches are
+counted as hit over total, after the exclusions of section 10.3.
 
 =================================  ===========  ======  ===========  ======
 File                                     Lines       %     Branches       %
@@ -2662,46 +2662,50 @@ rtl/common/lbp_ram_1p.v                  18/18   100.0        10/10   100.0
 rtl/common/lbp_ram_2p.v                  24/24   100.0        16/16   100.0
 rtl/common/lbp_rst_sync.v                  5/5   100.0          2/2   100.0
 rtl/core/lbp_cnp.v                       79/79   100.0        43/43   100.0
-rtl/core/lbp_commit.v                  156/156   100.0        57/57   100.0
+rtl/core/lbp_cnp_array.v                 17/17   100.0          6/6   100.0
+rtl/core/lbp_commit.v                  168/168   100.0        59/59   100.0
 rtl/core/lbp_commit_obs.v                23/23   100.0          7/7   100.0
 rtl/core/lbp_crc32.v                     17/17   100.0          4/4   100.0
 rtl/core/lbp_ctx_store.v                 80/80   100.0        45/45   100.0
-rtl/core/lbp_edge_mem.v                  93/93   100.0        35/35   100.0
-rtl/core/lbp_host.v                    189/189   100.0        87/87   100.0
+rtl/core/lbp_edge_mem.v                110/110   100.0        42/42   100.0
+rtl/core/lbp_host.v                    212/212   100.0        97/97   100.0
 rtl/core/lbp_host_axil.v                 34/34   100.0        21/21   100.0
-rtl/core/lbp_host_stats.v              103/103   100.0        33/33   100.0
+rtl/core/lbp_host_stats.v              113/113   100.0        33/33   100.0
 rtl/core/lbp_host_status.v               20/20   100.0          8/8   100.0
-rtl/core/lbp_ingest.v                  148/148   100.0        57/57   100.0
+rtl/core/lbp_ingest.v                  150/150   100.0        57/57   100.0
 rtl/core/lbp_ingest_window.v               4/4   100.0          4/4   100.0
-rtl/core/lbp_leg_ctrl.v                217/217   100.0      105/106    99.1
-rtl/core/lbp_lfsr_lanes.v                26/26   100.0        11/11   100.0
+rtl/core/lbp_leg_ctrl.v                239/241    99.2      116/118    98.3
+rtl/core/lbp_lfsr_lanes.v                68/68   100.0        16/16   100.0
 rtl/core/lbp_loader.v                  253/253   100.0        94/94   100.0
-rtl/core/lbp_sched.v                   217/217   100.0        75/75   100.0
-rtl/core/lbp_sol_select.v                83/83   100.0        31/31   100.0
-rtl/core/lbp_synd_check.v                87/87   100.0        33/33   100.0
-rtl/core/lbp_vpu.v                       66/66   100.0        42/42   100.0
-rtl/core/lbp_vpu_bank.v                  59/59   100.0        39/39   100.0
+rtl/core/lbp_osd.v                     164/164   100.0        89/89   100.0
+rtl/core/lbp_osd_collect.v               56/56   100.0        19/19   100.0
+rtl/core/lbp_osd_eliminate.v             26/26   100.0        13/13   100.0
+rtl/core/lbp_osd_index.v                 34/34   100.0        10/10   100.0
+rtl/core/lbp_osd_metric.v                46/46   100.0        14/14   100.0
+rtl/core/lbp_osd_select.v              313/316    99.1      108/109    99.1
+rtl/core/lbp_osd_solve.v                 84/84   100.0        26/26   100.0
+rtl/core/lbp_sched.v                   223/223   100.0        85/85   100.0
+rtl/core/lbp_sol_select.v              112/112   100.0        45/45   100.0
+rtl/core/lbp_synd_check.v                95/95   100.0        33/33   100.0
+rtl/core/lbp_vpu.v                     123/123   100.0        75/75   100.0
+rtl/core/lbp_vpu_bank.v                  68/68   100.0        45/45   100.0
 rtl/core/lbp_vpu_out_queue.v             17/17   100.0          9/9   100.0
-rtl/core/lbp_vpu_sweep.v                 29/29   100.0          2/2   100.0
-rtl/core/lbp_vpu_sweep_position.v        20/20   100.0          9/9   100.0
-rtl/ (macro models excluded)       2,104/2,104   100.0      897/898    99.9
+rtl/core/lbp_vpu_rx_slot.v                 4/4   100.0          2/2   100.0
+rtl/core/lbp_vpu_sweep.v                 33/33   100.0          2/2   100.0
+rtl/core/lbp_vpu_sweep_position.v        27/27   100.0        13/13   100.0
+rtl/ (macro models excluded)       3,096/3,101    99.8  1,286/1,289    99.8
 =================================  ===========  ======  ===========  ======
 
 Files that hold only declarations, continuous assignments and instances
-(``lbp_top``, ``lbp_vpu_plane``, ``lbp_vpu_rx_slot``, ``lbp_vpu_wx_bank``
-and ``lbp_cnp_array``) have no line or branch points and are not listed.
+(``lbp_top``, ``lbp_vpu_plane`` and ``lbp_vpu_wx_bank``, among others)
+have no line or branch points and are not listed.
 
-The one branch not taken in that run is the wait of the leg controller's
-preparation state while the sweeper or the scheduler is still busy. The
-wait is a guard (Microarchitecture, section 4.1), and the prep_wait case
-of the engine control test (section 1.1), added after that run, takes it
-by releasing a window while the commit unit's OUTPUT pass runs. The line
-exclusion of the wait and the waiver of its cover point c_prep_wait were
-removed with that case. The ``make coverage`` of the CI run on commit
-955809e (section 11) came after the exclusion and passed, but its line
-and branch figures are not recorded here. The exclusion of the lanes'
-``top_bit`` function and the removal of the wait's exclusion came after
-that run, and ``make coverage`` has not been run since.
+The points not hit are listed in ``build/coverage/missed.txt``. In the
+leg controller they are the capture of a scheduler abort while the
+post-processor runs (``osd_abort_code_q``) and the branch that reports
+it in the same cycle. No top-level case aborts a post-processor pass
+through the scheduler. In ``lbp_osd_select`` they are the ``default``
+arm of the state case, which no legal state reaches.
 
 10.3 Exclusions
 ---------------
@@ -3092,6 +3096,15 @@ none failed), ``make coverage`` 4 s (99.8% of lines and branches),
 ``make formal`` 230 s (every task passed) and ``make mutants`` 169 s (26
 killed, M28 reported equivalent by eqy, two waived). It was not run on two
 cores.
+
+``bash .ci/run`` on a clean clone of commit a372d1a with an empty HOME
+passed in 24.5 minutes on eight cores shared with two layout runs and a
+synthesis run: lint and elab 123 s, ``make test`` 961 s and 5,937 CPU
+seconds (199 tests passed and none failed), ``make coverage`` 4 s
+(3,096 of 3,101 lines and 1,286 of 1,289 branches, section 10.2),
+``make formal`` 236 s (every task passed) and ``make mutants`` 143 s
+(26 killed, M28 reported equivalent by eqy, two waived). Its peak resident
+memory was 3.3 GB. It was not run on two cores.
 
 12. Open Items
 ==============

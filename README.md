@@ -261,6 +261,7 @@ the port-path change is commit 91d0e70.
 | `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"` | 85dee7e | Met 450 MHz at the slow corner before placement, with 607.2, 370.3 and 331.1 ps, and no input-to-output path, `rst_n` timed for the check (see Synthesis, 16 minutes) |
 | `make synth SYNTH_RUNS="large:lbp_sched large:lbp_loader large:lbp_host large:lbp_sol_select large:lbp_synd_check large:lbp_commit large:lbp_ingest large:lbp_leg_ctrl large:lbp_cnp_array large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` | 83b070d | Met 450 MHz at the slow corner before placement, worst 206.7 ps (lbp_osd), and no input-to-output path but the permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader), `rst_n` timed for the check (32 minutes) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
+| `bash .ci/run` | a372d1a | Passed in 24.5 minutes with an empty HOME on a clean clone, beside two layout runs and a synthesis run: lint and elab 123 s, `make test` 199 passed and 0 failed in 961 s, coverage 3,096 of 3,101 lines and 1,286 of 1,289 branches, `make formal` 236 s, `make mutants` 143 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, sections 10.2 and 11) |
 
 The runs of `make pnr` are listed in the following table, by unit, with
 the commit whose RTL each was made on. Earlier attempts whose commit is
@@ -691,6 +692,9 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   a kill or a valid proof, against the requirements' two waivers. A sound
   configuration (the sby strategy) was not run to the end on M28
   (Lynton-BPD Verification Plan, section 10.5).
+- No top-level case aborts a post-processor pass through the scheduler,
+  so the leg controller's capture of that abort code is not covered
+  (two lines and two branches, Verification Plan, section 10.2).
 - The order within one cycle of a push and a job start, or of a swap and a
   window boundary, cannot be placed from the ports and is not checked.
 - No unit has a path from an input port to an output port (see Layout),
