@@ -257,9 +257,9 @@ the port-path change is commit 91d0e70.
 | Port traces of 35 top-level cases, `LBP_PORT_TRACE` | 96fcd6b and 91d0e70 | Identical, line for line, in every case (33 small cases in both orders, among them the stall-heavy layered, conflict, swap, load, reset, statistics and post-processor cases, and large_smoke in both orders): the port-path change moves no port event by a cycle |
 | `make perf` | 91d0e70 | Passed, every code in one run, with the same iteration and latency figures as release 1.0 and 1,466 cycles added by the post-processor on the current `osd` table (59 minutes beside layout runs) |
 | `make synth SYNTH_RUNS="large:lbp_vpu large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` and `SYNTH_RUNS="large:lbp_sched large:lbp_synd_check large:lbp_leg_ctrl large:lbp_sol_select large:lbp_host large:lbp_ingest large:lbp_commit"` | 91d0e70 | Met 450 MHz at the slow corner before placement in every unit whose RTL the port-path change touched, with no input-to-output path (see Synthesis). The port check of lbp_vpu, stopped with the earlier script, was run again alone with the script of commit d174594 (6.5 minutes at 8.6 GB) |
-| `make synth SYNTH_RUNS=small:lbp_top` | 9fde80e | Met 450 MHz at the slow corner before placement, the whole small build on the RTL of the port-path change: 912,594 cells, 82,889 flip-flops, 238 macros, 162,727 um2, worst setup slack 177.6 ps (see Synthesis, 20 minutes at most 3.3 GB) |
-| `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"` | 85dee7e | Met 450 MHz at the slow corner before placement, with 607.2, 370.3 and 331.1 ps, and no input-to-output path, `rst_n` timed for the check (see Synthesis, 16 minutes) |
-| `make synth SYNTH_RUNS="large:lbp_sched large:lbp_loader large:lbp_host large:lbp_sol_select large:lbp_synd_check large:lbp_commit large:lbp_ingest large:lbp_leg_ctrl large:lbp_cnp_array large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` | 83b070d | Met 450 MHz at the slow corner before placement, worst 206.7 ps (lbp_osd), and no input-to-output path but the permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader), `rst_n` timed for the check (32 minutes) |
+| `make synth SYNTH_RUNS=small:lbp_top` | 9fde80e | Met 450 MHz at the slow corner before placement, the whole small build on the RTL of the port-path change: 912,594 cells, 82,889 flip-flops, 238 macros, 162,727 um2, worst setup slack 177.6 ps (see Synthesis, 15 minutes at most 3.3 GB) |
+| `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"` | 85dee7e | Met 450 MHz at the slow corner before placement, with 607.2, 370.3 and 331.1 ps, and no input-to-output path, `rst_n` timed for the check (see Synthesis, 13 minutes) |
+| `make synth SYNTH_RUNS="large:lbp_sched large:lbp_loader large:lbp_host large:lbp_sol_select large:lbp_synd_check large:lbp_commit large:lbp_ingest large:lbp_leg_ctrl large:lbp_cnp_array large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` | 83b070d | Met 450 MHz at the slow corner before placement, worst 206.7 ps (lbp_osd), and no input-to-output path but the permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader), `rst_n` timed for the check (27 minutes) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
 | `bash .ci/run` | a372d1a | Passed in 24.5 minutes with an empty HOME on a clean clone, beside two layout runs and a synthesis run: lint and elab 123 s, `make test` 199 passed and 0 failed in 961 s, coverage 3,096 of 3,101 lines and 1,286 of 1,289 branches, `make formal` 236 s, `make mutants` 143 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, sections 10.2 and 11) |
 
@@ -272,9 +272,9 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_sol_select` | 91d0e70 | Met under the port reference, after the port-path check passed (14 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_loader` | before 8f7d15c | Met from the clock port (75 minutes on one core). The script was edited while the flow ran, so it stopped after the flow without its summary, and the figures were read from the same reports by `syn/pnr_report.py` |
 | `make pnr PNR_RUNS=small:lbp_loader` | a07a765 | Met under the port reference, after the port-path check passed (20 minutes on one core, see Layout) |
-| Port-path check of small lbp_sched | 96fcd6b | Failed: paths from `vpu_hazard_hz`, `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec` |
+| Port-path check of small lbp_sched, with the per-output search of the earlier `syn/port_paths.tcl` | 96fcd6b | Failed: paths from `vpu_hazard_hz`, `osd_hold_hz`, `chk_iter_fail`, `chk_iter_id` and `ctx_desc_dec` |
 | `make pnr PNR_STEP=ports PNR_RUNS=small:lbp_sched` | RTL of 96fcd6b, scripts of 3694976 | Failed, as it should before the port-path change: 5 paths, from `vpu_hazard_hz` to `sch_stall` and `sch_ctx_rd_tf` and from `ctx_desc_dec` to `sch_ctl_dec` (the worst path to each output) |
-| `make pnr PNR_STEP=ports` | 06fa0be | Passed: every one of the 16 default runs read its constraints, and the 11 units of `lbp_top` among them had no input-to-output path but the 5 permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader). The 5 submodules of lbp_vpu are not searched (6 minutes on one core) |
+| `make pnr PNR_STEP=ports` | 06fa0be | Passed: every one of the 16 default runs read its constraints, and the 11 units of `lbp_top` among them had no input-to-output path but the 5 permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader). The 5 submodules of lbp_vpu are not searched (8 minutes on one core) |
 | `make pnr PNR_RUNS=small:lbp_sched` | d0daae3 | Met (20 minutes) |
 | `make pnr PNR_RUNS=small:lbp_sched` | 91d0e70 | Met under the port reference, after the port-path check found no path (18 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_host` | 91d0e70 | Met under the port reference, after the port-path check passed (31 minutes on two cores, see Layout) |
@@ -298,8 +298,8 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_commit` | 91d0e70 | Met under the port reference, after the port-path check passed (see Layout). A first run went through placement, clock-tree synthesis and global routing in 14 minutes and was stopped for time in the first optimization pass of the detailed router (1,817 violations at 90%). The second resumed from that global routing on three cores, and its detailed router took 22 minutes at most 12.7 GB and left no violation |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | earlier | Three attempts from the clock port stopped: in detailed placement beside its register files (DPL-0036, 2 um halo), in macro placement with a 15 um halo (MPL-0065, the halos did not fit the core), and, with an 8 um halo and a 30% core, in the hold repair of clock-tree synthesis (RSZ-0060, 5,460 endpoints, worst -244 ps) |
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | 8f7d15c | Not finished: with the port reference, through clock-tree synthesis and global routing with no setup or hold violation left after repair, then stopped in the detailed router for time |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit differs from the current one in the route queue push and store write gate of the MARK passes and in the port-path change |
-| `make pnr PNR_RUNS=small:lbp_edge_mem` | 06fa0be | Met under the port reference, after the port-path check passed (see Layout): 55 minutes on three cores, of which 38 in the detailed router at most 16.4 GB, whose passes left 8,122, 1,119, 794, 23, 1 and 0 violations |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | c9b730f | Not finished. On four cores the detailed router was killed for memory at 15.8 GB beside other runs. Resumed from global routing on two cores, its first pass left 8,040 violations after 30 minutes at about 15.5 GB, and it was stopped in the second pass (6,000 violations) to free memory for synthesis. Resumed again from that global routing on three cores, the first pass again left 8,040 violations, and the flow was killed for memory at 16.3 GB in the second pass (6,000 violations at 30%) beside test runs. The lbp_edge_mem RTL of this commit is earlier than the current one |
+| `make pnr PNR_RUNS=small:lbp_edge_mem` | 06fa0be | Met under the port reference, after the port-path check passed (see Layout): 55 minutes on three cores, of which 42 in the detailed router (4 of them held until a synthesis run had finished) at most 16.4 GB, whose passes left 8,122, 1,119, 794, 23, 2, 1, 1 and 0 violations |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 
@@ -350,7 +350,7 @@ in context. Every unit run also runs `syn/port_paths.tcl` on its netlist,
 which fails the run on a path from an input port to an output port of a
 unit of `lbp_top` (see Layout). The default runs took 2 hours 23 minutes
 with `SYNTH_JOBS=1` on a shared machine (commit 8f7d15c), the whole large
-build about 60 minutes (commit 955809e) and the whole small build 20
+build about 60 minutes (commit 955809e) and the whole small build 15
 minutes at most 3.3 GB (commit 9fde80e).
 
 The results of `make synth` are listed in the following table. The rows
@@ -446,7 +446,7 @@ without changing its structure. With two posterior entries a bank instead
 of 16 (the reduced build, `rtl/lbp_reduced.f`) it still has 187,743
 cells, because its 64-position sweep alone has 97,087
 (`make synth SYNTH_RUNS="reduced:lbp_vpu small:lbp_vpu_sweep"`, recorded
-in commit a971d82). It is therefore laid out by its submodules: the
+in commits ce4e624 and a971d82). It is therefore laid out by its submodules: the
 posterior plane at the reduced size (8 banks of 2 entries, with the bank
 ports, write-back and sweep read of the small build), one sweep position,
 the OUT queue, one read slot and one write select at the small size. Each
