@@ -302,7 +302,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | 06fa0be | Met under the port reference, after the port-path check passed (see Layout): 55 minutes on three cores, of which 42 in the detailed router (4 of them held until a synthesis run had finished) at most 16.4 GB, whose passes left 8,122, 1,119, 794, 23, 2, 1, 1 and 0 violations |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
-| `make pnr PNR_RUNS=small:lbp_ctx_store` with `CORE_UTILIZATION = 15` for lbp_ctx_store in `syn/config.mk` (a change not kept) | a372d1a | Stopped after clock-tree synthesis, which left 6 endpoints with setup violations, worst -389.2 ps at the output port `ctx_prior_sw1[420]` (a 570 um die, whose wires from the RAM outputs to the ports are longer than at 25%) |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` with `CORE_UTILIZATION = 15` for lbp_ctx_store in `syn/config.mk` (a change not kept) | a372d1a | Stopped in global routing, after clock-tree synthesis had left 6 endpoints with setup violations, worst -389.2 ps at the output port `ctx_prior_sw1[420]` (a 570 um die, whose wires from the RAM outputs to the ports are longer than at 25%) |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole large
