@@ -302,6 +302,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_edge_mem` | 06fa0be | Met under the port reference, after the port-path check passed (see Layout): 55 minutes on three cores, of which 42 in the detailed router (4 of them held until a synthesis run had finished) at most 16.4 GB, whose passes left 8,122, 1,119, 794, 23, 2, 1, 1 and 0 violations |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | earlier | Two attempts stopped: in the power grid (PDN-0179, a 1 um channel between two of its 199 macros, 2 um halo), and, with a 3 um halo and a 25% core (a 442 um die), in global placement after macro placement (50 minutes) and the power grid, because it could not finish in the time left |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` | 06fa0be | Failed in global routing (GRT-0116): 4,546 overflows left after its 30 extra iterations (91 minutes, at most 3.2 GB). Clock-tree synthesis before it left 4 endpoints with setup violations, worst -117.3 ps at the output port `ctx_obs_mask[1108]`, on a path from an observable RAM's read data over a 742 ps wire (placement parasitics), and repaired the hold of 2,125 endpoints with 4,074 buffers. The port-path check passed (113 minutes in all on three cores) |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` with `CORE_UTILIZATION = 15` for lbp_ctx_store in `syn/config.mk` (a change not kept) | a372d1a | Stopped in global routing, after clock-tree synthesis had left 6 endpoints with setup violations, worst -389.2 ps at the output port `ctx_prior_sw1[420]` (a 570 um die, whose wires from the RAM outputs to the ports are longer than at 25%) |
 
 No other run on the RTL that contains the post-processor is recorded.
@@ -544,11 +545,14 @@ The detailed router of lbp_edge_mem needs about 16.4 GB on three cores,
 that of lbp_commit 12.7 GB (three cores), that of lbp_ingest 7.2 GB
 (three cores) and that of lbp_cnp_array 7.3 GB (two cores).
 
-lbp_ctx_store (28,020 cells after synthesis) has not reached sign-off.
-Its furthest run (commit a8b3a17) passes clock-tree synthesis with no
-setup violation and global routing in about 80 minutes on two cores, and
-was killed for memory at 13.5 GB beside other runs as its detailed router
-started.
+lbp_ctx_store (28,010 cells in the whole small build) has not reached
+sign-off. On the current RTL, with a 25% core, its global routing fails
+with 4,546 overflows left (GRT-0116), and clock-tree synthesis leaves 4
+output ports with setup violations, worst -117.3 ps. These ports
+(`ctx_obs_mask`) carry RAM read data straight to the die edge, and with
+a 15% core the wires are longer and the worst is -389.2 ps. An earlier
+run on commit a8b3a17 passed global routing with the same settings. No
+other floorplan or pin placement has been tried.
 
 ## Gate-level simulation
 
@@ -571,10 +575,13 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- lbp_ctx_store has not reached sign-off in layout. Its furthest run, on
-  earlier RTL (commit a8b3a17), passes global routing and was killed for
-  memory at 13.5 GB beside other runs as its detailed router started (see
-  Layout). Fifteen runs have reached sign-off, thirteen of them on the
+- lbp_ctx_store has not reached sign-off in layout, after two attempts
+  on the current RTL and three on earlier RTL. Its best figure on the
+  current RTL is a run through clock-tree synthesis whose global routing
+  fails with 4,546 overflows (GRT-0116), with 4 output ports of
+  `ctx_obs_mask` at -117.3 ps setup slack (commit 06fa0be, see Layout).
+  The earlier RTL of commit a8b3a17 passed global routing and was killed
+  for memory at 13.5 GB as its detailed router started. Fifteen runs have reached sign-off, thirteen of them on the
   current RTL of their units (lbp_sched, lbp_sol_select, lbp_synd_check,
   lbp_leg_ctrl, lbp_host, lbp_ingest, lbp_commit, lbp_loader,
   lbp_edge_mem, the sweep position, the OUT queue, the read slot and the
