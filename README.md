@@ -436,8 +436,8 @@ current RTL.
 `make pnr` takes the small build through placement and routing unit by
 unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
 and `syn/constraint.sdc` as `make synth`, to the final report at the slow
-(WC) and fast (BC) corners and 450 MHz. The whole small build has 804,239
-cells, far past the 40,000 that a whole run may have, so it is laid out
+(WC) and fast (BC) corners and 450 MHz. The whole small build has 912,594
+cells (see Synthesis), far past the 40,000 that a whole run may have, so it is laid out
 unit by unit. Every unit but lbp_vpu and lbp_osd is under 40,000 cells
 (see the tables below) and is laid out as its own top at the small
 build's sizes, which are those of the test chip. lbp_osd has 77,505
@@ -548,9 +548,10 @@ that of lbp_commit 12.7 GB (three cores), that of lbp_ingest 7.2 GB
 lbp_ctx_store (28,010 cells in the whole small build) has not reached
 sign-off. On the current RTL, with a 25% core, its global routing fails
 with 4,546 overflows left (GRT-0116), and clock-tree synthesis leaves 4
-output ports with setup violations, worst -117.3 ps. These ports
-(`ctx_obs_mask`) carry RAM read data straight to the die edge, and with
-a 15% core the wires are longer and the worst is -389.2 ps. An earlier
+output ports of `ctx_obs_mask` with setup violations, worst -117.3 ps,
+on a path from a RAM's read data straight to the die edge. With a 15%
+core the wires are longer, and the worst is -389.2 ps at a port of
+`ctx_prior_sw1`. An earlier
 run on commit a8b3a17 passed global routing with the same settings. No
 other floorplan or pin placement has been tried.
 
