@@ -284,7 +284,8 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock, after its constraints read (6 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | earlier | Met for the whole queue (512 bits, 8 tiles), before the queue was split by plane (82 minutes). An attempt from the clock port ran out of hold buffers (RSZ-0060, 1,083 hold endpoints on register-file write pins) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue under the port reference (6 minutes on one core, see Layout) |
-| `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | before 8f7d15c | Met from the clock port (50 minutes on one core, at most 3.3 GB, see Layout) |
+| `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | before 8f7d15c | Met from the clock port (50 minutes on one core, at most 3.3 GB) |
+| `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | a07a765 | Met under the port reference, after its constraints read (30 minutes on one core, at most 3.3 GB, see Layout). A first run on the same commit was stopped in its floorplan to free memory for another run |
 | `make pnr PNR_RUNS=small:lbp_synd_check` | 91d0e70 | Met under the port reference, after the port-path check passed (25 minutes on two cores, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | earlier | Stopped: from the clock port its hold repair ran out of buffers (RSZ-0060) |
 | `make pnr PNR_RUNS=small:lbp_cnp_array` | e39a7d4 | Met under the port reference (see Layout), resumed from the global routing of an earlier attempt whose detailed router was killed for memory. The detailed router then took 104 minutes on two cores, at most 7.3 GB |
@@ -316,7 +317,7 @@ what was measured against them.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
 | Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, nor lbp_cnp_array and the posterior plane on theirs, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, nor lbp_cnp_array on its own, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -473,8 +474,7 @@ OUT queue, lbp_cnp_array, lbp_commit, lbp_edge_mem and lbp_ingest, which
 load registers directly, need more hold buffers than the flow may insert
 (RSZ-0060). A unit without a register (the read slot and the WX bank
 select) has no clock port and is timed against a virtual clock of the
-same period with the same port delays. The run of the reduced plane was
-made from the clock port and has not been made under the reference.
+same period with the same port delays.
 
 No unit that `lbp_top` instantiates has a path from an input port to an
 output port, except from `rst_n` to the ready outputs of the block's own
@@ -525,7 +525,7 @@ time in Measured results.
 | small lbp_vpu_rx_slot | 91d0e70 | 480 | 0 | 0 | 72 | 54.8% | 227.9 / 167.3 | 586.8 / 121.0 | 0 | 535 of 535 |
 | small lbp_vpu_wx_bank | 47bbb32 | 228 | 0 | 0 | 28 | 64.9% | 451.5 / 169.7 | 702.7 / 123.0 | 0 | 265 of 265 |
 | small lbp_vpu_out_queue, one plane | edc4eab | 1,276 | 150 | 1 | 1,693 | 21.9% | 997.5 / 32.6 | 1248.7 / 3.4 | 0 | 1,011 of 1,011 |
-| reduced lbp_vpu_plane | before 8f7d15c | 10,355 | 560 | 0 | 2,588 | 44.1% | 109.2 / 55.7 | 526.4 / 36.8 | 0 | 10,005 of 10,005 |
+| reduced lbp_vpu_plane | a07a765 | 10,435 | 560 | 0 | 2,844 | 41.4% | 88.3 / 33.0 | 524.4 / 31.3 | 0 | 10,084 of 10,084 |
 | small lbp_synd_check | 91d0e70 | 12,268 | 620 | 0 | 3,255 | 41.9% | 729.7 / 45.6 | 1159.5 / 29.4 | 0 | 12,081 of 12,081 |
 | small lbp_cnp_array | e39a7d4 | 24,208 | 1,736 | 6 | 9,985 | 41.8% | 239.8 / 63.7 | 920.2 / 6.0 | 0 | 23,549 of 23,549 |
 | small lbp_ingest | 91d0e70 | 21,632 | 3,206 | 1 | 7,474 | 41.9% | 449.6 / 29.6 | 808.4 / 31.9 | 0 | 20,849 of 20,849 |
@@ -535,11 +535,9 @@ time in Measured results.
 
 The runs of commits edc4eab, 47bbb32, 91d0e70, a07a765 and 06fa0be are
 on the RTL of the current commit. The others stand for the RTL of their
-commits. The current RTL of lbp_cnp_array differs from that of its run in the
-post-processor's pass kinds and its queue pop, and that of the posterior
-plane and bank in the post-processor's D-field writes and KEY and APPLY
-selects. These units have not been laid out to sign-off on their current
-RTL.
+commits. The current RTL of lbp_cnp_array differs from that of its run
+in the post-processor's pass kinds and its queue pop, and it has not been
+laid out to sign-off on its current RTL.
 
 The detailed router of lbp_edge_mem needs about 16.4 GB on three cores,
 that of lbp_commit 12.7 GB (three cores), that of lbp_ingest 7.2 GB
@@ -582,17 +580,11 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   fails with 4,546 overflows (GRT-0116), with 4 output ports of
   `ctx_obs_mask` at -117.3 ps setup slack (commit 06fa0be, see Layout).
   The earlier RTL of commit a8b3a17 passed global routing and was killed
-  for memory at 13.5 GB as its detailed router started. Fifteen runs have reached sign-off, thirteen of them on the
-  current RTL of their units (lbp_sched, lbp_sol_select, lbp_synd_check,
-  lbp_leg_ctrl, lbp_host, lbp_ingest, lbp_commit, lbp_loader,
-  lbp_edge_mem, the sweep position, the OUT queue, the read slot and the
-  WX bank select).
-- lbp_cnp_array and the posterior plane, which the post-processor
-  changed, have not been laid out again on their current RTL, and lbp_osd
-  has no layout run.
-- The layout run of the reduced plane was made from the clock port and
-  has not been made again under the port reference that the other runs
-  use (see Layout).
+  for memory at 13.5 GB as its detailed router started. Fifteen runs
+  have reached sign-off, fourteen of them on the current RTL of their
+  units (all but lbp_cnp_array).
+- lbp_cnp_array, which the post-processor changed, has not been laid out
+  again on its current RTL, and lbp_osd has no layout run.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
