@@ -105,10 +105,10 @@ ifeq ($(LBP_FLOW),pnr)
   export POST_FINAL_REPORT_TCL = $(LBP_REPO)/syn/pnr_signoff.tcl
 
   # A unit run with a register times its port delays from the clock pin of
-  # one of its own flip-flops (constraint.sdc). In the whole design a unit's inputs
-  # come from flip-flops of other units on the same clock tree, and its
-  # outputs go to such flip-flops, so launch and capture across a port both
-  # sit at the tree's insertion delay. Timed from the clock port, an input
+  # one of its own flip-flops (constraint.sdc). In the whole design a
+  # unit's inputs come from flip-flops of other units on the same clock
+  # tree, and its outputs go to such flip-flops, so launch and capture
+  # across a port both sit at the tree's insertion delay. Timed from the clock port, an input
   # path would be launched that delay (about 220 ps at WC) too early, which
   # is optimistic for setup and pessimistic for hold, and an output path
   # the reverse. From the clock port, the hold repair of the OUT queue,
