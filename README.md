@@ -282,6 +282,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_vpu_sweep_position` | a07a765 | Met under the port reference, after its constraints read (6 minutes on one core, see Layout) |
 | `make pnr PNR_RUNS=small:lbp_vpu_rx_slot` | 91d0e70 | Met under the virtual clock, after its constraints read (2 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
 | `make pnr PNR_RUNS=small:lbp_vpu_wx_bank` | 47bbb32 | Met under the virtual clock, after its constraints read (6 minutes on two cores, see Layout). An earlier run under the port reference did not read its constraints (OpenSTA Error 130 on the empty register list) |
+| `make pnr PNR_RUNS="small:lbp_bogus small:lbp_vpu_wx_bank"` | 3694976 | Failed on the unknown top in synthesis, as it should. The WX bank select met with the figures of its 47bbb32 run, and the summary lists it alone |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | earlier | Met for the whole queue (512 bits, 8 tiles), before the queue was split by plane (82 minutes). An attempt from the clock port ran out of hold buffers (RSZ-0060, 1,083 hold endpoints on register-file write pins) |
 | `make pnr PNR_RUNS=small:lbp_vpu_out_queue` | edc4eab | Met: one plane's OUT queue under the port reference (6 minutes on one core, see Layout) |
 | `make pnr PNR_RUNS=reduced:lbp_vpu_plane` | before 8f7d15c | Met from the clock port (50 minutes on one core, at most 3.3 GB) |
