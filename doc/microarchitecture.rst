@@ -1528,8 +1528,7 @@ in the layout runs (``make pnr PNR_STEP=ports``, commit 06fa0be) for
 every unit but lbp_vpu and lbp_osd, and in the unit runs of
 ``make synth`` for those two and lbp_cnp_array (commit 85dee7e), with
 ``rst_n`` timed in both. In the large build it finds none in the same
-units (``make synth``, commit 83b070d), except lbp_vpu, whose check of
-commit 91d0e70 left ``rst_n`` a false path and did not search from it.
+units (``make synth``, commits 83b070d and, for lbp_vpu, 085e151).
 
 What the rule does not cover is a path from a register of one unit
 through logic at its output port and then through logic at the input of

@@ -260,6 +260,7 @@ the port-path change is commit 91d0e70.
 | `make synth SYNTH_RUNS=small:lbp_top` | 9fde80e | Met 450 MHz at the slow corner before placement, the whole small build on the RTL of the port-path change: 912,594 cells, 82,889 flip-flops, 238 macros, 162,727 um2, worst setup slack 177.6 ps (see Synthesis, 15 minutes at most 3.3 GB) |
 | `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"` | 85dee7e | Met 450 MHz at the slow corner before placement, with 607.2, 370.3 and 331.1 ps, and no input-to-output path, `rst_n` timed for the check (see Synthesis, 13 minutes) |
 | `make synth SYNTH_RUNS="large:lbp_sched large:lbp_loader large:lbp_host large:lbp_sol_select large:lbp_synd_check large:lbp_commit large:lbp_ingest large:lbp_leg_ctrl large:lbp_cnp_array large:lbp_edge_mem large:lbp_ctx_store large:lbp_osd"` | 83b070d | Met 450 MHz at the slow corner before placement, worst 206.7 ps (lbp_osd), and no input-to-output path but the permitted ones from `rst_n` (3 in lbp_host, 1 each in lbp_ingest and lbp_loader), `rst_n` timed for the check (27 minutes) |
+| `make synth SYNTH_RUNS=large:lbp_vpu` | 085e151 | Met 450 MHz at the slow corner before placement with the figures of commit 91d0e70 (2,686,612 cells, 96.1 ps), and no input-to-output path, `rst_n` timed for the check (26 minutes) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
 | `bash .ci/run` | a372d1a | Passed in 24.5 minutes with an empty HOME on a clean clone, beside two layout runs and a synthesis run: lint and elab 123 s, `make test` 199 passed and 0 failed in 961 s, coverage 3,096 of 3,101 lines and 1,286 of 1,289 branches, `make formal` 236 s, `make mutants` 143 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, sections 10.2 and 11) |
 
@@ -408,17 +409,14 @@ large runs are those of
 on commit 91d0e70, and the small ones those of
 `make synth SYNTH_RUNS="small:lbp_cnp_array small:lbp_osd small:lbp_vpu"`
 on commit 85dee7e. The last column gives the paths from an input port to
-an output port that `syn/port_paths.tcl` found. The check of the large
-lbp_vpu left `rst_n` a false path and so did not search from it, and it
-stopped under `make synth` and was run again alone with the script of
-commit d174594 (6.5 minutes at 8.6 GB). The check of every other run in
-the table times `rst_n`, and in the large build it was run again by
-`make synth` on commit 83b070d for every unit but lbp_vpu, with the same
-timing figures.
+an output port that `syn/port_paths.tcl` found, with `rst_n` timed for
+the check. In the large build it was run again by `make synth` on commit
+83b070d for every unit but lbp_vpu and on commit 085e151 for lbp_vpu,
+with the same timing figures.
 
 | Build | Run | Cells | Flip-flops | Macros | Area (um2) | Worst setup slack | Input-to-output paths |
 |---|---|---|---|---|---|---|---|
-| Large | lbp_vpu | 2,686,612 | 168,295 | 32 | 306,427 | 96.1 ps | 0, not searched from `rst_n` |
+| Large | lbp_vpu | 2,686,612 | 168,295 | 32 | 306,427 | 96.1 ps | 0 |
 | Large | lbp_edge_mem | 143,257 | 22,496 | 104 | 46,690 | 391.8 ps | 0 |
 | Large | lbp_ctx_store | 55,525 | 11,849 | 457 | 160,681 | 938.9 ps | 0 |
 | Large | lbp_osd | 101,739 | 17,315 | 0 | 15,349 | 206.7 ps | 0 |
