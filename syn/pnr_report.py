@@ -6,11 +6,13 @@
 
 Each argument is one run, given as BUILD:TOP:REPORTS_DIR:LOGS_DIR. A
 missing report or section, or a line that does not parse, is an error. The
-exit status is 1 if any run has an unrouted net, a router DRC violation or
-negative setup or hold slack at any corner.
+exit status is 1 if any run has a clock slower than 450 MHz, an unrouted
+net, a router DRC violation, an unconstrained endpoint or port, or negative
+setup or hold slack at any corner.
 """
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -19,10 +21,13 @@ from report import ReportError, read_text
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CLOCK_MHZ = 450
 
 NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
 SIGNOFF_LINES = [
+    ("clock", re.compile(r"^clock (\S+) period " + NUMBER + "$")),
     ("timing", re.compile(r"^timing (\S+) (setup|hold) worst " + NUMBER + " total " + NUMBER + "$")),
+    ("unconstrained", re.compile(r"^unconstrained (\d+)$")),
     ("nets", re.compile(r"^nets signal (\d+) unrouted (\d+)$")),
     ("cells", re.compile(r"^cells (\d+) flops (\d+) macros (\d+)$")),
     ("area", re.compile(r"^area core " + NUMBER + " cells " + NUMBER + " utilization " + NUMBER + "$")),
@@ -34,7 +39,7 @@ VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 # Reports of one run
 # ----------------------------------------------------------------------------
 def parse_signoff(path):
-    run = {"timing": {}}
+    run = {"timing": {}, "clocks": {}}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         for kind, pattern in SIGNOFF_LINES:
             match = pattern.match(line.strip())
@@ -42,18 +47,25 @@ def parse_signoff(path):
                 break
         else:
             raise ReportError(f"{path}:{number}: unparsed line")
-        if kind == "timing":
+        if kind == "clock":
+            name, period = match.groups()
+            run["clocks"][name] = float(period)
+        elif kind == "timing":
             corner, check, worst, total = match.groups()
             run["timing"][(corner, check)] = (float(worst), float(total))
+        elif kind == "unconstrained":
+            run["unconstrained"] = int(match.group(1))
         elif kind == "nets":
             run["nets"], run["unrouted"] = map(int, match.groups())
         elif kind == "cells":
             run["cells"], run["flops"], run["macros"] = map(int, match.groups())
         else:
             run["core_area"], run["cell_area"], run["utilization"] = map(float, match.groups())
-    for key in ("nets", "cells", "core_area"):
+    for key in ("unconstrained", "nets", "cells", "core_area"):
         if key not in run:
             raise ReportError(f"{path}: no {key} line")
+    if not run["clocks"]:
+        raise ReportError(f"{path}: no clock line")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in run["timing"]:
@@ -83,12 +95,19 @@ def load_run(spec):
 
 def failures(run):
     found = []
+    for name, period in sorted(run["clocks"].items()):
+        if period > 1e6 / CLOCK_MHZ:
+            found.append(f"clock {name} period {period:.1f} ps, slower than {CLOCK_MHZ} MHz")
     if run["unrouted"]:
         found.append(f"{run['unrouted']} unrouted nets")
     if run["drc"]:
         found.append(f"{run['drc']} DRC violations")
+    if run["unconstrained"]:
+        found.append(f"{run['unconstrained']} unconstrained endpoints or ports")
+
+    # A slack between -0.05 ps and zero is written as -0.0, still negative
     for (corner, check), (worst, _) in sorted(run["timing"].items()):
-        if worst < 0:
+        if math.copysign(1.0, worst) < 0:
             found.append(f"{check} slack {worst:.1f} ps at {corner}")
     return found
 

@@ -11,6 +11,10 @@ set dbu [$block getDefUnits]
 # ----------------------------------------------------------------------------
 # Timing per corner
 # ----------------------------------------------------------------------------
+foreach clock [all_clocks] {
+  puts $signoff "clock [get_name $clock] period [sta::format_time [$clock period] 3]"
+}
+
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
@@ -19,6 +23,18 @@ foreach corner $::env(CORNERS) {
     puts $signoff "timing $corner $check worst $worst total $total"
   }
 }
+
+# An endpoint that no path reaches, a register without a clock and a port
+# without a delay have no slack above, so they are counted here. The flags
+# are those of check_setup in order (-no_input_delay, -no_output_delay,
+# -multiple_clock, -no_clock, -unconstrained_endpoints, -loops,
+# -generated_clocks).
+set unconstrained 0
+foreach error [sta::check_timing_cmd 1 1 0 1 1 0 0] {
+  puts "pnr_signoff: [lindex $error 0]"
+  incr unconstrained [expr { [llength $error] - 1 }]
+}
+puts $signoff "unconstrained $unconstrained"
 
 # ----------------------------------------------------------------------------
 # Routed nets

@@ -25,18 +25,54 @@ for tool in yosys openroad sta python3; do
   fi
 done
 
-# The small build unit by unit, smallest first. lbp_vpu is laid out by its
-# submodules, because its 64-position sweep alone has about 97,000 cells at
-# any size. The posterior plane runs at the reduced size.
+# The small build unit by unit, smallest first. lbp_vpu and lbp_osd are laid
+# out by their submodules, because the detailed router needs more memory
+# for either unit whole than a 24 GB machine has (README, Layout). The
+# posterior plane runs at the reduced size.
 PNR_RUNS_DEFAULT="small:lbp_sol_select small:lbp_loader small:lbp_sched small:lbp_host
   small:lbp_vpu_out_queue small:lbp_vpu_rx_slot small:lbp_vpu_wx_bank
   small:lbp_vpu_sweep_position reduced:lbp_vpu_plane
+  small:lbp_osd_index small:lbp_osd_metric small:lbp_osd_collect small:lbp_osd_solve
+  small:lbp_osd_eliminate small:lbp_osd_select
   small:lbp_synd_check small:lbp_commit small:lbp_ingest small:lbp_cnp_array
   small:lbp_edge_mem small:lbp_ctx_store small:lbp_leg_ctrl"
+
+# Units laid out by their submodules, and those submodules
+declare -A split_units=(
+  [lbp_vpu]="lbp_vpu_out_queue lbp_vpu_rx_slot lbp_vpu_wx_bank lbp_vpu_sweep_position lbp_vpu_plane"
+  [lbp_osd]="lbp_osd_index lbp_osd_metric lbp_osd_collect lbp_osd_solve lbp_osd_eliminate lbp_osd_select"
+)
 
 runs=("$@")
 if [[ ${#runs[@]} -eq 0 ]]; then
   read -r -a runs <<< "$(echo $PNR_RUNS_DEFAULT)"
+
+  # Every unit of lbp_top must have a run of its own in the default list,
+  # or a run of each of its submodules listed above
+  units=$(make -s -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$repo/syn/config.mk" \
+            WORK_HOME="$repo/build/pnr/small" LBP_REPO="$repo" LBP_FLOW=pnr print-LBP_UNITS \
+          | sed -n "s/^LBP_UNITS: //p")
+  if [[ -z "$units" ]]; then
+    echo "run_pnr: LBP_UNITS is not set" >&2
+    exit 1
+  fi
+  tops=" ${runs[*]#*:} "
+  uncovered=0
+  for unit in $units; do
+    needed="lbp_$unit"
+    if [[ "$tops" != *" lbp_$unit "* && -n "${split_units[lbp_$unit]:-}" ]]; then
+      needed=${split_units[lbp_$unit]}
+    fi
+    for top in $needed; do
+      if [[ "$tops" != *" $top "* ]]; then
+        echo "run_pnr: no default run lays out $top" >&2
+        uncovered=1
+      fi
+    done
+  done
+  if [[ $uncovered -ne 0 ]]; then
+    exit 1
+  fi
 fi
 
 # ----------------------------------------------------------------------------
@@ -76,6 +112,7 @@ port_paths() {
 }
 
 mkdir -p "$repo/build/pnr"
+rm -f "$repo/build/pnr/summary.txt"
 failed=0
 report_args=()
 for run in "${runs[@]}"; do
@@ -88,6 +125,15 @@ for run in "${runs[@]}"; do
         DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
         LBP_REPO="$repo" LBP_BUILD="$build" LBP_TOP="$top" LBP_FLOW=pnr
         NUM_CORES="${PNR_CORES:-3}")
+
+  # The flow tracks the Verilog files but not the include files or
+  # config.mk, so a run older than any of them starts again from synthesis
+  netlist="$work/results/$base/1_2_yosys.v"
+  sources=(rtl syn/config.mk syn/constraint.sdc syn/share_modules.tcl syn/ctx_store_macros.tcl)
+  if [[ -f "$netlist" &&
+        -n "$(find "${sources[@]}" -type f -newer "$netlist" -print -quit)" ]]; then
+    rm -rf "$work/results/$base" "$work/logs/$base" "$work/reports/$base" "$work/objects/$base"
+  fi
 
   echo "pnr $build $top ($(date -u +%H:%M))"
   if ! "${flow[@]}" synth > "$log" 2>&1; then
@@ -104,8 +150,19 @@ for run in "${runs[@]}"; do
   if [[ "${PNR_STEP:-}" == ports ]]; then
     continue
   fi
+
+  # The final report is always made again. The flow keeps its log after a
+  # failed attempt and would skip the step, leaving the figures and the
+  # database of an earlier run.
+  rm -f "$work/logs/$base/6_report.log" "$work/reports/$base/6_lbp_signoff.txt" \
+        "$work/results/$base/6_final.odb"
   if ! "${flow[@]}" finish >> "$log" 2>&1; then
     echo "run_pnr: layout of $build $top failed, see $log" >&2
+    failed=1
+    continue
+  fi
+  if [[ ! -s "$work/results/$base/6_final.odb" ]]; then
+    echo "run_pnr: layout of $build $top wrote no 6_final.odb" >&2
     failed=1
     continue
   fi
