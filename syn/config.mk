@@ -124,6 +124,17 @@ ifeq ($(LBP_FLOW),pnr)
     export CORE_UTILIZATION = 10
   endif
 
+  # lbp_osd_eliminate has 4,295 port bits and lbp_osd_solve 4,316, for
+  # about 2,700 and 1,500 um2 of cells. At 40% utilization their dies have
+  # room for 3,472 and 2,564 pins (PPL-0024), so their cores are sized for
+  # 20% and 10%. In lbp_osd these ports are the wires of the basis.
+  ifeq ($(LBP_TOP),lbp_osd_eliminate)
+    export CORE_UTILIZATION = 20
+  endif
+  ifeq ($(LBP_TOP),lbp_osd_solve)
+    export CORE_UTILIZATION = 10
+  endif
+
   # One plane's OUT queue in the small build is one 64 x 64 register file,
   # 28 um tall, and about 350 um2 of cells. At 40% its core is 29 um square,
   # too small for the tile and its halo (MPL-0006), so the core is sized for
@@ -147,9 +158,16 @@ ifeq ($(LBP_FLOW),pnr)
   # files of 32 x 46). With a 2 um halo the power grid cannot strap the
   # 1 um channel left between two of them (PDN-0179). A 3 um halo keeps
   # every channel wide enough, and the core is sized for 25% to hold the
-  # halos.
+  # halos. The register files drive 4,672 output ports straight from their
+  # read data. Left to the macro placer they form two columns at one edge,
+  # whose pins crowd that edge and fail global routing, so they are placed
+  # in rows along the bottom and top by ctx_store_macros.tcl, and the pins
+  # use two layers on each edge.
   ifeq ($(LBP_TOP),lbp_ctx_store)
-    export MACRO_PLACE_HALO = 3 3
-    export CORE_UTILIZATION = 25
+    export MACRO_PLACE_HALO    = 3 3
+    export CORE_UTILIZATION    = 25
+    export MACRO_PLACEMENT_TCL = $(LBP_REPO)/syn/ctx_store_macros.tcl
+    export IO_PLACER_H         = M4 M6
+    export IO_PLACER_V         = M5 M7
   endif
 endif
