@@ -1309,12 +1309,19 @@ unit of lbp_top, fails the run on a path from an input port to an output
 port that section 6.7 does not permit, and nothing is laid out then.
 ``PNR_STEP=ports`` stops every run after this check.
 ``syn/pnr_signoff.tcl`` runs at the end of the final report, after
-extraction, and writes the timing of both corners, the routed nets, the
-cell counts and the area to ``6_lbp_signoff.txt`` in the run's report
-folder. ``syn/pnr_report.py`` reads that file and the detailed router's
-log of every run whose flow finished, prints the summary table to
-``build/pnr/summary.txt`` and fails on a missing report or line, an unrouted net, a router DRC
-violation or negative slack.
+extraction, and writes the clock period, the timing of both corners, the
+number of unconstrained endpoints and ports, the routed nets, the cell
+counts and the area to ``6_lbp_signoff.txt`` in the run's report folder.
+``syn/pnr_report.py`` reads that file and the detailed router's log of
+every run whose flow finished, prints the summary table to
+``build/pnr/summary.txt`` and fails on a missing report or line, a clock
+slower than 450 MHz, an unconstrained endpoint or port, an unrouted net,
+a router DRC violation or negative slack. The final report is made again
+in every run, and a run whose netlist is older than any file under
+``rtl/`` or the flow settings starts again from synthesis. Without
+``PNR_RUNS`` the script first checks that every unit of lbp_top has a run
+of its own or, for lbp_vpu and lbp_osd, a run of each of their laid-out
+submodules, and fails before any flow starts otherwise.
 
 The settings that ``LBP_FLOW = pnr`` adds are listed in the following
 table.

@@ -307,6 +307,11 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | a8b3a17 | Not finished: with the port reference, on two cores, through macro placement, global placement, clock-tree synthesis (3,171 hold endpoints repaired with 8,338 buffers, no setup violation) and global routing in about 80 minutes, then killed for memory at 13.5 GB at the start of the detailed router beside a CI run |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` | 06fa0be | Failed in global routing (GRT-0116): 4,546 overflows left after its 30 extra iterations (91 minutes, at most 3.2 GB). Clock-tree synthesis before it left 4 endpoints with setup violations, worst -117.3 ps at the output port `ctx_obs_mask[1108]`, on a path from an observable RAM's read data over a 742 ps wire (placement parasitics), and repaired the hold of 2,125 endpoints with 4,074 buffers. The port-path check passed (113 minutes in all on three cores) |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` with `CORE_UTILIZATION = 15` for lbp_ctx_store in `syn/config.mk` (a change not kept) | a372d1a | Stopped in global routing, after clock-tree synthesis had left 6 endpoints with setup violations, worst -389.2 ps at the output port `ctx_prior_sw1[420]` (a 570 um die, whose wires from the RAM outputs to the ports are longer than at 25%) |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` with the pins on M5 and M7 (top and bottom) and M4 and M6 (sides) for lbp_ctx_store in `syn/config.mk` (a change not kept) | 1f1d6d7 | Failed in global routing (GRT-0116) with 4,802 overflows left, 2,343 of them on M6, after clock-tree synthesis had left one setup violation of -88.6 ps at `ctx_obs_mask[3084]` (2 hours 48 minutes on three cores). Pin placement put 3,006 of the 4,096 `ctx_obs_mask` pins on the left edge, beside the two columns of register files that the macro placer had formed there |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` with a 30% core for lbp_ctx_store (a change not kept) | 1f1d6d7 | Failed in macro placement (MPL-0040, 12 minutes) |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` with the register files in rows along the bottom and top of the core, group by group (the floorplan script then in `syn/ctx_store_macros.tcl`), and the pins of the run before | 1f1d6d7 | Failed in global routing (GRT-0116) with 860 overflows left, all within 60 um of one spot of the bottom edge (x 340 to 400 um), where the observable write data runs along the rows. Clock-tree synthesis left no setup violation (worst 164.3 ps), but its hold repair stopped with 2,971 endpoints found and a worst hold slack of -183.0 ps at the write data of a segment RAM (RSZ-0064) (about 85 minutes on two cores) |
+| `make pnr PNR_RUNS=small:lbp_osd` | 1f1d6d7 | Not finished: the whole unit (77,987 cells after synthesis) passed placement, clock-tree synthesis (4 setup endpoints repaired, worst 28.6 ps after repair, 1,202 hold buffers) and global routing with no overflow (81,773 nets). The detailed router was killed for memory at 17.2 GB at 20% of its first pass, beside other runs, after it had grown from 8.6 GB at 10% (1 hour 42 minutes on two cores) |
+| `make pnr PNR_RUNS=reduced:lbp_vpu` | 1f1d6d7 | Not finished: the whole unit at the reduced size (210,071 cells after synthesis) passed placement, clock-tree synthesis with no setup violation (worst 239.5 ps, 562 hold endpoints repaired) and global routing with no overflow (207,312 nets). The detailed router was killed for memory at 24.4 GB beside one other run of about 3 GB, after it had reached 19.1 GB at 10% of its first pass (2 hours 20 minutes on three cores) |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole large
@@ -437,27 +442,36 @@ current RTL.
 unit with the stock OpenROAD flow on ASAP7, from the same `syn/config.mk`
 and `syn/constraint.sdc` as `make synth`, to the final report at the slow
 (WC) and fast (BC) corners and 450 MHz. The whole small build has 912,594
-cells (see Synthesis), far past the 40,000 that a whole run may have, so it is laid out
-unit by unit. Every unit but lbp_vpu and lbp_osd is under 40,000 cells
-(see the tables below) and is laid out as its own top at the small
-build's sizes, which are those of the test chip. lbp_osd has 77,505
-cells in the whole small build (see Synthesis), and the default runs of
-`make pnr` leave it out, because no reduced size or submodule runs of it
-exist (Known issues). lbp_vpu cannot be reduced below 40,000 cells
-without changing its structure. With two posterior entries a bank instead
-of 16 (the reduced build, `rtl/lbp_reduced.f`) it still has 187,743
-cells, because its 64-position sweep alone has 97,087
+cells (see Synthesis), far past 40,000, so it is laid out unit by unit.
+Every unit but lbp_vpu and lbp_osd is under 40,000 cells (see the tables
+below) and is laid out as its own top at the small build's sizes, which
+are those of the test chip.
+
+lbp_vpu and lbp_osd are laid out by their submodules. Whole runs of both
+pass placement, clock-tree synthesis and global routing, but their
+detailed routers need more memory than the 24 GB of the machine they ran
+on: the small lbp_osd (77,987 cells) was killed at 17.2 GB and the
+reduced lbp_vpu (210,071 cells) at 24.4 GB, both early in the first pass
+(see the runs of `make pnr` in Measured results). lbp_vpu cannot be
+reduced below 40,000 cells without changing its structure, because its
+64-position sweep alone has 97,087 cells at any size
 (`make synth SYNTH_RUNS="reduced:lbp_vpu small:lbp_vpu_sweep"`, recorded
-in commits ce4e624 and a971d82). It is therefore laid out by its submodules: the
-posterior plane at the reduced size (8 banks of 2 entries, with the bank
-ports, write-back and sweep read of the small build), one sweep position,
-the OUT queue, one read slot and one write select at the small size. Each
-of these is the logic of section 6 of the Lynton-BPD Microarchitecture
-with its small-build depth, and the reduced plane differs from the small
-one only in its entry select (2 to 1 instead of 16 to 1). The OUT queue
-is laid out at the width of one plane's queue inside lbp_vpu (64 bits,
-one register-file tile), which `syn/config.mk` passes as its top
-parameters.
+in commits ce4e624 and a971d82). Its runs are the posterior plane at the
+reduced size (8 banks of 2 entries, with the bank ports, write-back and
+sweep read of the small build), one sweep position, the OUT queue, one
+read slot and one write select at the small size. Each of these is the
+logic of section 6 of the Lynton-BPD Microarchitecture with its
+small-build depth, and the reduced plane differs from the small one only
+in its entry select (2 to 1 instead of 16 to 1). The OUT queue is laid
+out at the width of one plane's queue inside lbp_vpu (64 bits, one
+register-file tile), which `syn/config.mk` passes as its top parameters.
+lbp_osd is laid out by its six blocks at the small size: the column
+selector, the index writer, the row collector, the eliminator, the
+solver and the metric. The selector is the largest, with 40,874 cells
+after synthesis (`make synth` of the six blocks as parts, commit
+1f1d6d7). The logic that each unit keeps outside these submodules (the
+crossbars, interlock and sweep wiring of lbp_vpu, and the sequencer and
+APPLY sweep of lbp_osd) is not laid out (Known issues).
 
 In a unit run every port carries the SDC's 667 ps budget, so paths to and
 from ports are budgets. A unit run with a register times its port delays
@@ -484,20 +498,24 @@ its constraints into OpenSTA with `syn/port_paths.tcl`, which fails the run
 if the SDC does not read or, for a unit of `lbp_top`, lists every path
 from an input port to an output port and fails on any other than those.
 `make synth` runs the same check on every unit, so lbp_vpu and lbp_osd,
-which have no layout run of their own, are checked there. For the check,
+which are laid out by their submodules, are checked there. For the check,
 `make synth` times `rst_n` as `make pnr` does, and the check fails where
-`rst_n` is left a false path. The submodules of lbp_vpu laid out alone
-are not checked for such paths, because their ports are nets inside
-lbp_vpu, whose paths through them the lbp_vpu run of `make synth` times
-whole, before placement only. A path that leaves a
+`rst_n` is left a false path. The submodules of lbp_vpu and lbp_osd laid out alone are not checked for such paths, because their ports are nets inside their unit, whose paths through them the unit runs of `make synth` time whole, before placement only. A path that leaves a
 unit through logic after its registers and enters the next through logic
 before its registers is checked on each side against the other side's
 30% share only, and no run checks that the other side keeps to it (Known
 issues). `syn/pnr_report.py` reads the flow's reports of every run and
-fails on a missing report or line, an unrouted net, a router DRC
-violation or negative slack.
+fails on a missing report or line, a clock slower than 450 MHz, an
+unconstrained endpoint or port, an unrouted net, a router DRC violation
+or negative slack. `syn/run_pnr.sh` makes the final report again in
+every run, so a report left by an earlier attempt is never read, and
+starts a run again from synthesis when a file under `rtl/` or a flow
+setting is newer than its netlist. Without `PNR_RUNS` it first checks
+that the default runs lay out every unit of `lbp_top`, lbp_vpu and
+lbp_osd by each of their submodules listed in the script, and fails
+before any flow starts otherwise.
 
-Every run has a 40% core and a 2 um macro halo, except the four runs
+Every run has a 40% core and a 2 um macro halo, except the six runs
 listed in the following table, whose settings `syn/config.mk` gives.
 
 | Run | Core utilization | Macro halo | Reason |
@@ -505,7 +523,9 @@ listed in the following table, whose settings `syn/config.mk` gives.
 | small lbp_vpu_out_queue | 20% | 2 um | At 40% the core is too small for the register-file tile and its halo (MPL-0006) |
 | small lbp_commit | 10% | 2 um | Its 4,447 port bits need more pin positions than a 40% die has (PPL-0024) |
 | small lbp_edge_mem | 30% | 8 um by 2 um | With a 2 um halo the gaps between its register files are rows too short for tap cells (DPL-0036). The wider halos need more room than a 40% core has beside the cells (MPL-0065 with a 15 um halo) |
-| small lbp_ctx_store | 25% (a 442 um die) | 3 um | With a 2 um halo the power grid cannot strap a 1 um channel between two of its 199 macros (PDN-0179). The core is sized to hold the wider halos |
+| small lbp_osd_eliminate | 20% | 2 um | Its 4,295 port bits need more pin positions than a 40% die has (PPL-0024) |
+| small lbp_osd_solve | 10% | 2 um | Its 4,316 port bits need more pin positions than a 40% die has (PPL-0024) |
+| small lbp_ctx_store | 25% (a 442 um die) | 3 um | With a 2 um halo the power grid cannot strap a 1 um channel between two of its 199 macros (PDN-0179). The core is sized to hold the wider halos. Its 103 register files are placed by `syn/ctx_store_macros.tcl` (below), and its pins go on M5 and M7 at the top and bottom and on M4 and M6 at the sides, twice the positions of one layer each |
 
 The runs that have reached sign-off are listed in the following table.
 Each was started by `make pnr` (`PNR_RUNS` naming the run) and meets
@@ -587,9 +607,12 @@ builds, at most 7.9 GB (Verification Plan, section 9).
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
-- lbp_vpu is laid out by its submodules only, because no reduced size that
-  keeps its 64-position sweep comes below 40,000 cells. Its own crossbar,
-  interlock and sweep wiring are timed only before placement
+- lbp_vpu and lbp_osd are laid out by their submodules only. Whole runs
+  of the reduced lbp_vpu and the small lbp_osd pass global routing, but
+  their detailed routers were killed for memory at 24.4 and 17.2 GB on a
+  24 GB machine (see Layout). The logic each unit keeps outside those
+  submodules (the crossbars, interlock and sweep wiring of lbp_vpu, the
+  sequencer and APPLY sweep of lbp_osd) is timed only before placement
   (`make synth`).
 - The syndrome checker is proved at 4 lanes, not at the 8 of the small
   build, because the induction at 8 lanes did not finish in 200 seconds.
