@@ -26,16 +26,11 @@ foreach inst [$block getInsts] {
 # and each tile column takes its own 46 bits of it, so the tiles of one
 # column sit together and each slice of the write data stays local.
 proc tile_key {name} {
-  set group 0
-  set column 99
-  regexp {g_obs\\?\[(\d+)\\?\]} $name -> group
-  if {![regexp {g_obs} $name]} {
-    set column 99
-    regexp {g_tile_col\\?\[(\d+)\\?\]} $name -> group
-  } else {
-    regexp {g_tile_col\\?\[(\d+)\\?\]} $name -> column
+  regexp {g_tile_col\\?\[(\d+)\\?\]} $name -> column
+  if {[regexp {g_obs\\?\[(\d+)\\?\]} $name -> group]} {
+    return [expr {$column * 100 + $group}]
   }
-  return [expr {$column * 100 + $group}]
+  return [expr {10000 + $column}]
 }
 set tiles [lsort -command {apply {{a b} {
   expr {[tile_key [lindex $a 0]] - [tile_key [lindex $b 0]]}
