@@ -58,8 +58,26 @@ set tile_pitch [expr {$tile_w + ($site_w - $tile_w % $site_w) % $site_w}]
 set pair_w [expr {2 * $tile_pitch + $channel}]
 set x0 [expr {$x0 - ($x0 - [$core xMin]) % $site_w}]
 
-set y_bottom [expr {[$core yMin] + $margin}]
-set y_top [expr {[$core yMax] - $margin - 2 * $tile_h}]
+# Tile rows on the M4 tracks. The signal pins of a tile lie on M4 at the
+# track pitch, so a tile off that grid leaves every pin between two tracks,
+# where the detailed router cannot reach it (DRT-0255).
+set m4 [[[ord::get_db] getTech] findLayer M4]
+set m4_pitch [$m4 getPitch]
+set m4_track [lindex [[$block findTrackGrid $m4] getGridY] 0]
+foreach mterm [$master getMTerms] {
+  if {[$mterm getSigType] eq "SIGNAL"} {
+    set pin_box [[lindex [$mterm getMPins] 0] getBBox]
+    set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
+    break
+  }
+}
+proc on_track {y} {
+  global pin_y m4_track m4_pitch
+  return [expr {$y - ($y + $pin_y - $m4_track) % $m4_pitch}]
+}
+
+set y_bottom [on_track [expr {[$core yMin] + $margin}]]
+set y_top [on_track [expr {[$core yMax] - $margin - 2 * $tile_h}]]
 
 # A slot is x, y and orientation, pair by pair, both tiles of a row level
 # before the next level
