@@ -263,6 +263,7 @@ the port-path change is commit 91d0e70.
 | `make synth SYNTH_RUNS=large:lbp_vpu` | 085e151 | Met 450 MHz at the slow corner before placement with the figures of commit 91d0e70 (2,686,612 cells, 96.1 ps), and no input-to-output path, `rst_n` timed for the check (26 minutes) |
 | `bash .ci/run` | 842487a | Passed in 31.5 minutes with an empty HOME on a clean clone, on eight cores shared with two layout streams: lint and elab 174 s, `make test` 199 passed and 0 failed in 1,309 s, coverage 99.8% of lines and branches, `make formal` 230 s, `make mutants` 169 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, section 11) |
 | `bash .ci/run` | a372d1a | Passed in 24.5 minutes with an empty HOME on a clean clone, beside two layout runs and a synthesis run: lint and elab 123 s, `make test` 199 passed and 0 failed in 961 s, coverage 3,096 of 3,101 lines and 1,286 of 1,289 branches, `make formal` 236 s, `make mutants` 143 s (26 killed, M28 reported equivalent by eqy, 2 waived). Later commits change documents only (Verification Plan, sections 10.2 and 11) |
+| `bash .ci/run` | 0d7b8de | Passed in 45.8 minutes with an empty HOME on a clean clone, on eight cores shared with up to three layout runs: lint and elab 259 s, `make test` 199 passed and 0 failed in 1,823 s, coverage 3,096 of 3,101 lines and 1,286 of 1,289 branches, `make formal` 407 s, `make mutants` 227 s (26 killed, 1 equivalent, 2 waived). Later commits change the floorplan script of lbp_ctx_store and the README only |
 
 The runs of `make pnr` are listed in the following table, by unit, with
 the commit whose RTL each was made on. Earlier attempts whose commit is
@@ -309,9 +310,13 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS=small:lbp_ctx_store` with `CORE_UTILIZATION = 15` for lbp_ctx_store in `syn/config.mk` (a change not kept) | a372d1a | Stopped in global routing, after clock-tree synthesis had left 6 endpoints with setup violations, worst -389.2 ps at the output port `ctx_prior_sw1[420]` (a 570 um die, whose wires from the RAM outputs to the ports are longer than at 25%) |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` with the pins on M5 and M7 (top and bottom) and M4 and M6 (sides) for lbp_ctx_store in `syn/config.mk` (a change not kept) | 1f1d6d7 | Failed in global routing (GRT-0116) with 4,802 overflows left, 2,343 of them on M6, after clock-tree synthesis had left one setup violation of -88.6 ps at `ctx_obs_mask[3084]` (2 hours 48 minutes on three cores). Pin placement put 3,006 of the 4,096 `ctx_obs_mask` pins on the left edge, beside the two columns of register files that the macro placer had formed there |
 | `make pnr PNR_RUNS=small:lbp_ctx_store` with a 30% core for lbp_ctx_store (a change not kept) | 1f1d6d7 | Failed in macro placement (MPL-0040, 12 minutes) |
-| `make pnr PNR_RUNS=small:lbp_ctx_store` with the register files in rows along the bottom and top of the core, group by group (the floorplan script then in `syn/ctx_store_macros.tcl`), and the pins of the run before | 1f1d6d7 | Failed in global routing (GRT-0116) with 860 overflows left, all within 60 um of one spot of the bottom edge (x 340 to 400 um), where the observable write data runs along the rows. Clock-tree synthesis left no setup violation (worst 164.3 ps), but its hold repair stopped with 2,971 endpoints found and a worst hold slack of -183.0 ps at the write data of a segment RAM (RSZ-0064) (about 85 minutes on two cores) |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` with the register files in rows along the bottom and top of the core, group by group (a floorplan script not kept), and the pins of the run before | 1f1d6d7 | Failed in global routing (GRT-0116) with 860 overflows left, all within 60 um of one spot of the bottom edge (x 340 to 400 um), where the observable write data runs along the rows. Clock-tree synthesis left no setup violation (worst 164.3 ps), but its hold repair stopped with 2,971 endpoints found and a worst hold slack of -183.0 ps at the write data of a segment RAM (RSZ-0064) (about 85 minutes on two cores) |
+| `make pnr PNR_RUNS=small:lbp_ctx_store` | RTL of 1f1d6d7, settings of bd76c94 | Not finished. With the register files in rows column by column (`syn/ctx_store_macros.tcl`), clock-tree synthesis left no setup violation (worst 15.7 ps after repairing 2 endpoints) and repaired the hold of 3,883 endpoints with 7,873 buffers (worst 20.0 ps), and global routing ended with no overflow (63,608 nets, 26 minutes). The detailed router was killed for memory early in its first pass on three cores, at 10.6 GB beside the router of lbp_osd_select. On six cores it had 16.0 GB at the start of its first pass, with 3 GB left on the machine beside `bash .ci/run`, and was stopped. On two cores it failed early in its first pass (DRT-0255: no path for 5 nets in routing boxes of the top row of register files, x 127.7 to 131.7 um, y 422.9 to 434.9 um) after 28 minutes, at most 18.2 GB. That row sat 6 nm off the M4 track grid, so 6,450 of the 15,450 signal pins of the register files lay between two tracks. About 1 hour 50 minutes to the end of global routing on two and three cores |
 | `make pnr PNR_RUNS=small:lbp_osd` | 1f1d6d7 | Not finished: the whole unit (77,987 cells after synthesis) passed placement, clock-tree synthesis (4 setup endpoints repaired, worst 28.6 ps after repair, 1,202 hold buffers) and global routing with no overflow (81,773 nets). The detailed router was killed for memory at 17.2 GB at 20% of its first pass, beside other runs, after it had grown from 8.6 GB at 10% (1 hour 42 minutes on two cores) |
 | `make pnr PNR_RUNS=reduced:lbp_vpu` | 1f1d6d7 | Not finished: the whole unit at the reduced size (210,071 cells after synthesis) passed placement, clock-tree synthesis with no setup violation (worst 239.5 ps, 562 hold endpoints repaired) and global routing with no overflow (207,312 nets). The detailed router was killed for memory at 24.4 GB beside one other run of about 3 GB, after it had reached 19.1 GB at 10% of its first pass (2 hours 20 minutes on three cores) |
+| `make pnr PNR_RUNS="small:lbp_osd_collect small:lbp_osd_metric small:lbp_osd_index"` | 1f1d6d7 | Met, each after its port-path check and with the sign-off checks of commit 0802741 (about 57, 16 and 12 minutes on two cores beside other runs, the detailed routers at most 3.5 GB) |
+| `make pnr PNR_RUNS=small:lbp_osd_solve` | 1f1d6d7, with the 10% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (95 minutes on two cores beside other runs, the detailed router at most 7.5 GB). A first run with a 40% core failed in pin placement (PPL-0024, 4,316 pins for 2,564 positions), as did one of lbp_osd_eliminate (4,295 pins for 3,472) |
+| `make pnr PNR_RUNS=small:lbp_osd_select` | 1f1d6d7 | Not finished: through global routing and the first pass of the detailed router (9,648 violations left, 12.5 GB). A first attempt was killed for memory beside other runs, the second was stopped in the second pass to free memory for lbp_ctx_store, and a third, on four cores, at 40% of its first pass (9.9 GB) to leave memory for lbp_osd_eliminate |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole large
@@ -324,7 +329,7 @@ what was measured against them.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
 | Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and lbp_osd have no signed-off layout on the current RTL, nor lbp_cnp_array on its own, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and two blocks of lbp_osd (its column selector and eliminator) have no signed-off layout on the current RTL, nor lbp_cnp_array on its own, and lbp_vpu and lbp_osd are laid out by their submodules only, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -551,9 +556,14 @@ time in Measured results.
 | small lbp_leg_ctrl | 91d0e70 | 25,679 | 726 | 0 | 7,615 | 41.1% | 481.4 / 57.7 | 1118.6 / 37.0 | 0 | 24,753 of 24,753 |
 | small lbp_edge_mem | 06fa0be | 37,659 | 4,904 | 24 | 32,676 | 32.5% | 514.9 / 43.5 | 1034.6 / 32.0 | 0 | 31,549 of 31,549 |
 | small lbp_commit | 91d0e70 | 20,366 | 1,210 | 0 | 20,254 | 11.9% | 882.4 / 27.2 | 1214.5 / 32.3 | 0 | 22,249 of 22,249 |
+| small lbp_osd_index | 1f1d6d7 | 1,917 | 26 | 0 | 303 | 55.6% | 846.8 / 36.9 | 1232.7 / 34.1 | 0 | 2,438 of 2,438 |
+| small lbp_osd_metric | 1f1d6d7 | 6,447 | 520 | 0 | 1,869 | 44.1% | 769.7 / 37.1 | 1188.7 / 29.5 | 0 | 6,666 of 6,666 |
+| small lbp_osd_collect | 1f1d6d7 | 8,315 | 1,120 | 0 | 2,646 | 43.2% | 666.4 / 31.0 | 775.9 / 34.4 | 0 | 8,156 of 8,156 |
+| small lbp_osd_solve | 1f1d6d7 | 13,943 | 1,541 | 0 | 14,861 | 11.6% | 774.7 / 31.5 | 1146.6 / 30.1 | 0 | 14,226 of 14,226 |
 
-The runs of commits edc4eab, 47bbb32, 91d0e70, a07a765 and 06fa0be are
-on the RTL of the current commit. The others stand for the RTL of their
+The runs of commits edc4eab, 47bbb32, 91d0e70, a07a765, 06fa0be and
+1f1d6d7 are on the RTL of the current commit. Only those of 1f1d6d7 ran
+the clock and unconstrained-endpoint checks of the current scripts. The others stand for the RTL of their
 commits. The current RTL of lbp_cnp_array differs from that of its run
 in the post-processor's pass kinds and its queue pop, and it has not been
 laid out to sign-off on its current RTL.
@@ -563,14 +573,23 @@ that of lbp_commit 12.7 GB (three cores), that of lbp_ingest 7.2 GB
 (three cores) and that of lbp_cnp_array 7.3 GB (two cores).
 
 lbp_ctx_store (28,010 cells in the whole small build) has not reached
-sign-off. On the current RTL, with a 25% core, its global routing fails
-with 4,546 overflows left (GRT-0116), and clock-tree synthesis leaves 4
-output ports of `ctx_obs_mask` with setup violations, worst -117.3 ps,
-on a path from a RAM's read data straight to the die edge. With a 15%
-core the wires are longer, and the worst is -389.2 ps at a port of
-`ctx_prior_sw1`. An earlier
-run on commit a8b3a17 passed global routing with the same settings. No
-other floorplan or pin placement has been tried.
+sign-off. Its 103 register files drive 4,672 output ports straight from
+their read data. Left to the macro placer, they formed two columns at one
+edge, whose pins crowded that edge: global routing failed with 4,546 and,
+with the pins on two layers, 4,802 overflows, and output ports of
+`ctx_obs_mask` missed setup by up to 117.3 ps. `syn/ctx_store_macros.tcl`
+now places them before the macro placer runs, in two rows along the
+bottom and top of the core, in pairs whose pin sides face a 16 um channel
+to the die edge, and column by column, so the 46-bit slice of the write
+data that the 13 tiles of one column share stays local. The macro placer
+places the 96 segment RAMs around them. With this floorplan the run meets
+setup and hold after clock-tree synthesis and global routing ends with no
+overflow. Its detailed router then failed (DRT-0255) in the top row,
+which sat off the M4 track grid of the tile pins, and it took 18.2 GB on
+two cores and 16.0 GB at the start of its first pass on six (see the
+runs of `make pnr` in Measured results). The script now places both rows
+on that grid (commit 4a65611), and the layout has not been run again
+since.
 
 ## Gate-level simulation
 
@@ -593,17 +612,23 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   reaches it. The layered_short cases make early starts from the ports and
   pass, but in none does the end marker of iteration i + 1 leave TF before
   that of i reaches the checker (Verification Plan, section 3.4).
-- lbp_ctx_store has not reached sign-off in layout, after two attempts
-  on the current RTL and three on earlier RTL. Its best figure on the
-  current RTL is a run through clock-tree synthesis whose global routing
-  fails with 4,546 overflows (GRT-0116), with 4 output ports of
-  `ctx_obs_mask` at -117.3 ps setup slack (commit 06fa0be, see Layout).
-  The earlier RTL of commit a8b3a17 passed global routing and was killed
-  for memory at 13.5 GB as its detailed router started. Fifteen runs
-  have reached sign-off, fourteen of them on the current RTL of their
-  units (all but lbp_cnp_array).
+- lbp_ctx_store has not reached sign-off in layout, so `make pnr` fails
+  on it. With the register-file rows of `syn/ctx_store_macros.tcl` (RTL
+  of commit 1f1d6d7) it meets setup (15.7 ps) and hold (20.0 ps) after
+  clock-tree synthesis and routes globally with no overflow. Its
+  detailed router failed (DRT-0255) at pins of the top row of register
+  files that lay off the M4 tracks, after taking up to 18.2 GB. The row
+  placement is fixed (commit 4a65611), but the layout has not been run
+  again, so whether it routes, and in how much memory, is not known (see
+  Layout).
 - lbp_cnp_array, which the post-processor changed, has not been laid out
-  again on its current RTL, and lbp_osd has no layout run.
+  again here on its current RTL. Of the blocks of lbp_osd, the column
+  selector and the eliminator have no signed-off run (see the runs of
+  `make pnr` in Measured results), so `make pnr` has not passed for them.
+- The sign-off checks of commit 0802741 (the clock period and the count
+  of unconstrained endpoints and ports) ran only in the layout runs of
+  commit 1f1d6d7. The runs of the other units were made with the earlier
+  scripts and have not been made again.
 - The loader does not check the column weight. A variable with more than
   15 edges wraps its interlock count, and the records of such a table are
   undefined (Lynton-BPD Interface Specification, section 10).
