@@ -317,6 +317,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS="small:lbp_osd_collect small:lbp_osd_metric small:lbp_osd_index"` | 1f1d6d7 | Met, each after its port-path check and with the sign-off checks of commit 0802741 (about 57, 16 and 12 minutes on two cores beside other runs, the detailed routers at most 3.5 GB) |
 | `make pnr PNR_RUNS=small:lbp_osd_solve` | 1f1d6d7, with the 10% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (95 minutes on two cores beside other runs, the detailed router at most 7.5 GB). A first run with a 40% core failed in pin placement (PPL-0024, 4,316 pins for 2,564 positions), as did one of lbp_osd_eliminate (4,295 pins for 3,472) |
 | `make pnr PNR_RUNS=small:lbp_osd_select` | 1f1d6d7 | Not finished: through global routing and the first pass of the detailed router (9,648 violations left, 12.5 GB). A first attempt was killed for memory beside other runs, the second was stopped in the second pass to free memory for lbp_ctx_store, and a third, on four cores, at 40% of its first pass (9.9 GB) to leave memory for lbp_osd_eliminate |
+| `make pnr PNR_RUNS=small:lbp_osd_eliminate` | 1f1d6d7, with the 20% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (3 hours 29 minutes on two cores, of which its detailed router was held stopped for 40 minutes while lbp_ctx_store routed; the router at most 10.0 GB) |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole large
@@ -329,7 +330,7 @@ what was measured against them.
 | Latency | at most 2,400 cycles for one 16-iteration leg at large size | RTL, layered order: 2,209 cycles (random), 2,198 (weight 32), 2,333 (`w32c12`) (random and `w32c12` also on commit 1aa14ec), 1,814 (two-block), 1,814 (hypergraph product) and 1,814 (`qcnohint`, commit ed17a6c). The same figures for every code on commit 91d0e70: met | `make perf` |
 | Accuracy | fixed-point failures at most 1.15 x float + 3, 20,000 instances at each of three rates | See the table below: met in both orders, for BP alone and for BP with the post-processor (model, commit 1d3a1eb) | `make accuracy` |
 | Post-processor cycles | at most 2,048 cycles added to a window at large size, radius 2, order 16 (Lynton-BPD Interface Specification, section 9) | RTL, w32c12 table, radius 2, order 16, \|U\| = 52, \|L\| = 64, 441 local rows: 1,475 cycles added in each order (latency 1,903 with ENABLE set against 428 with it clear, one-iteration leg); a converging 16-iteration window takes 1,255 cycles (layered) and 1,451 (flooding) with ENABLE clear and set alike (commit d9ba71f), and 1,466 on the current table with 432 local rows, the converging window again 1,255 and 1,451 (commit 91d0e70): met | `make perf` |
-| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and two blocks of lbp_osd (its column selector and eliminator) have no signed-off layout on the current RTL, nor lbp_cnp_array on its own, and lbp_vpu and lbp_osd are laid out by their submodules only, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
+| Clock | 450 MHz in ASAP7 | Slow corner, before placement: worst setup slack 224.4 ps (small build, whole, commit 8f7d15c), 176.2 ps (large build, whole, commit 955809e) and 206.3 ps (large lbp_vpu unit run, commit 955809e), and with the post-processor 131.6 ps (large lbp_vpu unit run, commit a8b3a17), +332.7 ps (large lbp_osd, copy of commit af5b3af), and on the current RTL 177.6 ps (small build, whole, commit 9fde80e), 96.1 ps (large lbp_vpu unit run, commit 91d0e70) and at least 206.7 ps in every other large unit synthesized again. The release run had missed by 204.7 ps in the large lbp_vpu unit run (see Synthesis). After placement and routing at the slow and fast corners: signed off in every layout run of the Layout section, but lbp_ctx_store and the column selector of lbp_osd have no signed-off layout on the current RTL, nor lbp_cnp_array on its own, and lbp_vpu and lbp_osd are laid out by their submodules only, and the whole large build has not been synthesized on it: partly met | `make synth`, `make pnr` |
 
 The throughput and latency figures come from the full form of `make perf`
 on the large build at 4,096 variables and 1,024 checks (768 checks for
@@ -560,6 +561,7 @@ time in Measured results.
 | small lbp_osd_metric | 1f1d6d7 | 6,447 | 520 | 0 | 1,869 | 44.1% | 769.7 / 37.1 | 1188.7 / 29.5 | 0 | 6,666 of 6,666 |
 | small lbp_osd_collect | 1f1d6d7 | 8,315 | 1,120 | 0 | 2,646 | 43.2% | 666.4 / 31.0 | 775.9 / 34.4 | 0 | 8,156 of 8,156 |
 | small lbp_osd_solve | 1f1d6d7 | 13,943 | 1,541 | 0 | 14,861 | 11.6% | 774.7 / 31.5 | 1146.6 / 30.1 | 0 | 14,226 of 14,226 |
+| small lbp_osd_eliminate | 1f1d6d7 | 20,137 | 4,351 | 0 | 13,700 | 21.9% | 979.3 / 45.9 | 1294.4 / 39.2 | 0 | 18,265 of 18,265 |
 
 The runs of commits edc4eab, 47bbb32, 91d0e70, a07a765, 06fa0be and
 1f1d6d7 are on the RTL of the current commit. Only those of 1f1d6d7 ran
@@ -623,8 +625,8 @@ builds, at most 7.9 GB (Verification Plan, section 9).
   Layout).
 - lbp_cnp_array, which the post-processor changed, has not been laid out
   again here on its current RTL. Of the blocks of lbp_osd, the column
-  selector and the eliminator have no signed-off run (see the runs of
-  `make pnr` in Measured results), so `make pnr` has not passed for them.
+  selector has no signed-off run (see the runs of `make pnr` in Measured
+  results), so `make pnr` has not passed for it.
 - The sign-off checks of commit 0802741 (the clock period and the count
   of unconstrained endpoints and ports) ran only in the layout runs of
   commit 1f1d6d7. The runs of the other units were made with the earlier
