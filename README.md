@@ -317,7 +317,7 @@ not recorded are marked "earlier". The times are wall times.
 | `make pnr PNR_RUNS="small:lbp_osd_collect small:lbp_osd_metric small:lbp_osd_index"` | 1f1d6d7 | Met, each after its port-path check and with the sign-off checks of commit 0802741 (about 57, 16 and 12 minutes on two cores beside other runs, the detailed routers at most 3.5 GB) |
 | `make pnr PNR_RUNS=small:lbp_osd_solve` | 1f1d6d7, with the 10% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (95 minutes on two cores beside other runs, the detailed router at most 7.5 GB). A first run with a 40% core failed in pin placement (PPL-0024, 4,316 pins for 2,564 positions), as did one of lbp_osd_eliminate (4,295 pins for 3,472) |
 | `make pnr PNR_RUNS=small:lbp_osd_select` | 1f1d6d7 | Not finished: through global routing and the first pass of the detailed router (9,648 violations left, 12.5 GB). A first attempt was killed for memory beside other runs, the second was stopped in the second pass to free memory for lbp_ctx_store, and a third, on four cores, at 40% of its first pass (9.9 GB) to leave memory for lbp_osd_eliminate |
-| `make pnr PNR_RUNS=small:lbp_osd_eliminate` | 1f1d6d7, with the 20% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (3 hours 29 minutes on two cores, of which its detailed router was held stopped for 40 minutes while lbp_ctx_store routed; the router at most 10.0 GB) |
+| `make pnr PNR_RUNS=small:lbp_osd_eliminate` | 1f1d6d7, with the 20% core of commit bd76c94 | Met with the sign-off checks of commit 0802741 (1 hour 49 minutes on two cores, of which its detailed router was held stopped for 40 minutes while lbp_ctx_store routed; the router at most 10.0 GB) |
 
 No other run on the RTL that contains the post-processor is recorded.
 In particular `make accuracy-rtl`, `make regress-long`, the whole large
